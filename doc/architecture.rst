@@ -1,0 +1,273 @@
+.. ============================================================================
+.. architecture.rst : microarchitecture, algorithms and budgets
+.. ============================================================================
+
+==========================
+Tackle-IRS Architecture
+==========================
+
+1. Design
+=========
+
+The decode path is a chain of units joined by valid/ready handshakes that
+carry descriptors. Frames enter in column-major order and are written to the
+frame store while the syndrome unit reduces them to syndromes. Only the
+syndromes travel through the synthesis engines, the root search and the error
+evaluator. The egress reads the stored frame, applies the corrections and
+emits the information symbols and one status record per frame.
+
+::
+
+  dec_in -> tk_ingress -+-> tk_syndrome --(syn_desc_t)--> tk_frame_tracker --(locate_job_t)--> tk_root_search
+                        |        |                          |     ^                                  |
+                        |        v                          v     |                           (eval_job_t)
+                        |   tk_ctx_store <---- load ---- tk_synth_engine x NUM_ENGINES               v
+                        |        ^                                                           tk_error_eval
+                        |        +--------------------------- syndromes -------------------------+   |
+                        v                                                                        (verdict_t)
+                  tk_frame_store <------------------- read, release ------------------- tk_egress <--+
+                                                                                           |  +--> dec_out
+   apb -> tk_regs (profiles) -> tk_ingress                                                 +-----> sts
+
+The mathematics follows "Collaborative Decoding of Interleaved Reed–Solomon
+Codes and Concatenated Code Designs" (Schmidt, Sidorenko, Bossert), Sections
+II to IV: the frequency-domain code definition, heterogeneous IRS codes, the
+shared error locator and the t-valid test.
+
+2. Descriptors
+==============
+
+The shared types are in ``tk_pkg``. A frame owns one frame-store slot from its
+first ingress beat to the end of its egress, and the slot number is its tag in
+every unit. The descriptors are listed in the next table.
+
+===============  ============================  ==================================================
+Type             From, to                      Content
+===============  ============================  ==================================================
+profile_t        tk_regs, tk_ingress           l, N, radius cap, erasure enable, policy, K per row
+frame_desc_t     tk_ingress, tk_syndrome       slot, ingress verdict, sequence number, profile
+lane_t           tk_ingress, tk_syndrome       per lane: valid (not padding), row, column
+syn_desc_t       tk_syndrome, tk_frame_tracker frame_desc_t, fast path, erasure counts, overflow
+engine_job_t     tk_frame_tracker, engine      slot, l, sequence length per row
+engine_result_t  engine, tk_frame_tracker      slot, Lambda (33 coefficients), L, capacity flag
+locate_job_t     tk_frame_tracker, root search syn_desc_t, Lambda, L, capacity, decode flag
+eval_job_t       root search, evaluator        locate_job_t content, cause, located columns
+verdict_t        evaluator, tk_egress          outcome, cause, t, corrected count, fixes
+status_t         tk_egress, status stream      the status record
+===============  ============================  ==================================================
+
+Polynomials are ``poly_t`` with coefficient ``i`` at index ``i``. A row's
+syndromes are ``syn_word_t`` with ``S_0`` at index 0. Located columns and
+fixes are listed in descending column order, which is stream order, and
+unused entries are 0.
+
+3. Unit Handshakes
+==================
+
+3.1 Ingress to frame store and syndrome unit
+--------------------------------------------
+
+``tk_ingress`` takes a slot from ``tk_frame_store`` (``alloc_valid_o``,
+``alloc_slot_o``, ``alloc_take_i``) on the first beat of a frame. It starts a
+frame only when a slot is free and the syndrome unit can start a frame
+(``start_ready``). It writes each accepted beat of a good frame to the store
+(``wr_valid``, ``wr_slot``, ``wr_beat``, ``wr_data``, ``wr_flags``), at most
+one per clock, without backpressure.
+
+Towards the syndrome unit it drives one beat per clock without backpressure:
+``beat_valid``, ``beat_first`` (with ``beat_desc``, the frame descriptor),
+``beat_data``, ``beat_flags`` and ``beat_lane`` (row and column of every lane,
+``valid`` low in padding lanes). A frame ends with ``close_valid`` and
+``close_desc``, whose ``verdict`` is final. For a good frame the close comes
+with its last beat. A short frame closes with its ``tlast`` beat, a long frame
+with its ``tlast`` beat (the discarded beats are not sent), and a
+profile-error frame sends only the close. Only beats of the expected count
+are sent.
+
+3.2 Syndrome unit to tracker and context store
+----------------------------------------------
+
+For every closed frame, in arrival order, ``tk_syndrome`` writes the
+syndromes of rows 0 to ``l-1`` into ``tk_ctx_store`` (one ``syn_word_t`` per
+row, address slot and row), then offers the ``syn_desc_t`` to the tracker.
+``fast`` is set when every syndrome of the frame is zero. Short, long and
+profile-error frames write nothing and are offered with their verdict.
+
+``tk_ctx_store`` holds 8 slots of 8 rows of 32 syndromes in one
+``fakeram7_256x256`` behind ``tk_ram_1p``. It has one write port (syndrome
+unit) and two read ports (tracker for engine loads, evaluator), each a
+request handshake with slot and row, and an in-order response with valid and
+no backpressure. Writes take priority, then the evaluator, then the tracker.
+
+3.3 Tracker and engines
+-----------------------
+
+``tk_frame_tracker`` accepts one ``syn_desc_t`` per clock into an in-order
+queue of slot tags (depth ``SLOTS``), and forwards a copy of each to the
+egress order port, so the egress can read ahead. A frame that needs decoding
+(verdict ok, not fast, no overflow) is dispatched in arrival order to any
+engine with ``load_ready``. The tracker sends the ``engine_job_t``
+(``load_valid``/``load_ready``) and then, on the following clocks, the
+syndrome words of rows 0 to ``l-1`` in order (``syn_valid``, ``syn_row``,
+``syn_word``), read from the context store. The engine takes them without
+backpressure. An engine result (``result_valid``/``result_ready``) is
+stored per slot. The head of the queue is released to the root search
+(``locate_job_t``) once its result is present, or at once for a bypass frame
+(``decode`` low).
+
+An engine holds two frame contexts and alternates stages between them on
+every clock. A context finishes within ``2 * steps + 8`` clocks of its last
+syndrome word, where ``steps`` is the sum of the sequence lengths.
+
+3.4 Root search, evaluator and egress
+-------------------------------------
+
+``tk_root_search`` takes one ``locate_job_t`` at a time, evaluates Lambda at
+32 columns per clock over columns 254 down to 0, applies the validity checks
+of Section 5.3 except the zero-value check, and offers an ``eval_job_t``. A
+bypass job passes in a few clocks.
+
+``tk_error_eval`` reads each decoded frame's syndromes from the context
+store, computes the error values at the located columns of every row
+(Section 5.4), applies the zero-column check and offers the ``verdict_t``
+with the final outcome, cause, ``t`` and count of corrected symbols. It also
+forms the verdict of bypass frames: clean for ``fast``, failed with cause
+overflow for ``overflow``, and short, long or profile from the ingress
+verdict.
+
+``tk_egress`` receives the order stream and reads the info beats of the head
+frames into a read-ahead buffer before their verdict, requesting beats of a
+slot in increasing order (``rd_valid``, ``rd_ready``, ``rd_slot``,
+``rd_beat``; responses ``rsp_valid``, ``rsp_data``, ``rsp_flags`` in order).
+It releases a slot (``release_valid``, ``release_slot``) once it has read
+every beat it needs and has taken the frame's verdict. The verdict is the
+last use of the slot tag outside the egress, because the context store and
+the tracker's result table are indexed by slot, so the slot can be reused
+while the frame's data still waits in the read-ahead buffer. It writes the status record into the status FIFO no
+later than the first data beat, applies the fixes and the failure policy, and
+packs the information symbols.
+
+4. Frame Store
+==============
+
+The store holds 8 slots of 128 beats of 128 data bits and 16 erasure flags.
+Two ``fakeram7_256x256`` hold the data, four slots each, and two
+``fakeram7_256x32`` hold the flags. A word holds two beats. Every macro has a
+write phase and a read phase on alternate clocks, and the write side gathers
+two beats per word, so one beat write and one beat read retire every clock.
+
+5. Decoding Arithmetic
+======================
+
+5.1 Syndromes
+-------------
+
+Row ``r``'s syndromes are ``S_i = y(alpha^(K_r + i))`` for ``i = 0`` to
+``N - K_r - 1``, where ``y`` is the received row. A symbol ``y_c`` is first
+scaled by ``alpha^(K_r * c)`` (a registered twiddle multiply), and the
+syndrome array then uses constants that do not depend on the profile. The unit
+takes one beat per clock for every profile, including ``N`` not a multiple of
+16, so a frame costs exactly ``ceil(l*N/16)`` clocks.
+
+5.2 Multi-sequence shift-register synthesis
+-------------------------------------------
+
+Row ``r`` supplies a sequence ``s_r`` of length ``len_r = N - K_r - e_r``,
+where ``e_r`` is its erasure count (its modified syndromes). A pair
+``(Lambda, L)`` with ``Lambda_0 = 1`` and ``deg Lambda <= L`` generates the
+sequences when, for every row ``r`` and every ``n`` with
+``L <= n < len_r``, the sum over ``j = 0`` to ``L`` of
+``Lambda_j * s_r[n-j]`` is zero. The engine finds the shortest such pair by
+the varying-length multi-sequence synthesis the reference adopts in Section
+IV (its Algorithm 1, after Schmidt and Sidorenko), stated here in full.
+
+The sequences are taken right-aligned: with ``M = max len_r``, row ``r``'s
+element ``n`` belongs to time ``tau = n + M - len_r``.
+
+Initialization: ``Lambda = 1``, ``L = 0``. For every row ``r``: auxiliary
+``B_r = 0``, stored discrepancy ``D_r = 1``, position ``m_r = -1`` and
+excess ``x_r = -1``.
+
+Steps: for ``tau = 0`` to ``M - 1``, for ``r = 0`` to ``l - 1``, with
+``n = tau - (M - len_r)``, skip the pair when ``n < 0``. Otherwise:
+
+1. When ``n < L`` the equation at ``n`` does not exist, and the step does
+   nothing.
+2. Discrepancy: ``d`` is the sum over ``j = 0`` to ``L`` of
+   ``Lambda_j * s_r[n-j]``. When ``d = 0`` the step does nothing.
+3. Update: ``Lambda' = Lambda - (d / D_r) * x^(n - m_r) * B_r``.
+4. Length: when ``n - x_r > L``, row ``r`` takes a new auxiliary:
+   ``B_r = Lambda`` (before the update), ``D_r = d``, ``m_r = n``,
+   ``x_r = n - L``, and ``L = n - x_r`` (with the old ``x_r``).
+5. ``Lambda = Lambda'``.
+
+A frame takes ``sum len_r`` steps. The order of rows within one ``tau`` is
+free. Taking the sequences left-aligned gives a longer register for some
+inputs, which is the failure of the Feng–Tzeng algorithm for varying lengths
+noted in the reference's Section IV. The reference model checks the statement
+above against an exhaustive solver.
+
+The engine keeps every auxiliary pre-scaled and pre-shifted,
+``A_r = x^(n+1-m_r) * B_r / D_r`` for the next element ``n+1`` of row ``r``.
+``A_r`` is shifted by ``x`` at every step of its row, and the inverse table is
+read once, when an auxiliary is recorded, so the update stage holds one
+multiply and one add per coefficient. A length that would pass 32 sets the
+capacity flag, and the frame fails.
+
+5.3 Validity
+------------
+
+A frame is decodable only when every check of the next table holds, in the
+order of the failure causes of the interface specification.
+
+==========  =====================================================================
+Cause       Check
+==========  =====================================================================
+capacity    the engine did not flag capacity
+radius      ``L <= cap``
+equations   sum over rows of ``max(0, len_r - L)`` is at least ``L``
+degree      ``Lambda_L != 0``
+beyond      Lambda has no root ``alpha^(-c)`` for a column ``c`` from ``N`` to 254
+roots       the number of roots ``alpha^(-c)``, ``c`` from 0 to ``N-1``, equals ``L``
+errata      in every row, ``e_r`` plus located columns not erased in row ``r`` is at
+            most ``N - K_r``
+zero        no located column has value 0 in every row where it is not erased
+==========  =====================================================================
+
+The profile's cap never exceeds ``t_max = min(floor(l(N - Kbar)/(l+1)), N - Khat)``,
+which the register unit checks at commit as ``cap * (l + 1) <= sum(N - K_r)``
+and ``cap <= N - max K_r``.
+
+5.4 Error values
+----------------
+
+A located column ``c`` has ``X = alpha^c``. For row ``r`` with syndromes
+``S_i``, ``Omega_r(x) = S_r(x) * Lambda(x) mod x^(len_r)``, and the value is
+
+``e = X^(1 - K_r) * Omega_r(X^-1) / Lambda'(X^-1)``
+
+where ``Lambda'`` is the formal derivative. With erasures, the row's errata
+locator is the least common multiple of Lambda and ``Psi_r``, so a column
+erased in one row and located through another is a single root.
+
+6. Budgets
+==========
+
+The targets of the block at l = 8, N = 255, K = 223 are listed in the next
+table, with the stage budgets that hold them.
+
+============================================  ===============  ===============
+Stage                                         l = 8, N = 255   l = 1, N = 255
+============================================  ===============  ===============
+last beat to syndromes ready                  <= 16            <= 4
+tracker dispatch and engine load              <= 8             <= 4
+engine, ``2 * steps + 8``                     <= 520           <= 72
+tracker release and root search               <= 16            <= 12
+error evaluator                               <= 100           <= 16
+egress start and data beats                   <= 8 + 112       14
+slot busy time, ingress included             about 910        below 128
+============================================  ===============  ===============
+
+Timing follows one stage rule: a pipeline stage holds no more than one
+general GF(2^8) multiply and one 33-input XOR tree, or two multiplies in
+series. Arrays over 4,096 bits are SRAM macros behind ``tk_ram_1p``.

@@ -1,0 +1,385 @@
+.. ============================================================================
+.. interface.rst : ports, streams, status record and registers
+.. ============================================================================
+
+=========================
+Tackle-IRS Interface
+=========================
+
+1. Overview
+===========
+
+Tackle-IRS decodes interleaved Reed–Solomon frames over GF(2^8) at 16 symbols
+per clock and encodes them on a separate pair of streams. A frame has ``l``
+rows (1 to 8) of a shortened length ``N`` (32 to 255). Row ``r`` is a codeword
+of the code whose syndromes are ``c(alpha^j)`` for ``j = K_r`` to ``N-1``, so
+its generator is the product of ``(x - alpha^j)`` over the same ``j``. The
+decoder finds one error locator for all rows of a frame, so a frame whose
+errors share their columns is corrected up to the profile's radius cap, which
+can exceed half the minimum distance of the rows.
+
+The block has one clock, ``clk_i`` (425 MHz), and one active-low asynchronous
+reset, ``rst_ni``.
+
+2. Ports
+========
+
+The ports of ``tk_irs_top`` are listed in the next table. Every stream follows
+AXI4-Stream rules: a transfer happens on a rising edge where ``tvalid`` and
+``tready`` are both high, and a source holds ``tvalid`` and its payload until
+the transfer.
+
+=====================  =====  ======  ===============================================
+Port                   Dir    Width   Description
+=====================  =====  ======  ===============================================
+clk_i                  in     1       clock
+rst_ni                 in     1       asynchronous reset, active low
+dec_in_tvalid_i        in     1       decoder ingress valid
+dec_in_tready_o        out    1       decoder ingress ready
+dec_in_tdata_i         in     128     16 received symbols
+dec_in_tuser_i         in     20      erasure flags and profile (Section 3.2)
+dec_in_tlast_i         in     1       last beat of a frame
+dec_out_tvalid_o       out    1       decoder egress valid
+dec_out_tready_i       in     1       decoder egress ready
+dec_out_tdata_o        out    128     16 information symbols
+dec_out_tuser_o        out    17      erasure flags and mark (Section 3.3)
+dec_out_tlast_o        out    1       last beat of a frame
+sts_tvalid_o           out    1       status record valid
+sts_tready_i           in     1       status record ready
+sts_tdata_o            out    64      status record (Section 5)
+apb_psel_i             in     1       APB select
+apb_penable_i          in     1       APB enable
+apb_pwrite_i           in     1       APB write
+apb_paddr_i            in     12      APB byte address
+apb_pwdata_i           in     32      APB write data
+apb_pstrb_i            in     4       APB write strobes (ignored, full words)
+apb_pprot_i            in     3       APB protection (ignored)
+apb_pready_o           out    1       APB ready
+apb_prdata_o           out    32      APB read data
+apb_pslverr_o          out    1       APB error, always 0
+irq_o                  out    1       level interrupt, active high
+enc_in_tvalid_i        in     1       encoder ingress valid
+enc_in_tready_o        out    1       encoder ingress ready
+enc_in_tdata_i         in     128     16 information symbols
+enc_in_tuser_i         in     4       profile number, sampled on the first beat
+enc_in_tlast_i         in     1       last beat of an encoder frame
+enc_out_tvalid_o       out    1       encoder egress valid
+enc_out_tready_i       in     1       encoder egress ready
+enc_out_tdata_o        out    128     16 code symbols in the decoder ingress format
+enc_out_tlast_o        out    1       last beat of an encoded frame
+=====================  =====  ======  ===============================================
+
+3. Streams
+==========
+
+3.1 Symbol order
+----------------
+
+Lane ``k`` of a beat is ``tdata[8k+7:8k]``, and lane 0 holds the earliest
+symbol. Column ``c`` holds coefficient ``c`` of every row, and columns are sent
+from ``c = N-1`` down to ``c = 0``. Row ``r`` (numbered from 0) of column ``c``
+is therefore stream symbol ``s = (N-1-c)*l + r``, carried in beat ``s / 16``,
+lane ``s mod 16``. A frame starts on a beat boundary and takes
+``ceil(l*N/16)`` beats. The unused lanes of its last beat are padding, and
+their content is ignored.
+
+Row ``r`` carries its information symbols in its first ``K_r`` columns in
+stream order (``c = N-1`` down to ``c = N-K_r``), and its parity in the last
+``N-K_r`` columns.
+
+3.2 Decoder ingress
+-------------------
+
+The decoder ingress tuser is laid out as in the next table.
+
+========  ========  ==========================================================
+Bits      Name      Description
+========  ========  ==========================================================
+15:0      ERASE     erasure flag of lane k in bit k
+19:16     PROFILE   profile number, sampled on the first beat of a frame only
+========  ========  ==========================================================
+
+A frame ends at the beat with ``tlast``. Its length is checked against the
+``ceil(l*N/16)`` beats of its profile.
+
+* A frame whose profile is not committed is a profile error. Its beats up to
+  ``tlast`` are accepted and discarded.
+* A frame whose ``tlast`` comes before the expected beat count is short.
+* A frame without ``tlast`` on its expected last beat is long. Its remaining
+  beats up to ``tlast`` are accepted and discarded.
+
+Short, long and profile-error frames produce a status record and no egress
+data, and are never decoded.
+
+``dec_in_tready_o`` is low while no frame-store slot is free at the first beat
+of a frame. Within a frame it stays high, so a frame is accepted at one beat
+per clock whenever the source offers it.
+
+3.3 Decoder egress
+------------------
+
+The decoder egress carries information symbols only. Every parity symbol is
+removed, and the remaining symbols are packed 16 to a beat in stream order,
+with zero padding in the unused lanes of the last beat. A frame whose rows all
+have dimension ``K`` therefore produces ``ceil(l*K/16)`` beats, and these are
+the first ``l*K`` symbols of the corrected stream. ``tlast`` marks the last
+beat of a frame. The tuser is laid out as in the next table.
+
+========  ========  ==========================================================
+Bits      Name      Description
+========  ========  ==========================================================
+15:0      ERASE     received erasure flag of the symbol in lane k, for a failed
+                    frame forwarded under the raw or marked policy, else 0
+16        MARK      1 on every beat of a failed frame under the marked policy
+========  ========  ==========================================================
+
+3.4 Status stream
+-----------------
+
+Every frame accepted at the decoder ingress produces exactly one status
+record, in arrival order, whether or not it produces data. The record of a
+frame is offered no later than the first data beat of the same frame. The
+records wait in a FIFO of 16 entries. The egress stops sending data only while
+that FIFO is full, so the data and status streams may be accepted in any
+relative order, and either stream can be held off for any time without loss.
+
+3.5 Encoder streams
+-------------------
+
+The encoder takes information symbols in the decoder egress format and
+returns complete frames in the decoder ingress format, with ``tuser`` bits
+3:0 of the first beat naming the profile. In a build without the encoder, and
+until the encoder is built, ``enc_in_tready_o`` and ``enc_out_tvalid_o`` are
+held low.
+
+4. Outcomes and Failure Policy
+==============================
+
+Every frame ends in exactly one of the outcomes in the next table.
+
+=========  ===========  ========================================================
+Code       Outcome      Condition and egress data
+=========  ===========  ========================================================
+0          clean        every syndrome is zero, information symbols as received
+1          corrected    every validity check passes, corrected information
+2          failed       a validity check fails, data by failure policy
+3          short        ``tlast`` before the expected beat count, no data
+4          long         no ``tlast`` on the expected last beat, no data
+5          profile      profile not committed, no data
+=========  ===========  ========================================================
+
+A failed frame is forwarded according to its profile's policy, as listed in
+the next table.
+
+======  ==============  ========================================================
+Code    Policy          Egress data of a failed frame
+======  ==============  ========================================================
+0       forward raw     information symbols as received, received erasure flags
+1       forward marked  as forward raw, with MARK set on every beat
+2       drop            no beats
+======  ==============  ========================================================
+
+The failure causes are listed in the next table. When more than one check
+fails, the record carries the first in this table.
+
+=====  ==========  =============================================================
+Code   Cause       Condition
+=====  ==========  =============================================================
+0      none        not a failed frame
+1      capacity    the locator length would pass 32
+2      radius      ``L`` exceeds the profile's radius cap
+3      equations   the sum over rows of ``max(0, len_r - L)`` is below ``L``
+4      degree      the degree of the locator is not ``L``
+5      beyond      the locator has a root at a column from ``N`` to 254
+6      roots       the number of roots among columns 0 to ``N-1`` is not ``L``
+7      errata      in some row, erasures plus located columns not erased there
+                   exceed ``N - K_r``
+8      zero        a located column has value zero in every row where it is
+                   not erased
+9      overflow    a row has more erasures than ``N - K_r``
+=====  ==========  =============================================================
+
+5. Status Record
+================
+
+The 64-bit status record is laid out as in the next table. Reserved bits are 0.
+
+========  ===========  ===========================================================
+Bits      Field        Description
+========  ===========  ===========================================================
+15:0      SEQ          frame sequence number at the decoder ingress, from 0 after
+                       reset, wrapping at 2^16
+19:16     PROFILE      profile number sampled on the first beat
+22:20     OUTCOME      outcome code (Section 4)
+23        reserved
+27:24     CAUSE        failure cause code (Section 4)
+33:28     T            locator length ``L`` of a corrected or failed frame
+                       (33 for capacity), 0 otherwise
+35:34     reserved
+44:36     ERASURES     erasure flags counted by the decoder (Section 8)
+47:45     reserved
+56:48     CORRECTED    symbols changed by the correction, parity included
+63:57     reserved
+========  ===========  ===========================================================
+
+6. Reset
+========
+
+``rst_ni`` resets every register of the block, the committed profiles
+included, so after reset no profile is committed. Its assertion takes effect
+at once. Its release is synchronized, and the block leaves reset on the second
+rising edge of ``clk_i`` after ``rst_ni`` rises. While in reset,
+``dec_in_tready_o``, ``enc_in_tready_o``, ``apb_pready_o``, every ``tvalid``
+output and ``irq_o`` are low, so no port accepts or offers a transfer. A
+frame in flight when reset is asserted is lost, without a status record, and
+the sequence number starts again from 0.
+
+7. Registers
+============
+
+7.1 Access
+----------
+
+The registers are 32 bits wide at word addresses. An access takes the APB
+setup and access phases, and ``apb_pready_o`` is high in the access phase
+except for a write to COMMIT while a commit is running, which waits for it.
+Reads of unmapped addresses return 0, writes to them and to read-only
+registers are ignored, and ``apb_pslverr_o`` is always 0.
+
+7.2 Map
+-------
+
+The register map is listed in the next table.
+
+=============  ===============  ======  =========  ================================
+Offset         Name             Access  Reset      Description
+=============  ===============  ======  =========  ================================
+0x000          ID               RO      0x54495253 block identifier
+0x004          BUILD            RO      see 7.3    build options
+0x008          CTRL             RW      0x0        control
+0x00C          STATUS           RO      0x0        commit state
+0x010          IRQ_STATUS       W1C     0x0        interrupt status
+0x014          IRQ_ENABLE       RW      0x0        interrupt enable
+0x020          STAGE_CFG        RW      0x0        staged profile configuration
+0x024          STAGE_DIM0       RW      0x0        staged K of rows 0 to 3
+0x028          STAGE_DIM1       RW      0x0        staged K of rows 4 to 7
+0x02C          COMMIT           WO      --         commit the staged profile
+0x100+16p      PROF_CFG(p)      RO      0x0        committed profile p, p = 0 to 15
+0x104+16p      PROF_DIM0(p)     RO      0x0        committed K of rows 0 to 3
+0x108+16p      PROF_DIM1(p)     RO      0x0        committed K of rows 4 to 7
+0x200..0x3FC   statistics       RO      0x0        counters (Section 7.6)
+=============  ===============  ======  =========  ================================
+
+7.3 Identification and control
+------------------------------
+
+The fields of BUILD, CTRL and STATUS are listed in the next table.
+
+=========  ======  =============  ==========================================
+Register   Bits    Field          Description
+=========  ======  =============  ==========================================
+BUILD      0       ENCODER_EN     1 when the encoder is built
+BUILD      1       ERASURE_EN     1 when erasure decoding is built
+BUILD      7:4     ENGINES        number of synthesis engines
+BUILD      15:8    FIELD_POLY     field polynomial bits 7:0 (bit 8 is 1)
+BUILD      31:16   VERSION        0x0100
+CTRL       0       STATS_CLEAR    write 1 to clear every counter, reads 0
+STATUS     0       COMMIT_BUSY    a commit is running
+STATUS     1       REFUSED        the last commit was refused
+STATUS     7:4     REASON         reason of the last refusal (Section 7.5)
+=========  ======  =============  ==========================================
+
+7.4 Interrupts
+--------------
+
+``irq_o`` is the OR of the bits set in both IRQ_STATUS and IRQ_ENABLE. A bit
+of IRQ_STATUS is set by its event and cleared by writing 1 to it. An event in
+the same clock as the write that clears its bit leaves the bit set. The bits
+are listed in the next table.
+
+====  ===========  ============================================================
+Bit   Name         Event
+====  ===========  ============================================================
+0     DEC_FAIL     a frame ends with outcome failed
+1     LEN_ERR      a frame ends with outcome short or long
+2     PROF_ERR     a frame ends with outcome profile
+3     REFUSED      a commit is refused
+4     ENC_LEN_ERR  an encoder frame has the wrong length
+5     SATURATED    a statistics counter reaches its maximum
+====  ===========  ============================================================
+
+7.5 Profiles
+------------
+
+Software writes a profile into STAGE_CFG, STAGE_DIM0 and STAGE_DIM1 and
+commits it by writing the profile number to COMMIT. The fields of STAGE_CFG
+and PROF_CFG are listed in the next table. STAGE_DIMn and PROF_DIMn hold K of
+row ``4n + i`` in bits ``8i+7:8i``.
+
+======  ===========  ==============================================================
+Bits    Field        Description
+======  ===========  ==============================================================
+3:0     ROWS         l, 1 to 8
+15:8    LENGTH       N, 32 to 255
+21:16   CAP          radius cap, the largest locator length declared a success
+24      ERASURE_EN   1 to decode erasure flags (reads 0 in a build without them)
+26:25   POLICY       failure policy (Section 4)
+31      VALID        PROF_CFG only: the profile is committed
+======  ===========  ==============================================================
+
+A commit copies the staging registers and checks them. It is refused, and
+leaves the committed entry unchanged, when any check of the next table fails.
+Only rows below ``l`` are checked, and the K of other rows is stored as
+written. A refusal sets STATUS.REFUSED, STATUS.REASON and IRQ_STATUS.REFUSED.
+
+======  =========================================================================
+Reason  Check that failed
+======  =========================================================================
+1       ROWS is 0 or above 8
+2       LENGTH is below 32
+3       some K is 0, or not below N
+4       some ``N - K`` is above 32
+5       ``CAP * (l + 1)`` exceeds the sum of ``N - K`` over the rows
+6       CAP exceeds ``N - max K``
+7       POLICY is 3
+======  =========================================================================
+
+A committed profile is taken over by the decoder in one clock. A frame
+captures its profile entry with its first beat, and keeps it to the end. A
+frame whose first beat is accepted in the same clock as a commit to its
+profile takes the old entry, and a frame starting later takes the new one. A
+write to COMMIT while a commit is running waits, so two commits always take
+effect in the order of their writes. Reads and staging writes proceed during
+a commit, which has already copied the staging registers.
+
+7.6 Statistics
+--------------
+
+The statistics counters are 32 bits wide and saturate. They are listed in the
+next table. A clear (CTRL.STATS_CLEAR) in the same clock as an increment
+leaves the counter at 0.
+
+=============  =====================  =============================================
+Offset         Name                   Counts
+=============  =====================  =============================================
+0x200          FRAMES_CLEAN           frames with outcome clean
+0x204          FRAMES_CORRECTED       frames with outcome corrected
+0x208          FRAMES_FAILED          frames with outcome failed
+0x20C          FRAMES_SHORT           frames with outcome short
+0x210          FRAMES_LONG            frames with outcome long
+0x214          FRAMES_PROFILE         frames with outcome profile
+0x218          SYMBOLS_CORRECTED      sum of CORRECTED over status records
+0x21C          ERASURES               sum of ERASURES over status records
+0x220          ENC_FRAMES             encoder frames completed
+0x224          ENC_LEN_ERR            encoder frames with the wrong length
+0x240+4c       FAIL_CAUSE(c)          failed frames with cause c, c = 1 to 9
+0x280+4t       HIST_T(t)              corrected frames with T = t, t = 0 to 32
+=============  =====================  =============================================
+
+8. Erasures
+===========
+
+When the build and the profile enable erasures, a flagged symbol of a row is
+treated as an erasure of its column in that row. Flags in padding lanes are
+ignored. A row with more than ``N - K_r`` erasures fails the frame with cause
+overflow.

@@ -1,0 +1,198 @@
+// =============================================================================
+// tk_pkg.sv : widths, descriptors and outcome codes
+// =============================================================================
+package tk_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SYM_W        = 8;
+  localparam int unsigned LANES        = 16;
+  localparam int unsigned DATA_W       = LANES * SYM_W;
+  localparam int unsigned MAX_ROWS     = 8;
+  localparam int unsigned MAX_PARITY   = 32;
+  localparam int unsigned TAPS         = MAX_PARITY + 1;
+  localparam int unsigned SLOTS        = 8;
+  localparam int unsigned NUM_PROFILES = 16;
+  localparam int unsigned MIN_LENGTH   = 32;
+  localparam int unsigned MAX_LENGTH   = 255;
+  localparam int unsigned MAX_BEATS    = 128;
+  localparam int unsigned MAX_STEPS    = MAX_ROWS * MAX_PARITY;
+  localparam int unsigned STATUS_DEPTH = 16;
+
+  localparam int unsigned ROW_W   = 3;
+  localparam int unsigned ROWS_W  = 4;
+  localparam int unsigned COL_W   = 8;
+  localparam int unsigned LEN_W   = 6;
+  localparam int unsigned BEAT_W  = 7;
+  localparam int unsigned BEATS_W = 8;
+  localparam int unsigned SLOT_W  = 3;
+  localparam int unsigned PROF_W  = 4;
+  localparam int unsigned SEQ_W   = 16;
+  localparam int unsigned CNT9_W  = 9;
+
+  // ---------------------------------------------------------------------------
+  // Symbols and polynomials
+  // ---------------------------------------------------------------------------
+  typedef logic [SYM_W-1:0] sym_t;
+  typedef sym_t [MAX_PARITY-1:0] syn_word_t;
+  typedef sym_t [TAPS-1:0] poly_t;
+  typedef logic [COL_W-1:0] col_t;
+
+  // ---------------------------------------------------------------------------
+  // Profiles
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    POLICY_RAW    = 2'd0,
+    POLICY_MARKED = 2'd1,
+    POLICY_DROP   = 2'd2,
+    POLICY_BAD    = 2'd3
+  } policy_e;
+
+  typedef struct packed {
+    logic [MAX_ROWS-1:0][COL_W-1:0] dim;
+    policy_e                        policy;
+    logic                           erasure_en;
+    logic [LEN_W-1:0]               cap;
+    logic [COL_W-1:0]               length;
+    logic [ROWS_W-1:0]              rows;
+  } profile_t;
+
+  // ---------------------------------------------------------------------------
+  // Frame descriptors
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    ING_OK      = 2'd0,
+    ING_SHORT   = 2'd1,
+    ING_LONG    = 2'd2,
+    ING_PROFILE = 2'd3
+  } ingress_e;
+
+  typedef struct packed {
+    profile_t           prof;
+    logic [PROF_W-1:0]  profile_id;
+    logic [SEQ_W-1:0]   seq;
+    ingress_e           verdict;
+    logic [SLOT_W-1:0]  slot;
+  } frame_desc_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic [ROW_W-1:0] row;
+    col_t             col;
+  } lane_t;
+
+  typedef struct packed {
+    logic [CNT9_W-1:0]              erasures;
+    logic [MAX_ROWS-1:0][LEN_W-1:0] erased;
+    logic                           overflow;
+    logic                           fast;
+    frame_desc_t                    desc;
+  } syn_desc_t;
+
+  // ---------------------------------------------------------------------------
+  // Engine
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [MAX_ROWS-1:0][LEN_W-1:0] seq_len;
+    logic [ROWS_W-1:0]              rows;
+    logic [SLOT_W-1:0]              slot;
+  } engine_job_t;
+
+  typedef struct packed {
+    poly_t             lambda;
+    logic [LEN_W-1:0]  len;
+    logic              capacity;
+    logic [SLOT_W-1:0] slot;
+  } engine_result_t;
+
+  // ---------------------------------------------------------------------------
+  // Outcomes
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    OUT_CLEAN     = 3'd0,
+    OUT_CORRECTED = 3'd1,
+    OUT_FAILED    = 3'd2,
+    OUT_SHORT     = 3'd3,
+    OUT_LONG      = 3'd4,
+    OUT_PROFILE   = 3'd5
+  } outcome_e;
+
+  typedef enum logic [3:0] {
+    CAUSE_NONE     = 4'd0,
+    CAUSE_CAPACITY = 4'd1,
+    CAUSE_RADIUS   = 4'd2,
+    CAUSE_EQUATION = 4'd3,
+    CAUSE_DEGREE   = 4'd4,
+    CAUSE_BEYOND   = 4'd5,
+    CAUSE_ROOTS    = 4'd6,
+    CAUSE_ERRATA   = 4'd7,
+    CAUSE_ZERO     = 4'd8,
+    CAUSE_OVERFLOW = 4'd9
+  } cause_e;
+
+  // ---------------------------------------------------------------------------
+  // Root search and evaluation
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic              decode;
+    logic              capacity;
+    logic [LEN_W-1:0]  len;
+    poly_t             lambda;
+    syn_desc_t         sd;
+  } locate_job_t;
+
+  typedef struct packed {
+    col_t [MAX_PARITY-1:0] cols;
+    logic [LEN_W-1:0]      found;
+    cause_e                cause;
+    logic                  decode;
+    logic [LEN_W-1:0]      len;
+    poly_t                 lambda;
+    syn_desc_t             sd;
+  } eval_job_t;
+
+  typedef struct packed {
+    sym_t [MAX_ROWS-1:0] value;
+    col_t                col;
+  } fix_t;
+
+  typedef struct packed {
+    fix_t [MAX_PARITY-1:0] fixes;
+    logic [LEN_W-1:0]      count;
+    logic [CNT9_W-1:0]     corrected;
+    logic [LEN_W-1:0]      t;
+    cause_e                cause;
+    outcome_e              outcome;
+    syn_desc_t             sd;
+  } verdict_t;
+
+  // ---------------------------------------------------------------------------
+  // Status record
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [6:0]        reserved3;
+    logic [CNT9_W-1:0] corrected;
+    logic [2:0]        reserved2;
+    logic [CNT9_W-1:0] erasures;
+    logic [1:0]        reserved1;
+    logic [LEN_W-1:0]  t;
+    cause_e            cause;
+    logic              reserved0;
+    outcome_e          outcome;
+    logic [PROF_W-1:0] profile;
+    logic [SEQ_W-1:0]  seq;
+  } status_t;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  // Beats of a frame: ceil(rows * length / 16)
+  function automatic logic [BEATS_W-1:0] frame_beats(input logic [ROWS_W-1:0] rows,
+                                                     input logic [COL_W-1:0] length);
+    logic [11:0] symbols;
+    symbols = 12'(rows) * 12'(length);
+    return BEATS_W'((symbols + 12'd15) >> 4);
+  endfunction
+
+endpackage
