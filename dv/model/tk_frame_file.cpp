@@ -1,0 +1,93 @@
+// =============================================================================
+// tk_frame_file.cpp : reader for generated frame files
+// =============================================================================
+#include "tk_frame_file.h"
+
+#include <fstream>
+#include <sstream>
+#include <stdexcept>
+
+namespace tkm {
+
+namespace {
+
+std::vector<uint8_t> parse_hex(const std::string& text, int length) {
+  if (static_cast<int>(text.size()) != 2 * length) throw std::runtime_error("bad row width");
+  std::vector<uint8_t> out(length);
+  for (int i = 0; i < length; i++) {
+    out[i] = static_cast<uint8_t>(std::stoi(text.substr(2 * i, 2), nullptr, 16));
+  }
+  return out;
+}
+
+}  // namespace
+
+std::vector<FileFrame> read_frame_file(const std::string& path) {
+  std::ifstream in(path);
+  if (!in) throw std::runtime_error("cannot open " + path);
+  std::vector<FileFrame> frames;
+  FileFrame* cur = nullptr;
+  std::string line;
+  int line_no = 0;
+  while (std::getline(in, line)) {
+    line_no++;
+    std::istringstream ss(line);
+    std::string key;
+    if (!(ss >> key)) continue;
+    try {
+      if (key == "frame") {
+        frames.emplace_back();
+        cur = &frames.back();
+        std::string word;
+        ss >> cur->index >> word >> cur->rows >> word >> cur->length >> word;
+        int k;
+        while (ss >> k) cur->dims.push_back(k);
+        if (static_cast<int>(cur->dims.size()) != cur->rows) throw std::runtime_error("dims");
+        cur->cw.assign(cur->rows, {});
+        cur->rx.assign(cur->rows, {});
+        cur->dec.assign(cur->rows, {});
+        cur->dec_ok.assign(cur->rows, -1);
+        continue;
+      }
+      if (!cur) throw std::runtime_error("line outside a frame");
+      if (key == "cw" || key == "rx") {
+        int r;
+        std::string hex;
+        ss >> r >> hex;
+        auto& dst = key == "cw" ? cur->cw : cur->rx;
+        dst.at(r) = parse_hex(hex, cur->length);
+      } else if (key == "err") {
+        std::string list;
+        ss >> list;
+        if (list != "-") {
+          std::istringstream cols(list);
+          std::string item;
+          while (std::getline(cols, item, ',')) cur->err.push_back(std::stoi(item));
+        }
+      } else if (key == "dec") {
+        int r;
+        std::string verdict;
+        ss >> r >> verdict;
+        cur->dec_ok.at(r) = verdict == "ok";
+        if (verdict == "ok") {
+          std::string hex;
+          ss >> hex;
+          cur->dec.at(r) = parse_hex(hex, cur->length);
+        }
+      } else if (key == "end") {
+        for (int r = 0; r < cur->rows; r++) {
+          if (cur->cw[r].empty() || cur->rx[r].empty()) throw std::runtime_error("missing row");
+        }
+        cur = nullptr;
+      } else {
+        throw std::runtime_error("unknown key " + key);
+      }
+    } catch (const std::exception& e) {
+      throw std::runtime_error(path + ":" + std::to_string(line_no) + ": " + e.what());
+    }
+  }
+  if (cur) throw std::runtime_error(path + ": frame without end");
+  return frames;
+}
+
+}  // namespace tkm

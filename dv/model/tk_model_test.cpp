@@ -1,0 +1,630 @@
+// =============================================================================
+// tk_model_test.cpp : self-tests of the reference model
+// =============================================================================
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <exception>
+#include <random>
+#include <string>
+
+#include "tk_frame_file.h"
+#include "tk_model.h"
+
+namespace {
+
+using Rows = std::vector<std::vector<uint8_t>>;
+
+int g_failures = 0;
+std::string g_first_failure;
+
+void fail(const std::string& what) {
+  if (g_failures < 20) std::printf("error: %s\n", what.c_str());
+  if (g_failures == 0) g_first_failure = what;
+  g_failures++;
+}
+
+#define CHECK(cond, what)  \
+  do {                     \
+    if (!(cond)) fail(what); \
+  } while (0)
+
+std::mt19937_64 rng(12345);
+
+int uniform(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); }
+uint8_t any_symbol() { return static_cast<uint8_t>(uniform(0, 255)); }
+uint8_t nonzero_symbol() { return static_cast<uint8_t>(uniform(1, 255)); }
+
+std::vector<int> distinct_columns(int count, int lo, int hi) {
+  std::vector<int> all;
+  for (int c = lo; c <= hi; c++) all.push_back(c);
+  std::shuffle(all.begin(), all.end(), rng);
+  all.resize(count);
+  std::sort(all.rbegin(), all.rend());
+  return all;
+}
+
+// Syndromes of a sparse error at the given columns
+std::vector<uint8_t> error_syndromes(const std::vector<int>& cols, const std::vector<uint8_t>& vals,
+                                     int K, int len) {
+  std::vector<uint8_t> syn(len, 0);
+  for (int i = 0; i < len; i++) {
+    for (size_t j = 0; j < cols.size(); j++) {
+      syn[i] ^= tkm::gf_mul(vals[j], tkm::gf_alpha_pow(cols[j] * (K + i)));
+    }
+  }
+  return syn;
+}
+
+// =============================================================================
+// Field
+// =============================================================================
+void test_field() {
+  for (int a = 0; a < 256; a++) {
+    for (int b = 0; b < 256; b++) {
+      unsigned p = 0;
+      for (int i = 0; i < 8; i++) {
+        if (b & (1 << i)) p ^= static_cast<unsigned>(a) << i;
+      }
+      for (int i = 14; i >= 8; i--) {
+        if (p & (1u << i)) p ^= 0x11du << (i - 8);
+      }
+      CHECK(tkm::gf_mul(a, b) == p, "gf_mul");
+    }
+    if (a) CHECK(tkm::gf_mul(a, tkm::gf_inv(a)) == 1, "gf_inv");
+  }
+  CHECK(tkm::gf_alpha_pow(1) == 2 && tkm::gf_alpha_pow(255) == 1 && tkm::gf_alpha_pow(-1) == 0x8e,
+        "gf_alpha_pow");
+}
+
+// =============================================================================
+// Synthesis against the exhaustive solver
+// =============================================================================
+int g_synth_cases = 0;
+
+void check_synthesis(const Rows& seqs, const std::string& label) {
+  g_synth_cases++;
+  tkm::SynthResult res = tkm::synthesize(seqs);
+  std::vector<uint8_t> exact_lambda;
+  const int exact = tkm::shortest_lfsr_exhaustive(seqs, &exact_lambda);
+  CHECK(!res.capacity, label + ": capacity");
+  CHECK(tkm::generates(res.lambda, res.L, seqs), label + ": lambda does not generate");
+  CHECK(tkm::generates(exact_lambda, exact, seqs), label + ": exhaustive lambda does not generate");
+  if (res.L != exact) {
+    fail(label + ": L " + std::to_string(res.L) + " exhaustive " + std::to_string(exact));
+  }
+
+  // Every row order within a time step for up to 5 rows, a sample above
+  std::vector<int> order(seqs.size());
+  for (size_t r = 0; r < order.size(); r++) order[r] = static_cast<int>(r);
+  if (order.size() <= 5) {
+    while (std::next_permutation(order.begin(), order.end())) {
+      tkm::SynthResult other = tkm::synthesize_order(seqs, order);
+      CHECK(other.L == exact && tkm::generates(other.lambda, other.L, seqs),
+            label + ": row order changes the result");
+    }
+  } else {
+    for (int k = 0; k < 6; k++) {
+      std::shuffle(order.begin(), order.end(), rng);
+      tkm::SynthResult other = tkm::synthesize_order(seqs, order);
+      CHECK(other.L == exact && tkm::generates(other.lambda, other.L, seqs),
+            label + ": row order changes the result");
+    }
+  }
+}
+
+void test_synthesis() {
+  // Random symbols, equal and unequal lengths
+  for (int iter = 0; iter < 300; iter++) {
+    const int l = uniform(1, 8);
+    const bool equal = iter % 2 == 0;
+    const int common = uniform(0, 32);
+    Rows seqs(l);
+    for (auto& s : seqs) {
+      s.resize(equal ? common : uniform(0, 32));
+      for (auto& v : s) v = any_symbol();
+    }
+    check_synthesis(seqs, "random " + std::to_string(iter));
+  }
+
+  // Error-pattern syndromes, shared columns, unequal parity
+  for (int iter = 0; iter < 600; iter++) {
+    const int l = uniform(1, 8);
+    const int n = uniform(32, 255);
+    std::vector<int> dims(l);
+    int max_parity = 0;
+    for (int r = 0; r < l; r++) {
+      dims[r] = n - uniform(1, std::min(32, n - 1));
+      max_parity = std::max(max_parity, n - dims[r]);
+    }
+    const int t = uniform(1, std::min(n, 34));
+    std::vector<int> cols = distinct_columns(t, 0, n - 1);
+    Rows seqs(l);
+    for (int r = 0; r < l; r++) {
+      std::vector<uint8_t> vals(t);
+      const int mode = uniform(0, 3);
+      for (int j = 0; j < t; j++) {
+        vals[j] = mode == 0 ? 0 : (mode == 1 && j % 2) ? 0 : nonzero_symbol();
+      }
+      seqs[r] = error_syndromes(cols, vals, dims[r], n - dims[r]);
+    }
+    check_synthesis(seqs, "errors " + std::to_string(iter));
+  }
+
+  // Zero-length rows, single-error sequences, sparse sequences
+  for (int iter = 0; iter < 200; iter++) {
+    const int l = uniform(2, 8);
+    Rows seqs(l);
+    for (int r = 0; r < l; r++) {
+      const int kind = uniform(0, 3);
+      const int len = kind == 0 ? 0 : uniform(1, 32);
+      seqs[r].resize(len);
+      if (kind == 1) {
+        const uint8_t x = nonzero_symbol();
+        uint8_t v = nonzero_symbol();
+        for (auto& s : seqs[r]) {
+          s = v;
+          v = tkm::gf_mul(v, x);
+        }
+      } else if (kind == 2) {
+        for (auto& s : seqs[r]) s = uniform(0, 5) == 0 ? nonzero_symbol() : 0;
+      } else if (kind == 3) {
+        for (auto& s : seqs[r]) s = any_symbol();
+      }
+    }
+    check_synthesis(seqs, "structured " + std::to_string(iter));
+  }
+
+  // Capacity needs a sequence longer than 32
+  Rows long_seq(1, std::vector<uint8_t>(40, 0));
+  long_seq[0][39] = 1;
+  tkm::SynthResult cap = tkm::synthesize(long_seq);
+  CHECK(cap.capacity && cap.L == tkm::kCapacityLen, "capacity flag");
+}
+
+// =============================================================================
+// Encoder, syndromes and error values
+// =============================================================================
+void test_code() {
+  for (int iter = 0; iter < 200; iter++) {
+    const int n = uniform(32, 255);
+    const int k = n - uniform(1, std::min(32, n - 1));
+    std::vector<uint8_t> info(k);
+    for (auto& v : info) v = any_symbol();
+    std::vector<uint8_t> row = tkm::encode(info, n, k);
+    bool zero = true;
+    for (uint8_t s : tkm::syndromes(row, k)) zero = zero && s == 0;
+    CHECK(zero, "encode: nonzero syndromes");
+    for (int i = 0; i < k; i++) CHECK(row[n - 1 - i] == info[i], "encode: not systematic");
+
+    // Forney on the true locator
+    const int t = uniform(1, (n - k));
+    std::vector<int> cols = distinct_columns(t, 0, n - 1);
+    std::vector<uint8_t> vals(t);
+    for (auto& v : vals) v = nonzero_symbol();
+    std::vector<uint8_t> rx = row;
+    for (int j = 0; j < t; j++) rx[cols[j]] ^= vals[j];
+    std::vector<uint8_t> syn = tkm::syndromes(rx, k);
+    CHECK(syn == error_syndromes(cols, vals, k, n - k), "syndromes of an error");
+    std::vector<uint8_t> lambda(1, 1);
+    for (int c : cols) {
+      std::vector<uint8_t> next(lambda.size() + 1, 0);
+      for (size_t i = 0; i < lambda.size(); i++) {
+        next[i] ^= lambda[i];
+        next[i + 1] ^= tkm::gf_mul(lambda[i], tkm::gf_alpha_pow(c));
+      }
+      lambda = next;
+    }
+    CHECK(tkm::error_values(syn, k, lambda, cols) == vals, "error_values");
+  }
+}
+
+// =============================================================================
+// Profiles
+// =============================================================================
+tkm::Profile make_profile(int rows, int length, std::vector<int> dims, int cap, int policy = 0) {
+  tkm::Profile p;
+  p.rows = rows;
+  p.length = length;
+  p.cap = cap;
+  p.policy = policy;
+  for (int r = 0; r < rows; r++) p.dim[r] = dims.size() == 1 ? dims[0] : dims[r];
+  return p;
+}
+
+void test_validate() {
+  CHECK(tkm::validate(make_profile(8, 255, {223}, 28)) == 0, "validate good");
+  CHECK(tkm::validate(make_profile(0, 255, {223}, 0)) == 1, "validate rows 0");
+  tkm::Profile nine = make_profile(8, 255, {223}, 0);
+  nine.rows = 9;
+  CHECK(tkm::validate(nine) == 1, "validate rows 9");
+  CHECK(tkm::validate(make_profile(1, 31, {20}, 1)) == 2, "validate length");
+  CHECK(tkm::validate(make_profile(2, 64, {40, 0}, 1)) == 3, "validate K 0");
+  CHECK(tkm::validate(make_profile(2, 64, {40, 64}, 1)) == 3, "validate K = N");
+  CHECK(tkm::validate(make_profile(1, 64, {31}, 1)) == 4, "validate parity");
+  CHECK(tkm::validate(make_profile(8, 255, {223}, 29)) == 5, "validate cap sum");
+  CHECK(tkm::validate(make_profile(8, 255, {223, 223, 223, 223, 223, 223, 223, 240}, 16)) == 6,
+        "validate cap max K");
+  CHECK(tkm::validate(make_profile(1, 255, {223}, 16, 3)) == 7, "validate policy");
+  tkm::Model m;
+  CHECK(m.commit(3, make_profile(1, 31, {20}, 1)) == 2 && !m.committed(3), "refused commit");
+  CHECK(m.commit(3, make_profile(1, 64, {40}, 12)) == 0 && m.committed(3), "accepted commit");
+}
+
+// =============================================================================
+// Frames through the model
+// =============================================================================
+struct FrameCase {
+  Rows code;
+  Rows rx;
+  std::vector<uint8_t> info_stream;
+};
+
+FrameCase make_frame(const tkm::Profile& p) {
+  FrameCase fc;
+  fc.code.resize(p.rows);
+  for (int r = 0; r < p.rows; r++) {
+    std::vector<uint8_t> info(p.dim[r]);
+    for (auto& v : info) v = any_symbol();
+    fc.code[r] = tkm::encode(info, p.length, p.dim[r]);
+  }
+  for (int c = p.length - 1; c >= 0; c--) {
+    for (int r = 0; r < p.rows; r++) {
+      if (c >= p.length - p.dim[r]) fc.info_stream.push_back(fc.code[r][c]);
+    }
+  }
+  fc.rx = fc.code;
+  return fc;
+}
+
+std::vector<uint8_t> unpack_info(const tkm::FrameOut& out, size_t count) {
+  std::vector<uint8_t> v;
+  for (const auto& b : out.beats) {
+    for (int k = 0; k < tkm::kLanes; k++) v.push_back(b.data[k]);
+  }
+  if (v.size() >= count) {
+    for (size_t i = count; i < v.size(); i++) {
+      if (v[i]) return {};
+    }
+    v.resize(count);
+  }
+  return v;
+}
+
+// Runs one frame and checks outcome and, for successes, the data
+tkm::Status run_frame(tkm::Model& m, int id, const FrameCase& fc, const std::string& label,
+                      int want_outcome, int want_cause = -1) {
+  const tkm::Profile& p = m.profile(id);
+  const int seq = m.next_seq();
+  tkm::FrameOut out = m.frame(tkm::to_beats(fc.rx, id));
+  tkm::Status st = tkm::unpack_status(out.status);
+  CHECK(st.seq == seq && st.profile == id, label + ": seq or profile");
+  if (st.outcome != want_outcome) {
+    fail(label + ": outcome " + std::to_string(st.outcome) + " want " +
+         std::to_string(want_outcome) + " cause " + std::to_string(st.cause));
+    return st;
+  }
+  if (want_cause >= 0) {
+    CHECK(st.cause == want_cause, label + ": cause " + std::to_string(st.cause));
+  }
+  if (st.outcome == tkm::kOutClean || st.outcome == tkm::kOutCorrected) {
+    CHECK(unpack_info(out, fc.info_stream.size()) == fc.info_stream, label + ": data");
+    CHECK(!out.beats.empty() && out.beats.back().last, label + ": tlast");
+    int changed = 0;
+    for (int r = 0; r < p.rows; r++) {
+      for (int c = 0; c < p.length; c++) changed += fc.rx[r][c] != fc.code[r][c];
+    }
+    CHECK(st.corrected == changed, label + ": corrected count");
+  }
+  return st;
+}
+
+void add_errors(FrameCase& fc, const std::vector<int>& cols, const std::vector<int>& rows) {
+  for (int r : rows) {
+    for (int c : cols) fc.rx[r][c] ^= nonzero_symbol();
+  }
+}
+
+std::vector<int> all_rows(int l) {
+  std::vector<int> v(l);
+  for (int r = 0; r < l; r++) v[r] = r;
+  return v;
+}
+
+void test_frames() {
+  tkm::Model m;
+  struct Setup {
+    int id;
+    tkm::Profile p;
+  };
+  std::vector<Setup> setups = {
+      {0, make_profile(8, 255, {223}, 28)},
+      {1, make_profile(4, 255, {223}, 25)},
+      {2, make_profile(1, 255, {223}, 16)},
+      {3, make_profile(3, 100, {80, 70, 90}, 10)},
+      {4, make_profile(5, 37, {21}, 13)},
+      {5, make_profile(2, 255, {223}, 21)},
+      {6, make_profile(7, 200, {180, 170, 190, 175, 168, 185, 178}, 10)},
+  };
+  for (auto& s : setups) CHECK(m.commit(s.id, s.p) == 0, "commit setup " + std::to_string(s.id));
+
+  for (auto& s : setups) {
+    const tkm::Profile& p = s.p;
+    int tg = 32;
+    for (int r = 0; r < p.rows; r++) tg = std::min(tg, (p.length - p.dim[r]) / 2);
+    const std::string tag = "profile " + std::to_string(s.id);
+
+    for (int iter = 0; iter < 20; iter++) {
+      // Clean
+      FrameCase clean = make_frame(p);
+      run_frame(m, s.id, clean, tag + " clean", tkm::kOutClean);
+
+      // Up to t_g, in a random subset of rows
+      FrameCase low = make_frame(p);
+      const int t = uniform(1, tg);
+      std::vector<int> rows = all_rows(p.rows);
+      std::shuffle(rows.begin(), rows.end(), rng);
+      rows.resize(uniform(1, p.rows));
+      add_errors(low, distinct_columns(t, 0, p.length - 1), rows);
+      tkm::Status st = run_frame(m, s.id, low, tag + " t<=tg", tkm::kOutCorrected);
+      CHECK(st.t == t, tag + " t<=tg: T");
+
+      // Collaborative range, every row hit
+      if (p.cap > tg) {
+        FrameCase high = make_frame(p);
+        const int th = uniform(tg + 1, p.cap);
+        add_errors(high, distinct_columns(th, 0, p.length - 1), all_rows(p.rows));
+        tkm::Status sh = run_frame(m, s.id, high, tag + " tg<t<=cap", tkm::kOutCorrected);
+        CHECK(sh.t == th, tag + " tg<t<=cap: T");
+      }
+
+      // Above the radius cap
+      FrameCase over = make_frame(p);
+      add_errors(over, distinct_columns(std::min(p.length, p.cap + 1 + uniform(0, 4)), 0,
+                                        p.length - 1),
+                 all_rows(p.rows));
+      run_frame(m, s.id, over, tag + " t>cap", tkm::kOutFailed);
+    }
+  }
+
+  // Proportional errors in two rows beyond t_g
+  for (int iter = 0; iter < 50; iter++) {
+    FrameCase fc = make_frame(setups[5].p);
+    const int t = uniform(17, 21);
+    std::vector<int> cols = distinct_columns(t, 0, 254);
+    const uint8_t factor = nonzero_symbol();
+    for (int c : cols) {
+      const uint8_t v = nonzero_symbol();
+      fc.rx[0][c] ^= v;
+      fc.rx[1][c] ^= tkm::gf_mul(v, factor);
+    }
+    run_frame(m, 5, fc, "proportional", tkm::kOutFailed);
+  }
+
+  // A single error beyond a shortened N seen through a minimum-weight word:
+  // an error at column b >= N plus N-K errors below N forms a codeword of the
+  // length-255 code, so the frame looks like one error at b.
+  for (int iter = 0; iter < 20; iter++) {
+    const int n = 100;
+    const int k = 90;
+    const int extra = uniform(n, 254);
+    tkm::Profile p = make_profile(1, n, {k}, 5);
+    CHECK(m.commit(7, p) == 0, "commit beyond");
+    FrameCase fc = make_frame(p);
+    std::vector<int> inside = distinct_columns(n - k, 0, n - 1);
+    // Solve sum_c v_c alpha^(j c) = alpha^(j extra) for j = K .. N-1
+    Rows mat(n - k, std::vector<uint8_t>(n - k + 1));
+    for (int j = 0; j < n - k; j++) {
+      for (int i = 0; i < n - k; i++) mat[j][i] = tkm::gf_alpha_pow((k + j) * inside[i]);
+      mat[j][n - k] = tkm::gf_alpha_pow((k + j) * extra);
+    }
+    for (int col = 0; col < n - k; col++) {
+      int piv = col;
+      while (mat[piv][col] == 0) piv++;
+      std::swap(mat[piv], mat[col]);
+      const uint8_t inv = tkm::gf_inv(mat[col][col]);
+      for (auto& v : mat[col]) v = tkm::gf_mul(v, inv);
+      for (int i = 0; i < n - k; i++) {
+        if (i == col || !mat[i][col]) continue;
+        const uint8_t f = mat[i][col];
+        for (int q = 0; q <= n - k; q++) mat[i][q] ^= tkm::gf_mul(f, mat[col][q]);
+      }
+    }
+    for (int i = 0; i < n - k; i++) fc.rx[0][inside[i]] ^= mat[i][n - k];
+    tkm::Status st = run_frame(m, 7, fc, "beyond", tkm::kOutFailed, tkm::kCauseBeyond);
+    CHECK(st.t == 1, "beyond: T");
+  }
+
+  // Ingress verdicts and sequence numbers
+  FrameCase good = make_frame(setups[3].p);
+  std::vector<tkm::InBeat> beats = tkm::to_beats(good.rx, 3);
+  std::vector<tkm::InBeat> shortened(beats.begin(), beats.end() - 1);
+  shortened.back().last = true;
+  tkm::Status st = tkm::unpack_status(m.frame(shortened).status);
+  CHECK(st.outcome == tkm::kOutShort && st.cause == 0 && st.t == 0, "short frame");
+  std::vector<tkm::InBeat> longer = beats;
+  longer.back().last = false;
+  longer.push_back(beats.back());
+  tkm::FrameOut lo = m.frame(longer);
+  CHECK(tkm::unpack_status(lo.status).outcome == tkm::kOutLong && lo.beats.empty(), "long frame");
+  std::vector<tkm::InBeat> unknown = tkm::to_beats(good.rx, 12);
+  CHECK(tkm::unpack_status(m.frame(unknown).status).outcome == tkm::kOutProfile, "profile frame");
+  m.reset();
+  CHECK(tkm::unpack_status(m.frame(beats).status).outcome == tkm::kOutProfile, "reset drops profiles");
+  CHECK(m.next_seq() == 1, "seq after reset");
+
+  // Failure policies with erasure flags forwarded
+  for (int policy = 0; policy < 3; policy++) {
+    tkm::Profile p = make_profile(2, 64, {48}, 8, policy);
+    m.commit(9, p);
+    FrameCase fc = make_frame(p);
+    add_errors(fc, distinct_columns(20, 0, 63), all_rows(2));
+    Rows flags(2, std::vector<uint8_t>(64, 0));
+    flags[1][63] = 1;
+    flags[0][40] = 1;
+    tkm::FrameOut out = m.frame(tkm::to_beats(fc.rx, 9, &flags));
+    tkm::Status fs = tkm::unpack_status(out.status);
+    CHECK(fs.outcome == tkm::kOutFailed && fs.corrected == 0, "policy: failed");
+    if (policy == 2) {
+      CHECK(out.beats.empty(), "policy drop");
+      continue;
+    }
+    CHECK(out.beats.size() == 6, "policy beats");
+    // Row 1 column 63 is stream symbol 1; row 0 column 40 is symbol 46
+    CHECK(out.beats[0].flags == 0x2 && out.beats[2].flags == 0x4000, "policy flags");
+    bool marks = true;
+    for (const auto& b : out.beats) marks = marks && b.mark == (policy == 1);
+    CHECK(marks, "policy mark");
+    std::vector<uint8_t> raw;
+    for (int c = 63; c >= 16; c--) {
+      for (int r = 0; r < 2; r++) raw.push_back(fc.rx[r][c]);
+    }
+    CHECK(unpack_info(out, raw.size()) == raw, "policy raw data");
+  }
+}
+
+// =============================================================================
+// Generated frames
+// =============================================================================
+// Widest valid radius cap for a generated frame
+tkm::Profile file_profile(const tkm::FileFrame& f) {
+  tkm::Profile p;
+  p.rows = f.rows;
+  p.length = f.length;
+  int sum = 0;
+  int max_dim = 0;
+  for (int r = 0; r < f.rows; r++) {
+    p.dim[r] = f.dims[r];
+    sum += f.length - f.dims[r];
+    max_dim = std::max(max_dim, f.dims[r]);
+  }
+  p.cap = std::min(sum / (f.rows + 1), f.length - max_dim);
+  return p;
+}
+
+void test_generated(const std::string& path) {
+  std::vector<tkm::FileFrame> frames;
+  try {
+    frames = tkm::read_frame_file(path);
+  } catch (const std::exception& e) {
+    fail(e.what());
+    return;
+  }
+  CHECK(!frames.empty(), path + ": no frames");
+  std::printf("%s: %zu frames\n", path.c_str(), frames.size());
+  tkm::Model m;
+  for (const auto& f : frames) {
+    const std::string tag = path + " frame " + std::to_string(f.index);
+    tkm::Profile p = file_profile(f);
+    int tg = 32;
+    for (int r = 0; r < f.rows; r++) tg = std::min(tg, (f.length - f.dims[r]) / 2);
+    CHECK(m.commit(0, p) == 0, tag + ": profile");
+
+    for (int r = 0; r < f.rows; r++) {
+      bool zero = true;
+      for (uint8_t s : tkm::syndromes(f.cw[r], f.dims[r])) zero = zero && s == 0;
+      CHECK(zero, tag + ": galois codeword has syndromes");
+      std::vector<uint8_t> info;
+      for (int c = f.length - 1; c >= f.length - f.dims[r]; c--) info.push_back(f.cw[r][c]);
+      CHECK(tkm::encode(info, f.length, f.dims[r]) == f.cw[r], tag + ": encode differs");
+      std::vector<int> diff;
+      for (int c = f.length - 1; c >= 0; c--) {
+        if (f.cw[r][c] != f.rx[r][c]) diff.push_back(c);
+      }
+      for (int c : diff) {
+        CHECK(std::find(f.err.begin(), f.err.end(), c) != f.err.end(), tag + ": err list");
+      }
+    }
+
+    // Within t_g the model must agree with the single-row decodes
+    tkm::FrameOut out = m.frame(tkm::to_beats(f.rx, 0));
+    tkm::Status st = tkm::unpack_status(out.status);
+    const int t = static_cast<int>(f.err.size());
+    if (t <= tg) {
+      CHECK(st.outcome == (t ? tkm::kOutCorrected : tkm::kOutClean), tag + ": outcome");
+      for (int r = 0; r < f.rows; r++) {
+        if (f.dec_ok[r] >= 0) CHECK(f.dec_ok[r] == 1 && f.dec[r] == f.cw[r], tag + ": galois decode");
+      }
+      std::vector<uint8_t> info;
+      for (int c = f.length - 1; c >= 0; c--) {
+        for (int r = 0; r < f.rows; r++) {
+          if (c >= f.length - f.dims[r]) info.push_back(f.cw[r][c]);
+        }
+      }
+      CHECK(unpack_info(out, info.size()) == info, tag + ": corrected data");
+    } else if (t <= p.cap) {
+      // Every row is hit, so the collaborative decode must succeed
+      CHECK(st.outcome == tkm::kOutCorrected && st.t == t, tag + ": collaborative decode");
+      std::vector<uint8_t> info;
+      for (int c = f.length - 1; c >= 0; c--) {
+        for (int r = 0; r < f.rows; r++) {
+          if (c >= f.length - f.dims[r]) info.push_back(f.cw[r][c]);
+        }
+      }
+      CHECK(unpack_info(out, info.size()) == info, tag + ": collaborative data");
+    } else if (std::count(f.dec_ok.begin(), f.dec_ok.end(), 1) == f.rows) {
+      // Every single-row decode succeeded; the model's success must agree
+      if (st.outcome == tkm::kOutCorrected) {
+        std::vector<uint8_t> info;
+        for (int c = f.length - 1; c >= 0; c--) {
+          for (int r = 0; r < f.rows; r++) {
+            if (c >= f.length - f.dims[r]) info.push_back(f.dec[r][c]);
+          }
+        }
+        CHECK(unpack_info(out, info.size()) == info, tag + ": disagrees with galois");
+      }
+    }
+  }
+}
+
+}  // namespace
+
+// =============================================================================
+// Main
+// =============================================================================
+int main(int argc, char** argv) {
+  std::string name = "model";
+  std::vector<std::string> files;
+  for (int i = 1; i < argc; i++) files.push_back(argv[i]);
+  try {
+    test_field();
+    test_synthesis();
+    test_code();
+    test_validate();
+    test_frames();
+    for (const auto& f : files) {
+      if (f.rfind("--beyond=", 0) == 0) {
+        // Frames whose syndromes point beyond N must fail with that cause
+        const std::string path = f.substr(9);
+        std::vector<tkm::FileFrame> frames;
+        try {
+          frames = tkm::read_frame_file(path);
+        } catch (const std::exception& e) {
+          fail(e.what());
+          continue;
+        }
+        CHECK(!frames.empty(), path + ": no frames");
+        tkm::Model m;
+        for (const auto& fr : frames) {
+          CHECK(m.commit(0, file_profile(fr)) == 0, path + ": profile");
+          tkm::Status st = tkm::unpack_status(m.frame(tkm::to_beats(fr.rx, 0)).status);
+          CHECK(st.outcome == tkm::kOutFailed && st.cause == tkm::kCauseBeyond,
+                path + ": beyond frame " + std::to_string(fr.index) + " cause " +
+                    std::to_string(st.cause));
+        }
+      } else {
+        test_generated(f);
+      }
+    }
+  } catch (const std::exception& e) {
+    fail(std::string("exception: ") + e.what());
+  }
+  std::printf("synthesis cases: %d\n", g_synth_cases);
+  if (g_failures) {
+    std::printf("TEST %s: FAIL %d errors, first: %s\n", name.c_str(), g_failures,
+                g_first_failure.c_str());
+    return 1;
+  }
+  std::printf("TEST %s: PASS\n", name.c_str());
+  return 0;
+}
