@@ -24,6 +24,7 @@ MODEL_SET_L3     := --seed 14 --count 30 --rows 3 --length 45 --dims 30 --errors
 MODEL_SET_BEYOND := --seed 15 --count 10 --rows 3 --length 120 --dims 100 104 96 --beyond --errors 2
 
 .PHONY: test-model model-lib model-test-bin
+TEST_TARGETS += test-model
 
 model-lib: $(MODEL_LIB)
 
