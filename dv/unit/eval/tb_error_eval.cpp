@@ -1,0 +1,647 @@
+// =============================================================================
+// tb_error_eval.cpp : unit testbench of tk_error_eval
+// =============================================================================
+#include <algorithm>
+#include <array>
+#include <chrono>
+#include <cstdio>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtk_error_eval.h"
+#include "tk_bits.h"
+#include "tk_model.h"
+#include "verilated.h"
+
+namespace {
+
+// -----------------------------------------------------------------------------
+// Layouts, least significant field first
+// -----------------------------------------------------------------------------
+// profile_t inside frame_desc_t
+constexpr int kProfRows    = 0;
+constexpr int kProfLength  = 4;
+constexpr int kProfCap     = 12;
+constexpr int kProfErasure = 18;
+constexpr int kProfPolicy  = 19;
+constexpr int kProfDim     = 21;
+
+// frame_desc_t inside syn_desc_t
+constexpr int kDescSlot      = 0;
+constexpr int kDescVerdict   = 3;
+constexpr int kDescSeq       = 5;
+constexpr int kDescProfileId = 21;
+constexpr int kDescProf      = 25;
+
+// syn_desc_t
+constexpr int kSdFast     = 110;
+constexpr int kSdOverflow = 111;
+constexpr int kSdErased   = 112;
+constexpr int kSdErasures = 160;
+constexpr int kSdW        = 169;
+
+// eval_job_t
+constexpr int kJobLambda = kSdW;
+constexpr int kJobLen    = 433;
+constexpr int kJobDecode = 439;
+constexpr int kJobCause  = 440;
+constexpr int kJobFound  = 444;
+constexpr int kJobCols   = 450;
+constexpr int kJobW      = 706;
+
+// verdict_t
+constexpr int kVerOutcome   = kSdW;
+constexpr int kVerCause     = 172;
+constexpr int kVerT         = 176;
+constexpr int kVerCorrected = 182;
+constexpr int kVerCount     = 191;
+constexpr int kVerFixes     = 197;
+constexpr int kFixW         = 72;
+constexpr int kVerW         = 2501;
+
+constexpr int kLenW = 6;
+
+enum Ingress { kIngOk = 0, kIngShort = 1, kIngLong = 2, kIngProfile = 3 };
+
+using Rows = std::vector<std::vector<uint8_t>>;
+using Word = std::array<uint8_t, 32>;
+
+struct Case {
+  int id = 0;
+  std::string kind;
+  tkm::Profile prof;
+  int slot = 0;
+  std::vector<uint32_t> job;  // eval_job_t
+  std::vector<Word> store;    // context store rows of the slot
+  // Expected verdict
+  int outcome = 0;
+  int cause = 0;
+  int t = 0;
+  int corrected = 0;
+  bool check_fixes = false;
+  std::vector<int> cols;
+  Rows values;  // [row][fix]
+  long accept_cycle = -1;
+  long first_valid_cycle = -1;
+};
+
+struct Options {
+  unsigned seed = 1;
+  int jobs = 3000;
+  long watchdog = 5000;
+};
+
+std::mt19937_64 rng;
+
+int uniform(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); }
+bool chance(int pct) { return uniform(0, 99) < pct; }
+uint8_t any_symbol() { return static_cast<uint8_t>(uniform(0, 255)); }
+uint8_t nonzero_symbol() { return static_cast<uint8_t>(uniform(1, 255)); }
+
+std::vector<int> distinct_columns(int count, int length) {
+  std::vector<int> all(length);
+  for (int c = 0; c < length; c++) all[c] = c;
+  std::shuffle(all.begin(), all.end(), rng);
+  all.resize(count);
+  std::sort(all.rbegin(), all.rend());
+  return all;
+}
+
+std::vector<uint8_t> locator_of(const std::vector<int>& cols) {
+  std::vector<uint8_t> lambda(1, 1);
+  for (int c : cols) {
+    std::vector<uint8_t> next(lambda.size() + 1, 0);
+    for (size_t i = 0; i < lambda.size(); i++) {
+      next[i] ^= lambda[i];
+      next[i + 1] ^= tkm::gf_mul(lambda[i], tkm::gf_alpha_pow(c));
+    }
+    lambda = next;
+  }
+  return lambda;
+}
+
+// -----------------------------------------------------------------------------
+// Stimulus
+// -----------------------------------------------------------------------------
+tkm::Profile random_profile() {
+  for (;;) {
+    tkm::Profile p;
+    p.rows = uniform(1, 8);
+    p.length = uniform(32, 255);
+    p.policy = uniform(0, 2);
+    int sum = 0;
+    int max_dim = 0;
+    const bool equal = chance(50);
+    const int common = p.length - uniform(1, std::min(32, p.length - 1));
+    for (int r = 0; r < p.rows; r++) {
+      p.dim[r] = equal ? common : p.length - uniform(1, std::min(32, p.length - 1));
+      sum += p.length - p.dim[r];
+      max_dim = std::max(max_dim, p.dim[r]);
+    }
+    p.cap = std::min(sum / (p.rows + 1), p.length - max_dim);
+    if (tkm::validate(p) == 0) return p;
+  }
+}
+
+tkm::Profile budget_profile(int rows) {
+  tkm::Profile p;
+  p.rows = rows;
+  p.length = 255;
+  for (int r = 0; r < rows; r++) p.dim[r] = 223;
+  p.cap = rows == 1 ? 16 : 28;
+  return p;
+}
+
+void write_sd(Case& c, int verdict, bool fast, bool overflow) {
+  uint32_t* w = c.job.data();
+  const tkm::Profile& p = c.prof;
+  tkm::set_bits(w, kDescSlot, 3, c.slot);
+  tkm::set_bits(w, kDescVerdict, 2, verdict);
+  tkm::set_bits(w, kDescSeq, 16, uniform(0, 0xffff));
+  tkm::set_bits(w, kDescProfileId, 4, uniform(0, 15));
+  const int prof = kDescProf;
+  tkm::set_bits(w, prof + kProfRows, 4, p.rows);
+  tkm::set_bits(w, prof + kProfLength, 8, p.length);
+  tkm::set_bits(w, prof + kProfCap, 6, p.cap);
+  tkm::set_bits(w, prof + kProfErasure, 1, 0);
+  tkm::set_bits(w, prof + kProfPolicy, 2, p.policy);
+  for (int r = 0; r < tkm::kMaxRows; r++) {
+    tkm::set_bits(w, prof + kProfDim + 8 * r, 8, r < p.rows ? p.dim[r] : uniform(0, 255));
+  }
+  tkm::set_bits(w, kSdFast, 1, fast);
+  tkm::set_bits(w, kSdOverflow, 1, overflow);
+  for (int r = 0; r < tkm::kMaxRows; r++) tkm::set_bits(w, kSdErased + kLenW * r, kLenW, 0);
+  tkm::set_bits(w, kSdErasures, 9, 0);
+}
+
+void write_locator(Case& c, const std::vector<uint8_t>& lambda, int len, int cause,
+                   const std::vector<int>& cols) {
+  uint32_t* w = c.job.data();
+  for (int i = 0; i < tkm::kTaps; i++) {
+    tkm::set_bits(w, kJobLambda + 8 * i, 8, i < static_cast<int>(lambda.size()) ? lambda[i] : 0);
+  }
+  tkm::set_bits(w, kJobLen, kLenW, len);
+  tkm::set_bits(w, kJobDecode, 1, 1);
+  tkm::set_bits(w, kJobCause, 4, cause);
+  tkm::set_bits(w, kJobFound, kLenW, cols.size());
+  for (int i = 0; i < tkm::kMaxParity; i++) {
+    tkm::set_bits(w, kJobCols + 8 * i, 8, i < static_cast<int>(cols.size()) ? cols[i] : 0);
+  }
+}
+
+// Syndromes of an error pattern into the slot's store rows
+Rows fill_store(Case& c, const std::vector<int>& cols, const Rows& vals, bool filler) {
+  const tkm::Profile& p = c.prof;
+  Rows syn(p.rows);
+  c.store.assign(tkm::kMaxRows, Word{});
+  for (int r = 0; r < tkm::kMaxRows; r++) {
+    for (auto& v : c.store[r]) v = any_symbol();
+  }
+  for (int r = 0; r < p.rows; r++) {
+    std::vector<uint8_t> row(p.length, 0);
+    for (size_t j = 0; j < cols.size(); j++) row[cols[j]] = vals[r][j];
+    syn[r] = tkm::syndromes(row, p.dim[r]);
+    for (int i = 0; i < tkm::kMaxParity; i++) {
+      if (i < static_cast<int>(syn[r].size())) {
+        c.store[r][i] = syn[r][i];
+      } else if (!filler) {
+        c.store[r][i] = 0;
+      }
+    }
+  }
+  return syn;
+}
+
+// Expected verdict of a decode job with the given located columns
+void expect_decode(Case& c, const Rows& syn, const std::vector<uint8_t>& lambda, int len,
+                   int cause, const std::vector<int>& cols) {
+  c.t = len;
+  c.outcome = tkm::kOutFailed;
+  c.cause = cause;
+  if (cause != tkm::kCauseNone) return;
+  c.cols = cols;
+  c.values.assign(c.prof.rows, {});
+  int corrected = 0;
+  bool zero = false;
+  for (int r = 0; r < c.prof.rows; r++) {
+    c.values[r] = tkm::error_values(syn[r], c.prof.dim[r], lambda, cols);
+  }
+  for (size_t i = 0; i < cols.size(); i++) {
+    bool all_zero = true;
+    for (int r = 0; r < c.prof.rows; r++) {
+      if (c.values[r][i]) {
+        all_zero = false;
+        corrected++;
+      }
+    }
+    zero = zero || all_zero;
+  }
+  if (zero) {
+    c.cause = tkm::kCauseZero;
+    return;
+  }
+  c.outcome = tkm::kOutCorrected;
+  c.corrected = corrected;
+  c.check_fixes = true;
+}
+
+Case make_case(int id, int slot, const std::string& forced = "") {
+  Case c;
+  c.id = id;
+  c.slot = slot;
+  c.job.assign((kJobW + 31) / 32, 0);
+  const int pick = uniform(0, 99);
+  std::string kind = forced;
+  if (kind.empty()) {
+    kind = pick < 55   ? "decode"
+           : pick < 63 ? "zero"
+           : pick < 70 ? "cause"
+           : pick < 78 ? "fast"
+           : pick < 84 ? "overflow"
+           : pick < 89 ? "short"
+           : pick < 94 ? "long"
+                       : "profile";
+  }
+  c.kind = kind;
+  c.prof = kind == "budget8" ? budget_profile(8) : kind == "budget1" ? budget_profile(1)
+                                                                    : random_profile();
+  const tkm::Profile& p = c.prof;
+
+  if (kind == "fast" || kind == "overflow" || kind == "short" || kind == "long" ||
+      kind == "profile") {
+    const int verdict = kind == "short" ? kIngShort : kind == "long" ? kIngLong
+                        : kind == "profile"                          ? kIngProfile
+                                                                     : kIngOk;
+    write_sd(c, verdict, kind == "fast", kind == "overflow");
+    c.store.assign(tkm::kMaxRows, Word{});
+    c.outcome = kind == "fast"       ? tkm::kOutClean
+                : kind == "overflow" ? tkm::kOutFailed
+                : kind == "short"    ? tkm::kOutShort
+                : kind == "long"     ? tkm::kOutLong
+                                     : tkm::kOutProfile;
+    c.cause = kind == "overflow" ? tkm::kCauseOverflow : tkm::kCauseNone;
+    return c;
+  }
+
+  write_sd(c, kIngOk, false, false);
+  const bool filler = chance(50);
+  int t;
+  if (kind == "budget8") {
+    t = 32;
+  } else if (kind == "budget1") {
+    t = 16;
+  } else {
+    t = uniform(1, std::min(p.length, kind == "decode" ? p.cap + 3 : std::max(1, p.cap - 1)));
+  }
+  std::vector<int> cols = distinct_columns(t, p.length);
+
+  // Error values; some rows or entries zero
+  Rows vals(p.rows, std::vector<uint8_t>(t, 0));
+  for (int r = 0; r < p.rows; r++) {
+    const int mode = kind.rfind("budget", 0) == 0 ? 0 : uniform(0, 5);
+    for (int j = 0; j < t; j++) {
+      vals[r][j] = mode == 1 ? 0 : (mode == 2 && chance(40)) ? 0 : nonzero_symbol();
+    }
+  }
+  // Every column needs a nonzero value in some row for a clean decode case
+  for (int j = 0; j < t; j++) {
+    bool any = false;
+    for (int r = 0; r < p.rows; r++) any = any || vals[r][j];
+    if (!any) vals[uniform(0, p.rows - 1)][j] = nonzero_symbol();
+  }
+  Rows syn = fill_store(c, cols, vals, filler);
+
+  if (kind == "decode") {
+    // As the root search forms it
+    tkm::SynthResult synth = tkm::synthesize(syn);
+    std::vector<int> located;
+    const int cause = tkm::check_locator(p, synth, &located);
+    std::vector<int> found;
+    if (cause == tkm::kCauseNone || cause == tkm::kCauseErrata) found = located;
+    write_locator(c, synth.lambda, synth.L, cause, found);
+    expect_decode(c, syn, synth.lambda, synth.L, cause, found);
+  } else if (kind == "zero") {
+    // One located column carries no error in any row
+    int extra;
+    do {
+      extra = uniform(0, p.length - 1);
+    } while (std::find(cols.begin(), cols.end(), extra) != cols.end());
+    std::vector<int> located = cols;
+    located.push_back(extra);
+    std::sort(located.rbegin(), located.rend());
+    std::vector<uint8_t> lambda = locator_of(located);
+    const int len = static_cast<int>(located.size());
+    write_locator(c, lambda, len, tkm::kCauseNone, located);
+    expect_decode(c, syn, lambda, len, tkm::kCauseNone, located);
+  } else if (kind == "cause") {
+    std::vector<uint8_t> lambda = locator_of(cols);
+    const int cause = uniform(tkm::kCauseCapacity, tkm::kCauseErrata);
+    const int len = cause == tkm::kCauseCapacity ? tkm::kCapacityLen : t;
+    write_locator(c, lambda, len, cause, cause >= tkm::kCauseRoots ? cols : std::vector<int>{});
+    expect_decode(c, syn, lambda, len, cause, cols);
+  } else {
+    // Budget cases take the true locator as it stands
+    std::vector<uint8_t> lambda = locator_of(cols);
+    write_locator(c, lambda, t, tkm::kCauseNone, cols);
+    expect_decode(c, syn, lambda, t, tkm::kCauseNone, cols);
+  }
+  return c;
+}
+
+// -----------------------------------------------------------------------------
+// Harness
+// -----------------------------------------------------------------------------
+struct Response {
+  long due;
+  Word word;
+};
+
+class Bench {
+ public:
+  Bench(VerilatedContext* ctx, const Options& opt)
+      : opt_(opt), dut_(new Vtk_error_eval(ctx, "dut")) {}
+  ~Bench() { dut_->final(); }
+  void reset();
+  // Runs the cases; quiet mode has no stalls and one-clock responses
+  void run(std::deque<Case> cases, bool quiet, bool one_at_a_time);
+  int errors() const { return errors_; }
+  const std::string& first_error() const { return first_error_; }
+  long cycles() const { return cycle_; }
+  std::map<std::string, long> worst_latency;
+  std::map<std::string, int> checked;
+
+ private:
+  void tick() {
+    dut_->clk_i = 1;
+    dut_->eval();
+    dut_->clk_i = 0;
+    dut_->eval();
+    cycle_++;
+  }
+  void error(const std::string& what) {
+    if (errors_ < 10) std::printf("error: cycle %ld: %s\n", cycle_, what.c_str());
+    if (errors_ == 0) first_error_ = what;
+    errors_++;
+  }
+  void check_verdict(const Case& c, const uint32_t* v);
+
+  Options opt_;
+  std::unique_ptr<Vtk_error_eval> dut_;
+  long cycle_ = 0;
+  int errors_ = 0;
+  std::string first_error_;
+};
+
+void Bench::reset() {
+  dut_->clk_i = 0;
+  dut_->rst_ni = 0;
+  dut_->eval_valid_i = 0;
+  dut_->ctx_req_ready_i = 0;
+  dut_->ctx_rsp_valid_i = 0;
+  dut_->verdict_ready_i = 0;
+  dut_->eval();
+  for (int i = 0; i < 4; i++) tick();
+  dut_->rst_ni = 1;
+  dut_->eval();
+  for (int i = 0; i < 2; i++) tick();
+}
+
+void Bench::check_verdict(const Case& c, const uint32_t* v) {
+  const std::string tag = "case " + std::to_string(c.id) + " " + c.kind + " (l " +
+                          std::to_string(c.prof.rows) + ", N " + std::to_string(c.prof.length) +
+                          ", t " + std::to_string(c.cols.size()) + ")";
+  for (int b = 0; b < kSdW; b++) {
+    if (tkm::get_bits(v, b, 1) != tkm::get_bits(c.job.data(), b, 1)) {
+      error(tag + ": descriptor differs at bit " + std::to_string(b));
+      break;
+    }
+  }
+  const int outcome = static_cast<int>(tkm::get_bits(v, kVerOutcome, 3));
+  const int cause = static_cast<int>(tkm::get_bits(v, kVerCause, 4));
+  const int t = static_cast<int>(tkm::get_bits(v, kVerT, kLenW));
+  const int corrected = static_cast<int>(tkm::get_bits(v, kVerCorrected, 9));
+  const int count = static_cast<int>(tkm::get_bits(v, kVerCount, kLenW));
+  auto field = [&](const char* name, int seen, int want) {
+    if (seen != want) {
+      error(tag + ": " + name + " " + std::to_string(seen) + " want " + std::to_string(want));
+    }
+  };
+  field("outcome", outcome, c.outcome);
+  field("cause", cause, c.cause);
+  field("t", t, c.t);
+  field("corrected", corrected, c.corrected);
+  const bool bypass = c.kind == "fast" || c.kind == "overflow" || c.kind == "short" ||
+                      c.kind == "long" || c.kind == "profile";
+  if (bypass) field("count", count, 0);
+  if (!c.check_fixes) return;
+
+  field("count", count, static_cast<int>(c.cols.size()));
+  for (int i = 0; i < tkm::kMaxParity; i++) {
+    const int base = kVerFixes + kFixW * i;
+    const bool used = i < static_cast<int>(c.cols.size());
+    const int col = static_cast<int>(tkm::get_bits(v, base, 8));
+    if (col != (used ? c.cols[i] : 0)) {
+      error(tag + ": fix " + std::to_string(i) + " column " + std::to_string(col) + " want " +
+            std::to_string(used ? c.cols[i] : 0));
+      return;
+    }
+    for (int r = 0; r < tkm::kMaxRows; r++) {
+      const int value = static_cast<int>(tkm::get_bits(v, base + 8 + 8 * r, 8));
+      const int want = used && r < c.prof.rows ? c.values[r][i] : 0;
+      if (value != want) {
+        error(tag + ": fix " + std::to_string(i) + " (column " + std::to_string(col) + ") row " +
+              std::to_string(r) + " value " + std::to_string(value) + " want " +
+              std::to_string(want));
+        return;
+      }
+    }
+  }
+}
+
+void Bench::run(std::deque<Case> cases, bool quiet, bool one_at_a_time) {
+  std::map<int, Case> in_flight;
+  std::vector<std::array<Word, tkm::kMaxRows>> store(tkm::kMaxRows);
+  std::deque<Response> responses;
+  long last_due = -1;
+  bool offering = false;
+  int stall = 0;
+  bool held = false;
+  std::vector<uint32_t> held_words;
+  long last_progress = cycle_;
+  std::deque<int> order;
+  const size_t total = cases.size();
+  size_t done = 0;
+  const int verdict_words = static_cast<int>(sizeof(dut_->verdict_o) / sizeof(uint32_t));
+
+  while (done < total) {
+    // Offer the next job once its slot is free
+    if (!offering && !cases.empty() && !in_flight.count(cases.front().slot) &&
+        (!one_at_a_time || in_flight.empty()) && (quiet || !chance(30))) {
+      offering = true;
+      const Case& c = cases.front();
+      for (int r = 0; r < tkm::kMaxRows; r++) store[c.slot][r] = c.store[r];
+      std::copy(c.job.begin(), c.job.end(), dut_->eval_i.data());
+    }
+    dut_->eval_valid_i = offering;
+
+    // Context store responses
+    dut_->ctx_rsp_valid_i = 0;
+    if (!responses.empty() && responses.front().due == cycle_) {
+      dut_->ctx_rsp_valid_i = 1;
+      for (int i = 0; i < 32; i++) {
+        tkm::set_bits(dut_->ctx_rsp_word_i.data(), 8 * i, 8, responses.front().word[i]);
+      }
+      responses.pop_front();
+    } else {
+      for (int i = 0; i < 32; i++) tkm::set_bits(dut_->ctx_rsp_word_i.data(), 8 * i, 8, any_symbol());
+    }
+    dut_->ctx_req_ready_i = quiet || !chance(25);
+
+    if (quiet) {
+      dut_->verdict_ready_i = 1;
+    } else if (stall > 0) {
+      stall--;
+      dut_->verdict_ready_i = 0;
+    } else if (chance(1)) {
+      stall = uniform(20, 150);
+      dut_->verdict_ready_i = 0;
+    } else {
+      dut_->verdict_ready_i = chance(70);
+    }
+    dut_->eval();
+
+    // Sample before the edge
+    const bool job_fire = dut_->eval_valid_i && dut_->eval_ready_o;
+    const bool req_fire = dut_->ctx_req_valid_o && dut_->ctx_req_ready_i;
+    const bool verdict_valid = dut_->verdict_valid_o;
+    const bool verdict_fire = verdict_valid && dut_->verdict_ready_i;
+    const uint32_t* v = dut_->verdict_o.data();
+
+    if (held) {
+      if (!verdict_valid) {
+        error("verdict_valid dropped before the transfer");
+      } else if (!std::equal(held_words.begin(), held_words.end(), v)) {
+        error("verdict payload changed before the transfer");
+      }
+    }
+    held = false;
+    if (verdict_valid) {
+      const int slot = static_cast<int>(tkm::get_bits(v, kDescSlot, 3));
+      auto it = in_flight.find(slot);
+      if (it == in_flight.end()) {
+        error("verdict for slot " + std::to_string(slot) + " without a job");
+        break;
+      }
+      if (it->second.first_valid_cycle < 0) it->second.first_valid_cycle = cycle_;
+      held = !verdict_fire;
+      held_words.assign(v, v + verdict_words);
+      if (verdict_fire) {
+        if (order.front() != slot) error("verdict out of job order");
+        order.erase(std::find(order.begin(), order.end(), slot));
+        check_verdict(it->second, v);
+        checked[it->second.kind + " outcome " + std::to_string(it->second.outcome) + " cause " +
+                std::to_string(it->second.cause)]++;
+        const long latency = it->second.first_valid_cycle - it->second.accept_cycle;
+        long& worst = worst_latency[it->second.kind + (quiet ? " quiet" : "")];
+        worst = std::max(worst, latency);
+        in_flight.erase(it);
+        done++;
+        last_progress = cycle_;
+      }
+    }
+    if (req_fire) {
+      const int slot = dut_->ctx_req_slot_o;
+      const int row = dut_->ctx_req_row_o;
+      if (!in_flight.count(slot) && !(job_fire && cases.front().slot == slot)) {
+        error("context request for slot " + std::to_string(slot) + " without a job");
+      }
+      const long due = std::max(cycle_ + (quiet ? 1 : uniform(1, 3)), last_due + 1);
+      last_due = due;
+      responses.push_back({due, store[slot][row]});
+    }
+    if (job_fire) {
+      Case c = cases.front();
+      cases.pop_front();
+      c.accept_cycle = cycle_;
+      order.push_back(c.slot);
+      in_flight[c.slot] = c;
+      offering = false;
+      last_progress = cycle_;
+    }
+
+    tick();
+    if (cycle_ - last_progress > opt_.watchdog) {
+      error("watchdog: no progress for " + std::to_string(opt_.watchdog) + " clocks with " +
+            std::to_string(in_flight.size()) + " jobs in flight");
+      break;
+    }
+    if (errors_ >= 10) break;
+  }
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto ctx = std::make_unique<VerilatedContext>();
+  ctx->commandArgs(argc, argv);
+  Options opt;
+  for (int i = 1; i < argc; i++) {
+    const std::string arg = argv[i];
+    if (arg.rfind("+seed=", 0) == 0) opt.seed = std::stoul(arg.substr(6));
+    if (arg.rfind("+jobs=", 0) == 0) opt.jobs = std::stoi(arg.substr(6));
+  }
+  rng.seed(opt.seed);
+  std::printf("seed %u\n", opt.seed);
+
+  Bench bench(ctx.get(), opt);
+  bench.reset();
+  const auto start = std::chrono::steady_clock::now();
+
+  // Random traffic with stalls
+  std::deque<Case> cases;
+  for (int i = 0; i < opt.jobs; i++) cases.push_back(make_case(i, i % tkm::kMaxRows));
+  bench.run(cases, false, false);
+
+  // Budgets, one job at a time without stalls
+  cases.clear();
+  for (int i = 0; i < 8; i++) {
+    cases.push_back(make_case(opt.jobs + i, i, i % 2 ? "budget1" : "budget8"));
+  }
+  if (bench.errors() == 0) bench.run(cases, true, true);
+
+  const double seconds =
+      std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+  std::printf("cycles %ld, %.0f simulated cycles/s\n", bench.cycles(),
+              seconds > 0 ? bench.cycles() / seconds : 0.0);
+  for (const auto& entry : bench.worst_latency) {
+    std::printf("worst latency %-16s %ld clocks\n", entry.first.c_str(), entry.second);
+  }
+
+  for (const auto& entry : bench.checked) {
+    std::printf("checked %-28s %d\n", entry.first.c_str(), entry.second);
+  }
+
+  std::string budget_fail;
+  const long l8 = bench.worst_latency["budget8 quiet"];
+  const long l1 = bench.worst_latency["budget1 quiet"];
+  if (bench.errors() == 0 && (l8 <= 0 || l1 <= 0)) budget_fail = "budget cases did not run";
+  if (l8 > 100) budget_fail = "256 values took " + std::to_string(l8) + " clocks, budget 100";
+  if (l1 > 16 && budget_fail.empty()) {
+    budget_fail = "l = 1 with 16 values took " + std::to_string(l1) + " clocks, budget 16";
+  }
+  if (bench.errors()) {
+    std::printf("TEST eval: FAIL %d errors, first: %s\n", bench.errors(),
+                bench.first_error().c_str());
+    return 1;
+  }
+  if (!budget_fail.empty()) {
+    std::printf("TEST eval: FAIL %s\n", budget_fail.c_str());
+    return 1;
+  }
+  std::printf("TEST eval: PASS\n");
+  return 0;
+}
