@@ -40,12 +40,13 @@ $(MODEL_LIB): $(MODEL_OBJS)
 $(MODEL_TEST): $(MODEL_BUILD)/tk_model_test.o $(MODEL_LIB)
 	$(MODEL_CXX) -o $@ $^
 
-# The generator sets run in two groups to keep to two jobs
+# The generator sets run two at a time
 test-model:
 	@mkdir -p $(MODEL_BUILD)
-	@$(MODEL_MAKE) model-test-bin > $(MODEL_BUILD)/build.log 2>&1 || \
-	  { cat $(MODEL_BUILD)/build.log; echo "TEST model: FAIL build"; exit 1; }
-	@ok=1; \
+	@$(if $(RUN_TEST),$(RUN_TEST) test-model 900) bash -c '\
+	  $(MODEL_MAKE) model-test-bin > $(MODEL_BUILD)/build.log 2>&1 \
+	  || { cat $(MODEL_BUILD)/build.log; echo "TEST model: FAIL build"; exit 1; }; \
+	  ok=1; \
 	  $(MODEL_GEN) $(MODEL_SET_L4) --out $(MODEL_BUILD)/frames_l4.txt & job=$$!; \
 	  $(MODEL_GEN) $(MODEL_SET_L1) --out $(MODEL_BUILD)/frames_l1.txt || ok=0; \
 	  wait $$job || ok=0; \
@@ -53,7 +54,7 @@ test-model:
 	  $(MODEL_GEN) $(MODEL_SET_L3) --out $(MODEL_BUILD)/frames_l3.txt || ok=0; \
 	  wait $$job || ok=0; \
 	  $(MODEL_GEN) $(MODEL_SET_BEYOND) --out $(MODEL_BUILD)/frames_beyond.txt || ok=0; \
-	  if [ $$ok = 0 ]; then echo "TEST model: FAIL frame generator"; exit 1; fi
-	@$(MODEL_TEST) $(MODEL_BUILD)/frames_l4.txt $(MODEL_BUILD)/frames_l1.txt \
-	  $(MODEL_BUILD)/frames_l8.txt $(MODEL_BUILD)/frames_l3.txt \
-	  --beyond=$(MODEL_BUILD)/frames_beyond.txt
+	  if [ $$ok = 0 ]; then echo "TEST model: FAIL frame generator"; exit 1; fi; \
+	  $(MODEL_TEST) $(MODEL_BUILD)/frames_l4.txt $(MODEL_BUILD)/frames_l1.txt \
+	    $(MODEL_BUILD)/frames_l8.txt $(MODEL_BUILD)/frames_l3.txt \
+	    --beyond=$(MODEL_BUILD)/frames_beyond.txt'
