@@ -1,0 +1,460 @@
+// =============================================================================
+// tk_regs.sv : APB registers and profile table
+// =============================================================================
+`include "tk_assert.svh"
+
+module tk_regs
+  import tk_pkg::*;
+#(
+  parameter bit          ENCODER_EN  = 1,
+  parameter bit          ERASURE_EN  = 1,
+  parameter int unsigned NUM_ENGINES = 1
+) (
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  input  logic                              apb_psel_i,
+  input  logic                              apb_penable_i,
+  input  logic                              apb_pwrite_i,
+  input  logic     [                  11:0] apb_paddr_i,
+  input  logic     [                  31:0] apb_pwdata_i,
+  input  logic     [                   3:0] apb_pstrb_i,
+  input  logic     [                   2:0] apb_pprot_i,
+  output logic                              apb_pready_o,
+  output logic     [                  31:0] apb_prdata_o,
+  output logic                              apb_pslverr_o,
+  output profile_t [      NUM_PROFILES-1:0] profiles_o,
+  output logic     [      NUM_PROFILES-1:0] profile_valid_o,
+  input  logic                              event_valid_i,
+  input  status_t                           event_i,
+  output logic                              irq_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Register map
+  // ---------------------------------------------------------------------------
+  localparam logic [11:0] ADDR_ID         = 12'h000;
+  localparam logic [11:0] ADDR_BUILD      = 12'h004;
+  localparam logic [11:0] ADDR_CTRL       = 12'h008;
+  localparam logic [11:0] ADDR_STATUS     = 12'h00C;
+  localparam logic [11:0] ADDR_IRQ_STATUS = 12'h010;
+  localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h014;
+  localparam logic [11:0] ADDR_STAGE_CFG  = 12'h020;
+  localparam logic [11:0] ADDR_STAGE_DIM0 = 12'h024;
+  localparam logic [11:0] ADDR_STAGE_DIM1 = 12'h028;
+  localparam logic [11:0] ADDR_COMMIT     = 12'h02C;
+  localparam logic [ 3:0] PROF_PAGE       = 4'h1;
+
+  localparam logic [31:0] BLOCK_ID = 32'h5449_5253;
+  localparam logic [15:0] VERSION  = 16'h0100;
+
+  localparam int unsigned IRQ_W        = 6;
+  localparam int unsigned IRQ_DEC_FAIL = 0;
+  localparam int unsigned IRQ_LEN_ERR  = 1;
+  localparam int unsigned IRQ_PROF_ERR = 2;
+  localparam int unsigned IRQ_REFUSED  = 3;
+
+  localparam int unsigned REASON_W = 4;
+  localparam int unsigned SUM_W    = 11;
+
+  typedef enum logic [REASON_W-1:0] {
+    REASON_NONE     = 4'd0,
+    REASON_ROWS     = 4'd1,
+    REASON_LENGTH   = 4'd2,
+    REASON_DIM      = 4'd3,
+    REASON_PARITY   = 4'd4,
+    REASON_RATE     = 4'd5,
+    REASON_HEADROOM = 4'd6,
+    REASON_POLICY   = 4'd7
+  } reason_e;
+
+  localparam logic [31:0] BUILD_WORD = {
+    VERSION,
+    tk_gf_pkg::FIELD_POLY[7:0],
+    4'(NUM_ENGINES),
+    2'b00,
+    ERASURE_EN,
+    ENCODER_EN
+  };
+
+  // Read word of a profile, in the order CFG, DIM0, DIM1
+  function automatic logic [31:0] profile_word(input profile_t prof, input logic valid,
+                                               input logic [1:0] index);
+    logic [31:0] word;
+    word = '0;
+    case (index)
+      2'd0: begin
+        word[3:0]   = prof.rows;
+        word[15:8]  = prof.length;
+        word[21:16] = prof.cap;
+        word[24]    = prof.erasure_en;
+        word[26:25] = prof.policy;
+        word[31]    = valid;
+      end
+      2'd1:    word = prof.dim[3:0];
+      2'd2:    word = prof.dim[7:4];
+      default: word = '0;
+    endcase
+    return word;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // APB access
+  // ---------------------------------------------------------------------------
+  logic        active_q;
+  logic        setup;
+  logic        access;
+  logic        write_fire;
+  logic        commit_write;
+  logic        commit_busy;
+  logic [11:0] word_addr;
+
+  assign word_addr     = {apb_paddr_i[11:2], 2'b00};
+  assign setup         = apb_psel_i && !apb_penable_i;
+  assign access        = apb_psel_i && apb_penable_i;
+  assign commit_write  = access && apb_pwrite_i && (word_addr == ADDR_COMMIT);
+  assign apb_pready_o  = active_q && !(commit_write && commit_busy);
+  assign write_fire    = access && apb_pwrite_i && apb_pready_o;
+  assign apb_pslverr_o = 1'b0;
+
+  // Ready stays low until the first clock after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Staging registers
+  // ---------------------------------------------------------------------------
+  profile_t stage_d;
+  profile_t stage_q;
+
+  always_comb begin
+    stage_d = stage_q;
+    if (write_fire) begin
+      case (word_addr)
+        ADDR_STAGE_CFG: begin
+          stage_d.rows       = apb_pwdata_i[3:0];
+          stage_d.length     = apb_pwdata_i[15:8];
+          stage_d.cap        = apb_pwdata_i[21:16];
+          stage_d.erasure_en = ERASURE_EN && apb_pwdata_i[24];
+          stage_d.policy     = policy_e'(apb_pwdata_i[26:25]);
+        end
+        ADDR_STAGE_DIM0: begin
+          for (int i = 0; i < 4; i++) begin
+            stage_d.dim[i] = apb_pwdata_i[8*i+:8];
+          end
+        end
+        ADDR_STAGE_DIM1: begin
+          for (int i = 0; i < 4; i++) begin
+            stage_d.dim[4+i] = apb_pwdata_i[8*i+:8];
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= '0;
+    end else begin
+      stage_q <= stage_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Commit pipeline
+  // ---------------------------------------------------------------------------
+  logic                             commit_start;
+  logic                             check_valid_q;
+  logic                             sum_valid_q;
+  logic                             decide_valid_q;
+
+  // Captured entry
+  profile_t                         check_prof_q;
+  logic     [         PROF_W-1:0]   check_id_q;
+
+  // Row checks
+  profile_t                         sum_prof_q;
+  logic     [         PROF_W-1:0]   sum_id_q;
+  logic                             rows_bad_q;
+  logic                             length_bad_q;
+  logic                             dim_bad_q;
+  logic                             parity_bad_q;
+  logic     [MAX_ROWS-1:0][COL_W-1:0] parity_q;
+  logic     [          COL_W-1:0]   max_dim_q;
+
+  // Totals
+  profile_t                         decide_prof_q;
+  logic     [         PROF_W-1:0]   decide_id_q;
+  logic     [       REASON_W-1:0]   early_reason_q;
+  logic     [          SUM_W-1:0]   parity_sum_q;
+  logic     [          SUM_W-1:0]   cap_product_q;
+  logic                             headroom_bad_q;
+  logic                             policy_bad_q;
+
+  reason_e                          reason;
+  logic                             refuse;
+  logic                             accept;
+
+  assign commit_start = write_fire && (word_addr == ADDR_COMMIT);
+  assign commit_busy  = check_valid_q || sum_valid_q || decide_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_valid_q  <= 1'b0;
+      sum_valid_q    <= 1'b0;
+      decide_valid_q <= 1'b0;
+    end else begin
+      check_valid_q  <= commit_start;
+      sum_valid_q    <= check_valid_q;
+      decide_valid_q <= sum_valid_q;
+    end
+  end
+
+  // Capture
+  always_ff @(posedge clk_i) begin
+    if (commit_start) begin
+      check_prof_q <= stage_q;
+      check_id_q   <= apb_pwdata_i[PROF_W-1:0];
+    end
+  end
+
+  // Row checks
+  logic                           rows_bad;
+  logic                           length_bad;
+  logic                           dim_bad;
+  logic                           parity_bad;
+  logic [MAX_ROWS-1:0][COL_W-1:0] parity;
+  logic [COL_W-1:0]               max_dim;
+
+  always_comb begin
+    logic row_active;
+    rows_bad   = (check_prof_q.rows == '0) || (check_prof_q.rows > ROWS_W'(MAX_ROWS));
+    length_bad = check_prof_q.length < COL_W'(MIN_LENGTH);
+    dim_bad    = 1'b0;
+    parity_bad = 1'b0;
+    max_dim    = '0;
+    parity     = '0;
+    for (int r = 0; r < MAX_ROWS; r++) begin
+      row_active = ROWS_W'(r) < check_prof_q.rows;
+      if (row_active) begin
+        parity[r]  = check_prof_q.length - check_prof_q.dim[r];
+        dim_bad    = dim_bad || (check_prof_q.dim[r] == '0) ||
+                     (check_prof_q.dim[r] >= check_prof_q.length);
+        parity_bad = parity_bad || (parity[r] > COL_W'(MAX_PARITY));
+        if (check_prof_q.dim[r] > max_dim) begin
+          max_dim = check_prof_q.dim[r];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (check_valid_q) begin
+      sum_prof_q   <= check_prof_q;
+      sum_id_q     <= check_id_q;
+      rows_bad_q   <= rows_bad;
+      length_bad_q <= length_bad;
+      dim_bad_q    <= dim_bad;
+      parity_bad_q <= parity_bad;
+      parity_q     <= parity;
+      max_dim_q    <= max_dim;
+    end
+  end
+
+  // Totals
+  logic [SUM_W-1:0]    parity_sum;
+  logic [COL_W-1:0]    headroom;
+  logic [REASON_W-1:0] early_reason;
+
+  always_comb begin
+    parity_sum = '0;
+    for (int r = 0; r < MAX_ROWS; r++) begin
+      parity_sum = parity_sum + SUM_W'(parity_q[r]);
+    end
+    headroom = sum_prof_q.length - max_dim_q;
+    if (rows_bad_q) begin
+      early_reason = REASON_ROWS;
+    end else if (length_bad_q) begin
+      early_reason = REASON_LENGTH;
+    end else if (dim_bad_q) begin
+      early_reason = REASON_DIM;
+    end else if (parity_bad_q) begin
+      early_reason = REASON_PARITY;
+    end else begin
+      early_reason = REASON_NONE;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sum_valid_q) begin
+      decide_prof_q  <= sum_prof_q;
+      decide_id_q    <= sum_id_q;
+      early_reason_q <= early_reason;
+      parity_sum_q   <= parity_sum;
+      cap_product_q  <= SUM_W'(sum_prof_q.cap) * SUM_W'({1'b0, sum_prof_q.rows} + 5'd1);
+      headroom_bad_q <= COL_W'(sum_prof_q.cap) > headroom;
+      policy_bad_q   <= sum_prof_q.policy == POLICY_BAD;
+    end
+  end
+
+  // Decide
+  always_comb begin
+    if (early_reason_q != REASON_NONE) begin
+      reason = reason_e'(early_reason_q);
+    end else if (cap_product_q > parity_sum_q) begin
+      reason = REASON_RATE;
+    end else if (headroom_bad_q) begin
+      reason = REASON_HEADROOM;
+    end else if (policy_bad_q) begin
+      reason = REASON_POLICY;
+    end else begin
+      reason = REASON_NONE;
+    end
+  end
+
+  assign refuse = decide_valid_q && (reason != REASON_NONE);
+  assign accept = decide_valid_q && (reason == REASON_NONE);
+
+  // ---------------------------------------------------------------------------
+  // Committed profiles and status
+  // ---------------------------------------------------------------------------
+  profile_t [NUM_PROFILES-1:0] profiles_q;
+  logic     [NUM_PROFILES-1:0] profile_valid_q;
+  logic                        refused_q;
+  logic     [    REASON_W-1:0] reason_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      profiles_q      <= '0;
+      profile_valid_q <= '0;
+      refused_q       <= 1'b0;
+      reason_q        <= '0;
+    end else begin
+      if (accept) begin
+        profiles_q[decide_id_q]      <= decide_prof_q;
+        profile_valid_q[decide_id_q] <= 1'b1;
+        refused_q                    <= 1'b0;
+      end
+      if (refuse) begin
+        refused_q <= 1'b1;
+        reason_q  <= reason;
+      end
+    end
+  end
+
+  assign profiles_o      = profiles_q;
+  assign profile_valid_o = profile_valid_q;
+
+  // ---------------------------------------------------------------------------
+  // Interrupts
+  // ---------------------------------------------------------------------------
+  logic [IRQ_W-1:0] irq_status_d;
+  logic [IRQ_W-1:0] irq_status_q;
+  logic [IRQ_W-1:0] irq_enable_d;
+  logic [IRQ_W-1:0] irq_enable_q;
+  logic [IRQ_W-1:0] irq_set;
+
+  always_comb begin
+    irq_set = '0;
+    if (event_valid_i) begin
+      irq_set[IRQ_DEC_FAIL] = event_i.outcome == OUT_FAILED;
+      irq_set[IRQ_LEN_ERR]  = (event_i.outcome == OUT_SHORT) || (event_i.outcome == OUT_LONG);
+      irq_set[IRQ_PROF_ERR] = event_i.outcome == OUT_PROFILE;
+    end
+    irq_set[IRQ_REFUSED] = refuse;
+  end
+
+  // A set in the same clock as a clear wins
+  always_comb begin
+    irq_status_d = irq_status_q;
+    irq_enable_d = irq_enable_q;
+    if (write_fire && (word_addr == ADDR_IRQ_STATUS)) begin
+      irq_status_d = irq_status_q & ~apb_pwdata_i[IRQ_W-1:0];
+    end
+    if (write_fire && (word_addr == ADDR_IRQ_ENABLE)) begin
+      irq_enable_d = apb_pwdata_i[IRQ_W-1:0];
+    end
+    irq_status_d = irq_status_d | irq_set;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+    end else begin
+      irq_status_q <= irq_status_d;
+      irq_enable_q <= irq_enable_d;
+    end
+  end
+
+  assign irq_o = |(irq_status_q & irq_enable_q);
+
+  // ---------------------------------------------------------------------------
+  // Read data
+  // ---------------------------------------------------------------------------
+  // The read mux is sampled in the setup phase to keep it off the access
+  // phase path. The address is stable from setup to access.
+  logic [31:0] rdata_d;
+  logic [31:0] rdata_q;
+  logic [PROF_W-1:0] read_profile;
+
+  assign read_profile = word_addr[4+:PROF_W];
+
+  always_comb begin
+    rdata_d = '0;
+    if (word_addr[11:8] == PROF_PAGE) begin
+      rdata_d = profile_word(profiles_q[read_profile], profile_valid_q[read_profile],
+                             word_addr[3:2]);
+    end else begin
+      case (word_addr)
+        ADDR_ID:         rdata_d = BLOCK_ID;
+        ADDR_BUILD:      rdata_d = BUILD_WORD;
+        ADDR_CTRL:       rdata_d = '0;
+        ADDR_STATUS:     rdata_d = {24'd0, reason_q, 2'b00, refused_q, commit_busy};
+        ADDR_IRQ_STATUS: rdata_d = 32'(irq_status_q);
+        ADDR_IRQ_ENABLE: rdata_d = 32'(irq_enable_q);
+        ADDR_STAGE_CFG, ADDR_STAGE_DIM0, ADDR_STAGE_DIM1: begin
+          rdata_d = profile_word(stage_q, 1'b0, word_addr[3:2]);
+        end
+        default:         rdata_d = '0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_q <= '0;
+    end else if (setup) begin
+      rdata_q <= rdata_d;
+    end
+  end
+
+  assign apb_prdata_o = rdata_q;
+
+  // ---------------------------------------------------------------------------
+  // Unused
+  // ---------------------------------------------------------------------------
+  logic unused_inputs;
+  assign unused_inputs = ^{apb_pstrb_i, apb_pprot_i, apb_paddr_i[1:0], event_i};
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `TK_ASSERT_HANDSHAKE(ApbHold_A, access, apb_pready_o, {apb_paddr_i, apb_pwrite_i, apb_pwdata_i})
+  `TK_ASSERT(ApbEnable_A, apb_penable_i |-> apb_psel_i)
+  `TK_ASSERT(CommitSerial_A, commit_start |-> !commit_busy)
+  `TK_ASSERT(CommitStages_A, $onehot0({check_valid_q, sum_valid_q, decide_valid_q}))
+  `TK_ASSERT(ReadyInReset_A, !rst_ni |-> !apb_pready_o, clk_i, 1'b1)
+  `TK_ASSERT_KNOWN(ReadyKnown_A, apb_pready_o)
+  `TK_ASSERT_KNOWN(IrqKnown_A, irq_o)
+
+  if (!ERASURE_EN) begin : gen_no_erasure
+    `TK_ASSERT(ErasureOff_A, !stage_q.erasure_en)
+  end
+
+endmodule
