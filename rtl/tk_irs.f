@@ -1,0 +1,31 @@
+// =============================================================================
+// tk_irs.f : decoder source list, default build
+// =============================================================================
++incdir+rtl
+
+// Packages
+rtl/tk_pkg.sv
+rtl/tk_gf_pkg.sv
+
+// Macros and wrappers
+rtl/macros/fakeram7_256x256.sv
+rtl/macros/fakeram7_256x32.sv
+rtl/tk_ram_1p.sv
+rtl/tk_fifo.sv
+rtl/tk_reset_sync.sv
+
+// Units
+rtl/tk_regs.sv
+rtl/tk_ingress.sv
+rtl/tk_frame_store.sv
+rtl/tk_syndrome.sv
+rtl/tk_ctx_store.sv
+rtl/tk_frame_tracker.sv
+rtl/tk_synth_engine.sv
+rtl/tk_root_search.sv
+rtl/tk_error_eval.sv
+rtl/tk_egress_pack.sv
+rtl/tk_egress.sv
+
+// Top
+rtl/tk_irs_top.sv
