@@ -1,0 +1,32 @@
+// =============================================================================
+// tk_reset_sync.sv : reset synchronizer, asynchronous assert
+// =============================================================================
+`include "tk_assert.svh"
+
+module tk_reset_sync (
+  input  logic clk_i,
+  input  logic rst_ni,
+  output logic rst_no
+);
+
+  localparam int unsigned STAGES = 2;
+
+  logic [STAGES-1:0] sync_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_q <= '0;
+    end else begin
+      sync_q <= {sync_q[STAGES-2:0], 1'b1};
+    end
+  end
+
+  assign rst_no = sync_q[STAGES-1];
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `TK_ASSERT(HeldInReset, !rst_ni |-> !rst_no, clk_i, 1'b1)
+  `TK_ASSERT(ReleaseAfterTwoEdges, $rose(rst_no) |-> $past(rst_ni) && $past(rst_ni, 2), clk_i, 1'b1)
+
+endmodule
