@@ -1,0 +1,529 @@
+// =============================================================================
+// tb_ingress_store.sv : ingress and frame store smoke test
+// =============================================================================
+module tb_ingress_store
+  import tk_pkg::*;
+#(
+  parameter bit          ERASURE_EN = 1,
+  parameter int unsigned FRAMES     = 400,
+  parameter int unsigned SEED       = 1
+);
+
+  localparam int unsigned MAX_TX = 160;
+  localparam int unsigned TIMEOUT = 200000;
+  localparam int unsigned MAX_LATENCY = 4;
+  localparam int unsigned COMMITTED = 12;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and design
+  // ---------------------------------------------------------------------------
+  logic        clk = 1'b0;
+  logic        rst_n = 1'b0;
+  int unsigned cycle = 0;
+
+  always #1 clk = !clk;
+
+  logic                           dec_in_tvalid;
+  logic                           dec_in_tready;
+  logic        [           127:0] dec_in_tdata;
+  logic        [            19:0] dec_in_tuser;
+  logic                           dec_in_tlast;
+  profile_t    [NUM_PROFILES-1:0] profiles;
+  logic        [NUM_PROFILES-1:0] profile_valid;
+  logic                           alloc_valid;
+  logic        [      SLOT_W-1:0] alloc_slot;
+  logic                           alloc_take;
+  logic                           wr_valid;
+  logic        [      SLOT_W-1:0] wr_slot;
+  logic        [      BEAT_W-1:0] wr_beat;
+  logic        [      DATA_W-1:0] wr_data;
+  logic        [       LANES-1:0] wr_flags;
+  logic                           start_ready;
+  logic                           beat_valid;
+  logic                           beat_first;
+  frame_desc_t                    beat_desc;
+  logic        [      DATA_W-1:0] beat_data;
+  logic        [       LANES-1:0] beat_flags;
+  lane_t       [       LANES-1:0] beat_lane;
+  logic                           close_valid;
+  frame_desc_t                    close_desc;
+  logic                           frame_event;
+  logic                           release_valid;
+  logic        [      SLOT_W-1:0] release_slot;
+  logic                           rd_valid;
+  logic                           rd_ready;
+  logic        [      SLOT_W-1:0] rd_slot;
+  logic        [      BEAT_W-1:0] rd_beat;
+  logic                           rsp_valid;
+  logic        [      DATA_W-1:0] rsp_data;
+  logic        [       LANES-1:0] rsp_flags;
+
+  tk_ingress #(
+    .ERASURE_EN(ERASURE_EN)
+  ) u_ingress (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .dec_in_tvalid_i(dec_in_tvalid),
+    .dec_in_tready_o(dec_in_tready),
+    .dec_in_tdata_i (dec_in_tdata),
+    .dec_in_tuser_i (dec_in_tuser),
+    .dec_in_tlast_i (dec_in_tlast),
+    .profiles_i     (profiles),
+    .profile_valid_i(profile_valid),
+    .alloc_valid_i  (alloc_valid),
+    .alloc_slot_i   (alloc_slot),
+    .alloc_take_o   (alloc_take),
+    .wr_valid_o     (wr_valid),
+    .wr_slot_o      (wr_slot),
+    .wr_beat_o      (wr_beat),
+    .wr_data_o      (wr_data),
+    .wr_flags_o     (wr_flags),
+    .start_ready_i  (start_ready),
+    .beat_valid_o   (beat_valid),
+    .beat_first_o   (beat_first),
+    .beat_desc_o    (beat_desc),
+    .beat_data_o    (beat_data),
+    .beat_flags_o   (beat_flags),
+    .beat_lane_o    (beat_lane),
+    .close_valid_o  (close_valid),
+    .close_desc_o   (close_desc),
+    .frame_event_o  (frame_event)
+  );
+
+  tk_frame_store #(
+    .ERASURE_EN(ERASURE_EN)
+  ) u_store (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .alloc_valid_o  (alloc_valid),
+    .alloc_slot_o   (alloc_slot),
+    .alloc_take_i   (alloc_take),
+    .release_valid_i(release_valid),
+    .release_slot_i (release_slot),
+    .wr_valid_i     (wr_valid),
+    .wr_slot_i      (wr_slot),
+    .wr_beat_i      (wr_beat),
+    .wr_data_i      (wr_data),
+    .wr_flags_i     (wr_flags),
+    .rd_valid_i     (rd_valid),
+    .rd_ready_o     (rd_ready),
+    .rd_slot_i      (rd_slot),
+    .rd_beat_i      (rd_beat),
+    .rsp_valid_o    (rsp_valid),
+    .rsp_data_o     (rsp_data),
+    .rsp_flags_o    (rsp_flags)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Frame plan
+  // ---------------------------------------------------------------------------
+  int unsigned         f_profile  [         FRAMES];
+  int unsigned         f_expect   [         FRAMES];
+  int unsigned         f_tx       [         FRAMES];
+  int unsigned         f_sent     [         FRAMES];
+  int unsigned         f_gap      [         FRAMES];
+  ingress_e            f_verdict  [         FRAMES];
+  int unsigned         f_slot     [         FRAMES];
+  logic        [127:0] f_data     [FRAMES * MAX_TX];
+  logic        [ 15:0] f_flags    [FRAMES * MAX_TX];
+
+  int unsigned         errors = 0;
+
+  function automatic int unsigned key(int unsigned frame, int unsigned beat);
+    return frame * MAX_TX + beat;
+  endfunction
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 10) begin
+      $display("ERROR cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  function automatic profile_t make_profile(int unsigned rows, int unsigned length);
+    profile_t entry;
+    entry            = '0;
+    entry.rows       = ROWS_W'(rows);
+    entry.length     = COL_W'(length);
+    entry.cap        = LEN_W'($urandom_range(16));
+    entry.erasure_en = 1'($urandom_range(1));
+    entry.policy     = POLICY_RAW;
+    for (int row = 0; row < MAX_ROWS; row++) begin
+      entry.dim[row] = COL_W'(length - 16);
+    end
+    return entry;
+  endfunction
+
+  // Expected lane label of symbol 16 * beat + lane
+  function automatic lane_t lane_label(int unsigned prof, int unsigned beat, int unsigned lane);
+    lane_t label;
+    int unsigned rows, length, symbol;
+    rows   = int'(profiles[prof].rows);
+    length = int'(profiles[prof].length);
+    symbol = beat * LANES + lane;
+    label  = '0;
+    if (symbol < rows * length) begin
+      label.valid = 1'b1;
+      label.row   = ROW_W'(symbol % rows);
+      label.col   = COL_W'(length - 1 - symbol / rows);
+    end
+    return label;
+  endfunction
+
+  function automatic logic [15:0] stored_flags(int unsigned frame, int unsigned beat);
+    logic [15:0] flags;
+    flags = '0;
+    if (ERASURE_EN) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        flags[lane] = f_flags[key(frame, beat)][lane] &&
+            lane_label(f_profile[frame], beat, lane).valid;
+      end
+    end
+    return flags;
+  endfunction
+
+  initial begin
+    int unsigned pick;
+    int unsigned seed;
+    seed = SEED;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    profile_valid = '0;
+    profiles[0]   = make_profile(1, 32);
+    profiles[1]   = make_profile(1, 33);
+    profiles[2]   = make_profile(8, 255);
+    profiles[3]   = make_profile(3, 100);
+    profiles[4]   = make_profile(5, 77);
+    profiles[5]   = make_profile(6, 41);
+    profiles[6]   = make_profile(7, 255);
+    profiles[7]   = make_profile(2, 200);
+    profiles[8]   = make_profile(4, 37);
+    profiles[9]   = make_profile(1, 255);
+    profiles[10]  = make_profile(7, 32);
+    profiles[11]  = make_profile(5, 48);
+    for (int prof = COMMITTED; prof < NUM_PROFILES; prof++) begin
+      profiles[prof] = make_profile(3, 60);
+    end
+    profile_valid[COMMITTED-1:0] = '1;
+
+    for (int frame = 0; frame < FRAMES; frame++) begin
+      pick = $urandom_range(99);
+      if (pick < 10) begin
+        f_profile[frame] = COMMITTED + $urandom_range(NUM_PROFILES - COMMITTED - 1);
+      end else if (pick < 20) begin
+        f_profile[frame] = $urandom_range(1);
+      end else begin
+        f_profile[frame] = $urandom_range(COMMITTED - 1);
+      end
+      f_expect[frame] =
+          int'(frame_beats(profiles[f_profile[frame]].rows, profiles[f_profile[frame]].length));
+      pick = $urandom_range(99);
+      if (f_profile[frame] >= COMMITTED) begin
+        f_tx[frame]      = 1 + $urandom_range(9);
+        f_verdict[frame] = ING_PROFILE;
+        f_sent[frame]    = 0;
+      end else if (pick < 12) begin
+        f_tx[frame]      = 1 + $urandom_range(f_expect[frame] - 2);
+        f_verdict[frame] = ING_SHORT;
+        f_sent[frame]    = f_tx[frame];
+      end else if (pick < 24) begin
+        f_tx[frame]      = f_expect[frame] + 1 + $urandom_range(6);
+        f_verdict[frame] = ING_LONG;
+        f_sent[frame]    = f_expect[frame];
+      end else begin
+        f_tx[frame]      = f_expect[frame];
+        f_verdict[frame] = ING_OK;
+        f_sent[frame]    = f_expect[frame];
+      end
+      pick         = $urandom_range(3);
+      f_gap[frame] = (pick < 2) ? 0 : ((pick == 2) ? 10 : 40);
+      for (int beat = 0; beat < f_tx[frame]; beat++) begin
+        f_data[key(frame, beat)]  = {$urandom, $urandom, $urandom, $urandom};
+        f_flags[key(frame, beat)] = 16'($urandom);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reset and sequencing
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  initial begin
+    repeat (6) @(negedge clk);
+    rst_n = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n && (dec_in_tready || beat_valid || close_valid || rsp_valid)) begin
+      fail("activity during reset");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Source
+  // ---------------------------------------------------------------------------
+  int unsigned drv_frame = 0;
+  int unsigned drv_beat = 0;
+  bit          in_fire = 1'b0;
+
+  initial begin
+    dec_in_tvalid = 1'b0;
+    dec_in_tdata  = '0;
+    dec_in_tuser  = '0;
+    dec_in_tlast  = 1'b0;
+    start_ready   = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    in_fire <= dec_in_tvalid && dec_in_tready;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      start_ready <= ($urandom_range(9) != 0);
+      if (in_fire) begin
+        drv_beat = drv_beat + 1;
+        if (drv_beat == f_tx[drv_frame]) begin
+          drv_frame = drv_frame + 1;
+          drv_beat  = 0;
+        end
+      end
+      if (dec_in_tvalid && !in_fire) begin
+        // hold the offered beat
+      end else if ((drv_frame < FRAMES) && ($urandom_range(99) >= f_gap[drv_frame])) begin
+        dec_in_tvalid <= 1'b1;
+        dec_in_tdata  <= f_data[key(drv_frame, drv_beat)];
+        dec_in_tuser  <= {4'(f_profile[drv_frame]), f_flags[key(drv_frame, drv_beat)]};
+        dec_in_tlast  <= (drv_beat + 1 == f_tx[drv_frame]);
+      end else begin
+        dec_in_tvalid <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot bookkeeping
+  // ---------------------------------------------------------------------------
+  int unsigned             take_count = 0;
+  logic        [SLOTS-1:0] tb_busy = '0;
+
+  always @(posedge clk) begin
+    if (rst_n && alloc_take) begin
+      if (tb_busy[alloc_slot]) begin
+        fail("slot handed out twice");
+      end
+      f_slot[take_count] = int'(alloc_slot);
+      take_count         = take_count + 1;
+      tb_busy[alloc_slot] <= 1'b1;
+    end
+    if (rst_n && release_valid) begin
+      tb_busy[release_slot] <= 1'b0;
+    end
+    if (rst_n && alloc_valid && (&tb_busy)) begin
+      fail("alloc_valid with every slot busy");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Beat and close monitor
+  // ---------------------------------------------------------------------------
+  int unsigned mon_frame = 0;
+  int unsigned mon_beat = 0;
+  int unsigned close_count = 0;
+  int unsigned closed_q        [$];
+  int unsigned closed_at_q     [$];
+
+  always @(posedge clk) begin
+    if (rst_n && beat_valid) begin
+      if (mon_frame >= FRAMES || mon_beat >= f_sent[mon_frame]) begin
+        fail($sformatf("unexpected beat, frame %0d beat %0d", mon_frame, mon_beat));
+      end else begin
+        if (beat_first != (mon_beat == 0)) begin
+          fail($sformatf("beat_first wrong, frame %0d beat %0d", mon_frame, mon_beat));
+        end
+        if (beat_first && ((beat_desc.seq != SEQ_W'(mon_frame)) ||
+                           (beat_desc.profile_id != PROF_W'(f_profile[mon_frame])) ||
+                           (beat_desc.prof != profiles[f_profile[mon_frame]]) ||
+                           (int'(beat_desc.slot) != f_slot[mon_frame]))) begin
+          fail($sformatf("first beat descriptor wrong, frame %0d", mon_frame));
+        end
+        if (beat_data != f_data[key(mon_frame, mon_beat)]) begin
+          fail($sformatf("beat data wrong, frame %0d beat %0d", mon_frame, mon_beat));
+        end
+        if (beat_flags != stored_flags(mon_frame, mon_beat)) begin
+          fail($sformatf("beat flags wrong, frame %0d beat %0d", mon_frame, mon_beat));
+        end
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (beat_lane[lane] != lane_label(f_profile[mon_frame], mon_beat, lane)) begin
+            fail($sformatf(
+                 "lane %0d label %h, expected %h, frame %0d beat %0d",
+                 lane,
+                 beat_lane[lane],
+                 lane_label(
+                     f_profile[mon_frame], mon_beat, lane
+                 ),
+                 mon_frame,
+                 mon_beat
+                 ));
+          end
+        end
+        if (!wr_valid || (int'(wr_beat) != mon_beat) || (int'(wr_slot) != f_slot[mon_frame]) ||
+            (wr_data != beat_data) || (wr_flags != beat_flags)) begin
+          fail($sformatf("store write wrong, frame %0d beat %0d", mon_frame, mon_beat));
+        end
+      end
+      mon_beat = mon_beat + 1;
+    end else if (rst_n && wr_valid) begin
+      fail("store write without a beat");
+    end
+
+    if (rst_n && close_valid) begin
+      if (mon_frame >= FRAMES) begin
+        fail("close after the last frame");
+      end else begin
+        if ((close_desc.verdict != f_verdict[mon_frame]) ||
+            (close_desc.seq != SEQ_W'(mon_frame)) ||
+            (int'(close_desc.slot) != f_slot[mon_frame]) || (mon_beat != f_sent[mon_frame])) begin
+          fail($sformatf(
+               "close wrong, frame %0d verdict %0d expected %0d, beats %0d of %0d",
+               mon_frame,
+               close_desc.verdict,
+               f_verdict[mon_frame],
+               mon_beat,
+               f_sent[mon_frame]
+               ));
+        end
+        closed_q.push_back(mon_frame);
+        closed_at_q.push_back(cycle);
+      end
+      if (!frame_event) begin
+        fail("frame_event missing at close");
+      end
+      mon_frame   = mon_frame + 1;
+      mon_beat    = 0;
+      close_count = close_count + 1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reader, in the manner of the egress
+  // ---------------------------------------------------------------------------
+  int unsigned rd_frame = 0;
+  int unsigned rd_next = 0;
+  int unsigned rd_start = 0;
+  int unsigned rsp_total = 0;
+  int unsigned rsp_base = 0;
+  int unsigned rd_gap = 0;
+  bit          rd_busy = 1'b0;
+  bit          rd_fire = 1'b0;
+  int unsigned released = 0;
+  int unsigned pend_frame_q      [$];
+  int unsigned pend_beat_q       [$];
+  int unsigned pend_at_q         [$];
+  int unsigned ready_low_run = 0;
+
+  initial begin
+    rd_valid      = 1'b0;
+    rd_slot       = '0;
+    rd_beat       = '0;
+    release_valid = 1'b0;
+    release_slot  = '0;
+  end
+
+  always @(posedge clk) begin
+    rd_fire <= rd_valid && rd_ready;
+    if (rst_n && rd_valid && rd_ready) begin
+      pend_frame_q.push_back(rd_frame);
+      pend_beat_q.push_back(int'(rd_beat));
+      pend_at_q.push_back(cycle);
+    end
+    if (rst_n && rd_valid && !rd_ready) begin
+      ready_low_run = ready_low_run + 1;
+      if (ready_low_run > 1) begin
+        fail("rd_ready low for more than one clock");
+      end
+    end else begin
+      ready_low_run = 0;
+    end
+    if (rst_n && rsp_valid) begin
+      if (pend_frame_q.size() == 0) begin
+        fail("response without a request");
+      end else begin
+        int unsigned frame, beat, at;
+        frame = pend_frame_q.pop_front();
+        beat  = pend_beat_q.pop_front();
+        at    = pend_at_q.pop_front();
+        if (cycle - at > MAX_LATENCY) begin
+          fail($sformatf("response after %0d clocks", cycle - at));
+        end
+        if (rsp_data != f_data[key(frame, beat)]) begin
+          fail($sformatf("read data wrong, frame %0d beat %0d", frame, beat));
+        end
+        if (rsp_flags != stored_flags(frame, beat)) begin
+          fail($sformatf("read flags wrong, frame %0d beat %0d", frame, beat));
+        end
+        rsp_total <= rsp_total + 1;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    release_valid <= 1'b0;
+    if (rst_n) begin
+      if (rd_fire) begin
+        rd_next = rd_next + 1;
+      end
+      if (!rd_busy && (closed_q.size() != 0)) begin
+        rd_frame = closed_q.pop_front();
+        rd_start = closed_at_q.pop_front() + 4 + $urandom_range(12);
+        rd_next  = 0;
+        rsp_base = rsp_total;
+        rd_gap   = ($urandom_range(2) == 0) ? 30 : 0;
+        rd_busy  = 1'b1;
+      end
+      if (rd_valid && !rd_fire) begin
+        // hold the request
+      end else if (rd_busy && (cycle >= rd_start) && (rd_next < f_sent[rd_frame]) &&
+                   ($urandom_range(
+              99
+          ) >= rd_gap)) begin
+        rd_valid <= 1'b1;
+        rd_slot  <= SLOT_W'(f_slot[rd_frame]);
+        rd_beat  <= BEAT_W'(rd_next);
+      end else begin
+        rd_valid <= 1'b0;
+      end
+      if (rd_busy && !rd_valid && (rd_next == f_sent[rd_frame]) &&
+          (rsp_total - rsp_base == f_sent[rd_frame]) && (cycle >= rd_start)) begin
+        release_valid <= 1'b1;
+        release_slot  <= SLOT_W'(f_slot[rd_frame]);
+        released = released + 1;
+        rd_busy  = 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // End
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (released == FRAMES) begin
+      $display("%0d frames in %0d clocks", FRAMES, cycle);
+      if (errors == 0 && take_count == FRAMES) begin
+        $display("TEST ingress_store: PASS");
+      end else begin
+        $display("TEST ingress_store: FAIL %0d errors", errors);
+      end
+      $finish;
+    end
+    if (cycle > TIMEOUT) begin
+      $display("TEST ingress_store: FAIL timeout, %0d frames closed, %0d released", close_count,
+               released);
+      $finish;
+    end
+  end
+
+endmodule
