@@ -1,0 +1,116 @@
+// =============================================================================
+// tb_root_search.sv : smoke testbench for the root search
+// =============================================================================
+module tb_root_search;
+  import tk_pkg::*;
+
+  localparam int unsigned TIMEOUT = 20000;
+  localparam int unsigned BUDGET = 16;
+
+  logic        clk;
+  logic        rst_n;
+  logic        locate_valid;
+  logic        locate_ready;
+  locate_job_t locate;
+  logic        eval_valid;
+  logic        eval_ready;
+  eval_job_t   eval;
+
+  `include "root_search_cases.svh"
+
+tk_root_search dut (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .locate_valid_i(locate_valid),
+    .locate_ready_o(locate_ready),
+    .locate_i      (locate),
+    .eval_valid_o  (eval_valid),
+    .eval_ready_i  (eval_ready),
+    .eval_o        (eval)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  int   errors;
+  int   checked;
+  int   cycle;
+  int   sent_at [RS_CASES];
+  int   worst;
+  logic seen;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // The testbench drives and samples on the falling edge, so a handshake
+  // seen there completes on the next rising edge.
+  always @(negedge clk) eval_ready = ($urandom_range(3) != 0);
+
+  // Source
+  initial begin
+    load_cases();
+    errors       = 0;
+    cycle        = 0;
+    locate_valid = 1'b0;
+    locate       = '0;
+    rst_n        = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    for (int n = 0; n < RS_CASES; n++) begin
+      repeat ($urandom_range(2)) @(negedge clk);
+      locate_valid = 1'b1;
+      locate       = rs_job[n];
+      while (!locate_ready) @(negedge clk);
+      sent_at[n] = cycle;
+      @(negedge clk);
+      locate_valid = 1'b0;
+    end
+  end
+
+  // Sink
+  initial begin
+    checked = 0;
+    worst   = 0;
+    seen    = 1'b0;
+    while (checked < RS_CASES) begin
+      @(negedge clk);
+      #0;
+      if (eval_valid && !seen) begin
+        seen = 1'b1;
+        if (rs_job[checked].decode && cycle - sent_at[checked] - 1 > worst) begin
+          worst = cycle - sent_at[checked] - 1;
+        end
+      end
+      if (eval_valid && eval_ready) begin
+        seen = 1'b0;
+        if (eval.cause != rs_cause[checked] || eval.found != rs_found[checked]
+            || eval.cols != rs_cols[checked] || eval.len != rs_job[checked].len
+            || eval.lambda != rs_job[checked].lambda || eval.sd != rs_job[checked].sd
+            || eval.decode != rs_job[checked].decode) begin
+          $display("case %0d (%s): cause %0d/%0d found %0d/%0d cols %s", checked, rs_name[checked],
+                   eval.cause, rs_cause[checked], eval.found, rs_found[checked],
+                   (eval.cols == rs_cols[checked]) ? "ok" : "differ");
+          errors++;
+        end
+        checked++;
+      end
+    end
+    $display("root search latency %0d clocks", worst);
+    if (errors != 0) begin
+      $display("TEST root_search: FAIL %0d of %0d cases differ", errors, RS_CASES);
+      $fatal(1);
+    end else if (worst > BUDGET) begin
+      $display("TEST root_search: FAIL latency %0d over %0d", worst, BUDGET);
+      $fatal(1);
+    end
+    $display("TEST root_search: PASS");
+    $finish(0);
+  end
+
+  initial begin
+    repeat (TIMEOUT) @(posedge clk);
+    $display("TEST root_search: FAIL timeout");
+    $fatal(1);
+  end
+
+endmodule
