@@ -1,0 +1,513 @@
+// =============================================================================
+// tk_syndrome.sv : row syndromes of every ingress frame
+// =============================================================================
+`include "tk_assert.svh"
+
+module tk_syndrome
+  import tk_pkg::*;
+  import tk_gf_pkg::*;
+#(
+  parameter bit ERASURE_EN = 1
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  output logic start_ready_o,
+
+  input logic                     beat_valid_i,
+  input logic                     beat_first_i,
+  input frame_desc_t              beat_desc_i,
+  input logic        [DATA_W-1:0] beat_data_i,
+  input logic        [ LANES-1:0] beat_flags_i,
+  input lane_t       [ LANES-1:0] beat_lane_i,
+
+  input logic        close_valid_i,
+  input frame_desc_t close_desc_i,
+
+  output logic                   ctx_wr_valid_o,
+  input  logic                   ctx_wr_ready_i,
+  output logic      [SLOT_W-1:0] ctx_wr_slot_o,
+  output logic      [ ROW_W-1:0] ctx_wr_row_o,
+  output syn_word_t              ctx_wr_word_o,
+
+  output logic      desc_valid_o,
+  input  logic      desc_ready_i,
+  output syn_desc_t desc_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Parameters and tables
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SETS = 2;
+  localparam int unsigned SET_W = 1;
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_W = 2;
+  localparam int unsigned SPAN_MAX = LANES;
+  localparam int unsigned OFFSET_W = 4;
+  localparam int unsigned DELTA_W = 5;
+  localparam int unsigned DELTAS = 1 << DELTA_W;
+
+  // Largest column offset + 1 that row r can take inside one beat, over every
+  // profile. Offsets are taken from the last valid column of the beat.
+  localparam int unsigned ROW_SPAN[MAX_ROWS] = '{16, 8, 6, 4, 4, 4, 4, 2};
+
+  typedef sym_t weight_table_t[MAX_PARITY*SPAN_MAX];
+  typedef sym_t step_table_t[DELTAS*MAX_PARITY];
+
+  // alpha^(i*j): weight of offset j in syndrome i
+  function automatic weight_table_t build_weights();
+    weight_table_t table_out;
+    sym_t          root;
+    sym_t          value;
+    root = 8'h01;
+    for (int i = 0; i < MAX_PARITY; i++) begin
+      value = 8'h01;
+      for (int j = 0; j < SPAN_MAX; j++) begin
+        table_out[i*SPAN_MAX+j] = value;
+        value                   = gf_mul(value, root);
+      end
+      root = gf_xtime(root);
+    end
+    return table_out;
+  endfunction
+
+  // alpha^(i*delta): Horner step for a reference column moved down by delta
+  function automatic step_table_t build_steps();
+    step_table_t table_out;
+    sym_t        root;
+    sym_t        value;
+    root = 8'h01;
+    for (int i = 0; i < MAX_PARITY; i++) begin
+      value = 8'h01;
+      for (int d = 0; d < DELTAS; d++) begin
+        table_out[d*MAX_PARITY+i] = value;
+        value                     = gf_mul(value, root);
+      end
+      root = gf_xtime(root);
+    end
+    return table_out;
+  endfunction
+
+  localparam weight_table_t WEIGHT = build_weights();
+  localparam step_table_t STEP = build_steps();
+
+  typedef logic [MAX_ROWS-1:0][COL_W-1:0] dims_t;
+
+  typedef struct packed {
+    frame_desc_t      desc;
+    logic             has_rows;
+    logic [SET_W-1:0] set;
+  } queue_entry_t;
+
+  // ---------------------------------------------------------------------------
+  // Declarations
+  // ---------------------------------------------------------------------------
+  // Frame tracking
+  logic                        open_q;
+  logic         [   SET_W-1:0] frame_set_q;
+  dims_t                       frame_dims_q;
+  col_t                        last_ref_q;
+  logic         [   SET_W-1:0] next_set_q;
+  logic         [    SETS-1:0] set_free_q;
+  logic         [    SETS-1:0] set_done_q;
+  logic         [   QUEUE_W:0] inflight_q;
+
+  logic                        frame_start;
+  logic                        has_beats;
+  logic                        close_only;
+  logic                        close_keep;
+  logic                        close_drop;
+  logic         [   SET_W-1:0] beat_set;
+  dims_t                       beat_dims;
+  col_t                        ref_col;
+
+  // Stage 1: twiddle factors and lane placement
+  logic                        s1_valid_q;
+  logic                        s1_first_q;
+  logic         [   SET_W-1:0] s1_set_q;
+  logic                        s1_keep_q;
+  logic                        s1_drop_q;
+  logic         [ DELTA_W-1:0] s1_delta_q;
+  sym_t                        s1_sym_q        [      LANES];
+  sym_t                        s1_twiddle_q    [      LANES];
+  logic         [   LANES-1:0] s1_lane_valid_q;
+  logic         [   ROW_W-1:0] s1_row_q        [      LANES];
+  logic         [OFFSET_W-1:0] s1_offset_q     [      LANES];
+
+  sym_t                        twiddle_d       [      LANES];
+  logic         [OFFSET_W-1:0] offset_d        [      LANES];
+  logic         [ DELTA_W-1:0] delta;
+
+  // Stage 2: twiddled symbols sorted by row and offset
+  logic                        s2_valid_q;
+  logic                        s2_first_q;
+  logic         [   SET_W-1:0] s2_set_q;
+  logic                        s2_keep_q;
+  logic                        s2_drop_q;
+  sym_t                        s2_step_q       [ MAX_PARITY];
+  sym_t                        s2_slot_q       [   MAX_ROWS] [SPAN_MAX];
+
+  sym_t                        product_d       [      LANES];
+  sym_t                        slot_d          [   MAX_ROWS] [SPAN_MAX];
+
+  // Stage 3: accumulators, one set per frame in flight
+  syn_word_t                   acc_q           [       SETS] [MAX_ROWS];
+  syn_word_t                   partial_d       [   MAX_ROWS];
+  syn_word_t                   acc_d           [   MAX_ROWS];
+
+  // Completed frames and writer
+  queue_entry_t                queue_q         [QUEUE_DEPTH];
+  logic         [ QUEUE_W-1:0] queue_head_q;
+  logic         [ QUEUE_W-1:0] queue_tail_q;
+  logic         [   QUEUE_W:0] queue_count_q;
+  logic         [   ROW_W-1:0] write_row_q;
+  logic                        rows_written_q;
+  logic                        fast_q;
+
+  queue_entry_t                head;
+  logic                        head_valid;
+  logic                        last_row;
+  logic         [   COL_W-1:0] parity;
+  syn_word_t                   write_word;
+  logic                        write_fire;
+  logic                        set_release;
+  logic                        desc_fire;
+
+  // ---------------------------------------------------------------------------
+  // Frame tracking
+  // ---------------------------------------------------------------------------
+  assign frame_start = beat_valid_i && beat_first_i;
+  assign has_beats = open_q || frame_start;
+  assign close_only = close_valid_i && !has_beats;
+  assign close_keep = close_valid_i && has_beats && (close_desc_i.verdict == ING_OK);
+  assign close_drop = close_valid_i && has_beats && (close_desc_i.verdict != ING_OK);
+  assign beat_set = frame_start ? next_set_q : frame_set_q;
+  assign beat_dims = frame_start ? beat_desc_i.prof.dim : frame_dims_q;
+
+  // A new frame needs a queue entry and the next accumulator set. The set may
+  // be the one whose last row is being written in this clock.
+  assign start_ready_o = (inflight_q < (QUEUE_W + 1)'(QUEUE_DEPTH))
+                         && (set_free_q[next_set_q] || (set_release && (head.set == next_set_q)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q       <= 1'b0;
+      frame_set_q  <= '0;
+      frame_dims_q <= '0;
+      last_ref_q   <= '0;
+      next_set_q   <= '0;
+    end else begin
+      if (frame_start) begin
+        frame_set_q  <= next_set_q;
+        frame_dims_q <= beat_desc_i.prof.dim;
+        next_set_q   <= next_set_q + 1'b1;
+      end
+      if (close_valid_i) begin
+        open_q <= 1'b0;
+      end else if (frame_start) begin
+        open_q <= 1'b1;
+      end
+      if (beat_valid_i) begin
+        last_ref_q <= ref_col;
+      end
+    end
+  end
+
+  // Set ownership
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_free_q <= '1;
+      set_done_q <= '0;
+    end else begin
+      if (set_release) begin
+        set_free_q[head.set] <= 1'b1;
+        set_done_q[head.set] <= 1'b0;
+      end
+      if (s2_drop_q) begin
+        set_free_q[s2_set_q] <= 1'b1;
+      end
+      if (s2_keep_q) begin
+        set_done_q[s2_set_q] <= 1'b1;
+      end
+      if (frame_start) begin
+        set_free_q[next_set_q] <= 1'b0;
+      end
+    end
+  end
+
+  // Frames between their start and their descriptor handshake
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_q <= '0;
+    end else begin
+      inflight_q <= inflight_q + (QUEUE_W + 1)'(frame_start || close_only)
+                    - (QUEUE_W + 1)'(desc_fire);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: twiddle factors and lane placement
+  // ---------------------------------------------------------------------------
+  // Columns fall along the beat, so the last lane holds the lowest column. A
+  // beat with padding is the last of its frame and always ends at column 0.
+  assign ref_col = beat_lane_i[LANES-1].valid ? beat_lane_i[LANES-1].col : '0;
+  assign delta   = DELTA_W'(last_ref_q - ref_col);
+
+  // The integer exponent product and the antilog table count as two
+  // multiplies in series.
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      twiddle_d[k] = gf_alpha_pow(exp_mul(beat_dims[beat_lane_i[k].row], beat_lane_i[k].col));
+      offset_d[k]  = OFFSET_W'(beat_lane_i[k].col - ref_col);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s1_first_q <= 1'b0;
+      s1_set_q   <= '0;
+      s1_keep_q  <= 1'b0;
+      s1_drop_q  <= 1'b0;
+    end else begin
+      s1_valid_q <= beat_valid_i;
+      s1_first_q <= frame_start;
+      s1_set_q   <= beat_set;
+      s1_keep_q  <= close_keep;
+      s1_drop_q  <= close_drop;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_valid_i) begin
+      s1_delta_q <= delta;
+      for (int k = 0; k < LANES; k++) begin
+        s1_sym_q[k]        <= beat_data_i[k*SYM_W+:SYM_W];
+        s1_twiddle_q[k]    <= twiddle_d[k];
+        s1_lane_valid_q[k] <= beat_lane_i[k].valid;
+        s1_row_q[k]        <= beat_lane_i[k].row;
+        s1_offset_q[k]     <= offset_d[k];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: twiddle multiply and row sort
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      product_d[k] = gf_mul(s1_sym_q[k], s1_twiddle_q[k]);
+    end
+  end
+
+  // Every valid lane lands in exactly one (row, offset) slot
+  always_comb begin
+    for (int r = 0; r < MAX_ROWS; r++) begin
+      for (int j = 0; j < SPAN_MAX; j++) begin
+        slot_d[r][j] = '0;
+        if (j < ROW_SPAN[r]) begin
+          for (int k = 0; k < LANES; k++) begin
+            if (s1_lane_valid_q[k] && (s1_row_q[k] == ROW_W'(r))
+                && (s1_offset_q[k] == OFFSET_W'(j))) begin
+              slot_d[r][j] = slot_d[r][j] | product_d[k];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s2_first_q <= 1'b0;
+      s2_set_q   <= '0;
+      s2_keep_q  <= 1'b0;
+      s2_drop_q  <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+      s2_first_q <= s1_first_q;
+      s2_set_q   <= s1_set_q;
+      s2_keep_q  <= s1_keep_q;
+      s2_drop_q  <= s1_drop_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q) begin
+      for (int i = 0; i < MAX_PARITY; i++) begin
+        s2_step_q[i] <= STEP[int'(s1_delta_q)*MAX_PARITY+i];
+      end
+      for (int r = 0; r < MAX_ROWS; r++) begin
+        for (int j = 0; j < SPAN_MAX; j++) begin
+          s2_slot_q[r][j] <= slot_d[r][j];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: beat partial sums and Horner step
+  // ---------------------------------------------------------------------------
+  // Every row moves by the same reference column, so all rows share the step
+  always_comb begin
+    for (int r = 0; r < MAX_ROWS; r++) begin
+      for (int i = 0; i < MAX_PARITY; i++) begin
+        partial_d[r][i] = '0;
+        for (int j = 0; j < SPAN_MAX; j++) begin
+          if (j < ROW_SPAN[r]) begin
+            partial_d[r][i] = partial_d[r][i] ^ gf_mul(s2_slot_q[r][j], WEIGHT[i*SPAN_MAX+j]);
+          end
+        end
+        if (s2_first_q) begin
+          acc_d[r][i] = partial_d[r][i];
+        end else begin
+          acc_d[r][i] = gf_mul(acc_q[s2_set_q][r][i], s2_step_q[i]) ^ partial_d[r][i];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_q) begin
+      for (int r = 0; r < MAX_ROWS; r++) begin
+        acc_q[s2_set_q][r] <= acc_d[r];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Completed frames
+  // ---------------------------------------------------------------------------
+  // Every close takes an entry in arrival order. A kept frame waits there
+  // until stage 3 has folded in its last beat.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_head_q  <= '0;
+      queue_tail_q  <= '0;
+      queue_count_q <= '0;
+    end else begin
+      if (close_valid_i) begin
+        queue_tail_q <= queue_tail_q + 1'b1;
+      end
+      if (desc_fire) begin
+        queue_head_q <= queue_head_q + 1'b1;
+      end
+      queue_count_q <= queue_count_q + (QUEUE_W + 1)'(close_valid_i) - (QUEUE_W + 1)'(desc_fire);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (close_valid_i) begin
+      queue_q[queue_tail_q] <= '{desc: close_desc_i, has_rows: close_keep, set: beat_set};
+    end
+  end
+
+  assign head       = queue_q[queue_head_q];
+  assign head_valid = (queue_count_q != '0);
+
+  // ---------------------------------------------------------------------------
+  // Context store writer
+  // ---------------------------------------------------------------------------
+  assign parity     = head.desc.prof.length - head.desc.prof.dim[write_row_q];
+  assign last_row   = ((ROWS_W'(write_row_q) + 1'b1) == head.desc.prof.rows);
+
+  // Syndromes past N - K of the row are cleared
+  always_comb begin
+    for (int i = 0; i < MAX_PARITY; i++) begin
+      write_word[i] = (COL_W'(i) < parity) ? acc_q[head.set][write_row_q][i] : '0;
+    end
+  end
+
+  assign ctx_wr_valid_o = head_valid && head.has_rows && set_done_q[head.set] && !rows_written_q;
+  assign ctx_wr_slot_o = head.desc.slot;
+  assign ctx_wr_row_o = write_row_q;
+  assign ctx_wr_word_o = write_word;
+
+  assign write_fire = ctx_wr_valid_o && ctx_wr_ready_i;
+  assign set_release = write_fire && last_row;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_row_q    <= '0;
+      rows_written_q <= 1'b0;
+      fast_q         <= 1'b1;
+    end else begin
+      if (desc_fire) begin
+        write_row_q    <= '0;
+        rows_written_q <= 1'b0;
+        fast_q         <= 1'b1;
+      end else if (write_fire) begin
+        write_row_q    <= write_row_q + 1'b1;
+        rows_written_q <= last_row;
+        fast_q         <= fast_q && (write_word == '0);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Descriptor
+  // ---------------------------------------------------------------------------
+  assign desc_valid_o = head_valid && (!head.has_rows || rows_written_q);
+  assign desc_fire    = desc_valid_o && desc_ready_i;
+
+  always_comb begin
+    desc_o          = '0;
+    desc_o.desc     = head.desc;
+    desc_o.fast     = head.has_rows && fast_q;
+    desc_o.overflow = 1'b0;
+    desc_o.erased   = '0;
+    desc_o.erasures = '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Erasure inputs
+  // ---------------------------------------------------------------------------
+  // Erasure flags are not counted in this build of the unit, so every
+  // descriptor carries zero erasures and no overflow.
+  logic unused_inputs;
+  assign unused_inputs = ^{ERASURE_EN, beat_flags_i, beat_desc_i};
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifdef TK_SVA_ON
+  logic [SLOT_W-1:0] frame_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_slot_q <= '0;
+    end else if (frame_start) begin
+      frame_slot_q <= beat_desc_i.slot;
+    end
+  end
+
+  // Ingress protocol
+  `TK_ASSERT(StartWhenReady_A, frame_start |-> start_ready_o)
+  `TK_ASSERT(StartWhenClosed_A, frame_start |-> !open_q)
+  `TK_ASSERT(BeatInFrame_A, beat_valid_i && !beat_first_i |-> open_q)
+  `TK_ASSERT(CloseOnlyRoom_A, close_only |-> inflight_q < (QUEUE_W + 1)'(QUEUE_DEPTH))
+  `TK_ASSERT(CloseSlot_A, close_valid_i && open_q |-> close_desc_i.slot == frame_slot_q)
+  `TK_ASSERT(FirstSlot_A, close_valid_i && frame_start |-> close_desc_i.slot == beat_desc_i.slot)
+
+  // Internal bookkeeping
+  `TK_ASSERT(QueueRoom_A, close_valid_i |-> queue_count_q < (QUEUE_W + 1)'(QUEUE_DEPTH))
+  `TK_ASSERT(QueueWithinFlight_A, queue_count_q <= inflight_q)
+  `TK_ASSERT(AccOwned_A, s2_valid_q |-> !set_free_q[s2_set_q])
+  `TK_ASSERT(DoneOwned_A, s2_keep_q |-> !set_free_q[s2_set_q] && !set_done_q[s2_set_q])
+  `TK_ASSERT(ReleaseOwned_A, set_release |-> !set_free_q[head.set])
+  `TK_ASSERT(WriteRowInFrame_A, ctx_wr_valid_o |-> ROWS_W'(write_row_q) < head.desc.prof.rows)
+
+  // Output handshakes
+  `TK_ASSERT_HANDSHAKE(CtxWr_A, ctx_wr_valid_o, ctx_wr_ready_i, {ctx_wr_slot_o, ctx_wr_row_o,
+                                                                 ctx_wr_word_o})
+  `TK_ASSERT_HANDSHAKE(Desc_A, desc_valid_o, desc_ready_i, desc_o)
+  `TK_ASSERT_KNOWN(CtxWrValidKnown_A, ctx_wr_valid_o)
+  `TK_ASSERT_KNOWN(DescValidKnown_A, desc_valid_o)
+  `TK_ASSERT_KNOWN(StartReadyKnown_A, start_ready_o)
+
+  `TK_COVER(BackToBack_C, close_valid_i && beat_valid_i ##1 frame_start)
+  `TK_COVER(SetReuse_C, set_release && frame_start)
+`endif
+
+endmodule
