@@ -1,0 +1,169 @@
+// =============================================================================
+// tk_syndrome_tb.sv : syndrome unit and context store harness
+// =============================================================================
+module tk_syndrome_tb
+  import tk_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // Frame descriptor shared by beats and close
+  input logic [        SLOT_W-1:0] frame_slot_i,
+  input logic [         SEQ_W-1:0] frame_seq_i,
+  input logic [        PROF_W-1:0] frame_profile_i,
+  input logic [        ROWS_W-1:0] frame_rows_i,
+  input logic [         COL_W-1:0] frame_length_i,
+  input logic [         LEN_W-1:0] frame_cap_i,
+  input logic [MAX_ROWS*COL_W-1:0] frame_dims_i,
+  input logic [               1:0] beat_verdict_i,
+  input logic [               1:0] close_verdict_i,
+
+  output logic                   start_ready_o,
+  input  logic                   beat_valid_i,
+  input  logic                   beat_first_i,
+  input  logic [     DATA_W-1:0] beat_data_i,
+  input  logic [      LANES-1:0] beat_flags_i,
+  input  logic [      LANES-1:0] lane_valid_i,
+  input  logic [LANES*ROW_W-1:0] lane_row_i,
+  input  logic [LANES*COL_W-1:0] lane_col_i,
+  input  logic                   close_valid_i,
+
+  output logic                        wr_valid_o,
+  output logic [          SLOT_W-1:0] wr_slot_o,
+  output logic [           ROW_W-1:0] wr_row_o,
+  output logic [MAX_PARITY*SYM_W-1:0] wr_word_o,
+
+  output logic                      desc_valid_o,
+  input  logic                      desc_ready_i,
+  output logic [        SLOT_W-1:0] desc_slot_o,
+  output logic [         SEQ_W-1:0] desc_seq_o,
+  output logic [               1:0] desc_verdict_o,
+  output logic [        PROF_W-1:0] desc_profile_o,
+  output logic [        ROWS_W-1:0] desc_rows_o,
+  output logic [         COL_W-1:0] desc_length_o,
+  output logic [         LEN_W-1:0] desc_cap_o,
+  output logic [MAX_ROWS*COL_W-1:0] desc_dims_o,
+  output logic [MAX_ROWS*LEN_W-1:0] desc_erased_o,
+  output logic                      desc_fast_o,
+  output logic                      desc_overflow_o,
+  output logic [        CNT9_W-1:0] desc_erasures_o,
+
+  input  logic                        load_req_valid_i,
+  output logic                        load_req_ready_o,
+  input  logic [          SLOT_W-1:0] load_req_slot_i,
+  input  logic [           ROW_W-1:0] load_req_row_i,
+  output logic                        load_rsp_valid_o,
+  output logic [MAX_PARITY*SYM_W-1:0] load_rsp_word_o,
+
+  input  logic                        eval_req_valid_i,
+  output logic                        eval_req_ready_o,
+  input  logic [          SLOT_W-1:0] eval_req_slot_i,
+  input  logic [           ROW_W-1:0] eval_req_row_i,
+  output logic                        eval_rsp_valid_o,
+  output logic [MAX_PARITY*SYM_W-1:0] eval_rsp_word_o
+);
+
+  frame_desc_t             beat_desc;
+  frame_desc_t             close_desc;
+  lane_t       [LANES-1:0] beat_lane;
+  logic                    wr_valid;
+  logic                    wr_ready;
+  syn_word_t               wr_word;
+  syn_desc_t               desc;
+  syn_word_t               load_rsp_word;
+  syn_word_t               eval_rsp_word;
+
+  // ---------------------------------------------------------------------------
+  // Descriptor and lane packing
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    beat_desc                 = '0;
+    beat_desc.slot            = frame_slot_i;
+    beat_desc.seq             = frame_seq_i;
+    beat_desc.profile_id      = frame_profile_i;
+    beat_desc.prof.rows       = frame_rows_i;
+    beat_desc.prof.length     = frame_length_i;
+    beat_desc.prof.cap        = frame_cap_i;
+    beat_desc.prof.dim        = frame_dims_i;
+    beat_desc.prof.policy     = POLICY_MARKED;
+    beat_desc.prof.erasure_en = 1'b1;
+    beat_desc.verdict         = ingress_e'(beat_verdict_i);
+    close_desc                = beat_desc;
+    close_desc.verdict        = ingress_e'(close_verdict_i);
+    for (int k = 0; k < LANES; k++) begin
+      beat_lane[k].valid = lane_valid_i[k];
+      beat_lane[k].row   = lane_row_i[k*ROW_W+:ROW_W];
+      beat_lane[k].col   = lane_col_i[k*COL_W+:COL_W];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Units
+  // ---------------------------------------------------------------------------
+  tk_syndrome #(
+    .ERASURE_EN(1'b1)
+  ) u_syndrome (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .start_ready_o (start_ready_o),
+    .beat_valid_i  (beat_valid_i),
+    .beat_first_i  (beat_first_i),
+    .beat_desc_i   (beat_desc),
+    .beat_data_i   (beat_data_i),
+    .beat_flags_i  (beat_flags_i),
+    .beat_lane_i   (beat_lane),
+    .close_valid_i (close_valid_i),
+    .close_desc_i  (close_desc),
+    .ctx_wr_valid_o(wr_valid),
+    .ctx_wr_ready_i(wr_ready),
+    .ctx_wr_slot_o (wr_slot_o),
+    .ctx_wr_row_o  (wr_row_o),
+    .ctx_wr_word_o (wr_word),
+    .desc_valid_o  (desc_valid_o),
+    .desc_ready_i  (desc_ready_i),
+    .desc_o        (desc)
+  );
+
+  tk_ctx_store u_ctx_store (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .wr_valid_i      (wr_valid),
+    .wr_ready_o      (wr_ready),
+    .wr_slot_i       (wr_slot_o),
+    .wr_row_i        (wr_row_o),
+    .wr_word_i       (wr_word),
+    .load_req_valid_i(load_req_valid_i),
+    .load_req_ready_o(load_req_ready_o),
+    .load_req_slot_i (load_req_slot_i),
+    .load_req_row_i  (load_req_row_i),
+    .load_rsp_valid_o(load_rsp_valid_o),
+    .load_rsp_word_o (load_rsp_word),
+    .eval_req_valid_i(eval_req_valid_i),
+    .eval_req_ready_o(eval_req_ready_o),
+    .eval_req_slot_i (eval_req_slot_i),
+    .eval_req_row_i  (eval_req_row_i),
+    .eval_rsp_valid_o(eval_rsp_valid_o),
+    .eval_rsp_word_o (eval_rsp_word)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Observation
+  // ---------------------------------------------------------------------------
+  assign wr_valid_o      = wr_valid && wr_ready;
+  assign wr_word_o       = wr_word;
+  assign load_rsp_word_o = load_rsp_word;
+  assign eval_rsp_word_o = eval_rsp_word;
+  assign desc_slot_o     = desc.desc.slot;
+  assign desc_seq_o      = desc.desc.seq;
+  assign desc_verdict_o  = desc.desc.verdict;
+  assign desc_profile_o  = desc.desc.profile_id;
+  assign desc_rows_o     = desc.desc.prof.rows;
+  assign desc_length_o   = desc.desc.prof.length;
+  assign desc_cap_o      = desc.desc.prof.cap;
+  assign desc_dims_o     = desc.desc.prof.dim;
+  assign desc_erased_o   = desc.erased;
+  assign desc_fast_o     = desc.fast;
+  assign desc_overflow_o = desc.overflow;
+  assign desc_erasures_o = desc.erasures;
+
+endmodule
