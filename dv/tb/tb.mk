@@ -1,0 +1,155 @@
+# =============================================================================
+# tb.mk : top-level testbench, tests and measurements
+# =============================================================================
+TB_DIR       := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+TB_ROOT      := $(abspath $(TB_DIR)/../..)
+TB_BUILD     := $(TB_ROOT)/build/tb
+TB_OBJ       := $(TB_BUILD)/obj
+TB_LOGS      := $(TB_BUILD)/logs
+TB_BIN       := $(TB_OBJ)/tb_top
+TB_RUN       := sh $(TB_ROOT)/dv/tb/run_test.sh
+
+TB_VERILATOR ?= verilator
+TB_PYTHON    ?= python3
+TB_JOBS      ?= 2
+TB_TIMEOUT   ?= 1800
+TB_FILELIST  ?= $(TB_ROOT)/rtl/tk_irs.f
+TB_DEFINES   ?=
+
+TB_CXX_SRCS  := $(TB_ROOT)/dv/tb/tb_tests.cpp \
+                $(TB_ROOT)/dv/tb/tb_env.cpp \
+                $(TB_ROOT)/dv/tb/tb_frames.cpp \
+                $(TB_ROOT)/dv/tb/tb_dut_verilator.cpp \
+                $(TB_ROOT)/dv/model/tk_model.cpp
+TB_CXX_HDRS  := $(wildcard $(TB_ROOT)/dv/tb/*.h) $(TB_ROOT)/dv/model/tk_model.h \
+                $(TB_ROOT)/sw/tk_irs_regs.h
+TB_RTL       := $(wildcard $(TB_ROOT)/rtl/*.sv $(TB_ROOT)/rtl/*.svh)
+TB_CFLAGS    := -std=c++17 -O2 -I$(TB_ROOT)/dv/tb -I$(TB_ROOT)/dv/model -I$(TB_ROOT)/sw
+
+TB_VFLAGS    := --cc --exe --build -j $(TB_JOBS) --top-module tk_irs_top \
+                --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
+                -O3 -CFLAGS "$(TB_CFLAGS)" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1" \
+                --Mdir $(TB_OBJ) -o tb_top $(TB_DEFINES) \
+                +incdir+$(TB_ROOT)/rtl -f $(TB_FILELIST)
+
+# Random initial state, seeded per run
+TB_PLUSARGS   = +verilator+rand+reset+2 +verilator+seed+$(1)
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+TB_TESTS     := regs_reset regs_rw regs_commit irq clean below_tg galois beyond_root \
+                beyond_tg above_cap proportional bad_frames policy backpressure \
+                status_held switch switch_inflight stats erasures reset_mid \
+                reset_first_cycle encoder random_s1 random_s2 random_s3
+
+# Frame sets from the generator, kept in dv/tests/cases because the generator
+# takes about half a minute per set. tb-cases-refresh writes them again.
+TB_CASE_DIR  := $(TB_ROOT)/dv/tests/cases
+TB_GALOIS    := g1 g2 g3 g4 g5 g6 g7 g8
+TB_BEYOND    := b1 b2 b3 b4
+TB_EMPTY     :=
+TB_SPACE     := $(TB_EMPTY) $(TB_EMPTY)
+TB_COMMA     := ,
+TB_GALOIS_FILES := $(foreach set,$(TB_GALOIS),$(TB_CASE_DIR)/tb_galois_$(set).txt)
+TB_BEYOND_FILES := $(foreach set,$(TB_BEYOND),$(TB_CASE_DIR)/tb_beyond_$(set).txt)
+TB_GALOIS_ARG    = --gen $(subst $(TB_SPACE),$(TB_COMMA),$(strip $(TB_GALOIS_FILES)))
+TB_BEYOND_ARG    = --gen $(subst $(TB_SPACE),$(TB_COMMA),$(strip $(TB_BEYOND_FILES)))
+
+# Errors at most t_g in the galois sets, B columns beyond N in the others
+TB_GEN_g1 := --seed 21 --count 8 --rows 1 --length 255 --dims 223 --errors 16
+TB_GEN_g2 := --seed 22 --count 8 --rows 3 --length 45 --dims 30 --errors 7
+TB_GEN_g3 := --seed 23 --count 8 --rows 5 --length 100 --dims 80 84 76 90 88 --errors 5
+TB_GEN_g4 := --seed 24 --count 6 --rows 8 --length 255 --dims 223 --errors 12
+TB_GEN_g5 := --seed 25 --count 8 --rows 6 --length 37 --dims 30 29 31 33 28 27 --errors 2
+TB_GEN_g6 := --seed 26 --count 8 --rows 7 --length 200 --dims 190 --errors 5
+TB_GEN_g7 := --seed 27 --count 8 --rows 2 --length 129 --dims 113 111 --errors 8
+TB_GEN_g8 := --seed 28 --count 8 --rows 4 --length 64 --dims 48 --errors 3
+TB_GEN_b1 := --seed 31 --count 6 --rows 3 --length 120 --dims 100 104 96 --beyond --errors 2
+TB_GEN_b2 := --seed 32 --count 6 --rows 1 --length 200 --dims 180 --beyond --errors 1
+TB_GEN_b3 := --seed 33 --count 6 --rows 8 --length 64 --dims 56 --beyond --errors 1
+TB_GEN_b4 := --seed 34 --count 6 --rows 5 --length 160 --dims 140 --beyond --errors 4
+
+.PHONY: test-top tb-build tb-cases-refresh measure-latency measure-rate measure-decode \
+        measure-decode-full tb-clean TB_FORCE
+
+tb-build: $(TB_BIN)
+
+$(TB_BIN): $(TB_CXX_SRCS) $(TB_CXX_HDRS) $(TB_RTL) $(TB_FILELIST)
+	@mkdir -p $(TB_OBJ)
+	cd $(TB_ROOT) && $(TB_VERILATOR) $(TB_VFLAGS) $(TB_CXX_SRCS) > $(TB_BUILD)/verilate.log 2>&1 \
+	  || (tail -n 40 $(TB_BUILD)/verilate.log; exit 1)
+
+$(TB_CASE_DIR)/tb_galois_%.txt:
+	$(TB_PYTHON) $(TB_ROOT)/dv/gen/tk_gen.py $(TB_GEN_$*) --decode --out $@
+
+$(TB_CASE_DIR)/tb_beyond_%.txt:
+	$(TB_PYTHON) $(TB_ROOT)/dv/gen/tk_gen.py $(TB_GEN_$*) --decode --out $@
+
+tb-cases-refresh:
+	rm -f $(TB_GALOIS_FILES) $(TB_BEYOND_FILES)
+	$(MAKE) -f $(TB_ROOT)/dv/tb/tb.mk $(TB_GALOIS_FILES) $(TB_BEYOND_FILES)
+
+TB_FORCE:
+
+# One log per test, so make -j2 runs two at a time
+TB_ARGS_galois      = $(TB_GALOIS_ARG)
+TB_ARGS_beyond_root = $(TB_BEYOND_ARG)
+
+$(TB_LOGS)/random_s%.log: $(TB_BIN) TB_FORCE
+	-@$(TB_RUN) random_s$* $(TB_TIMEOUT) $@ $(TB_BIN) --test random --name random_s$* \
+	  --seed $* $(call TB_PLUSARGS,$*)
+
+$(TB_LOGS)/%.log: $(TB_BIN) TB_FORCE
+	-@$(TB_RUN) $* $(TB_TIMEOUT) $@ $(TB_BIN) --test $* --seed 1 $(TB_ARGS_$*) \
+	  $(call TB_PLUSARGS,1)
+
+test-top: $(addprefix $(TB_LOGS)/,$(addsuffix .log,$(TB_TESTS)))
+	@passed=$$(cat $^ | grep -c '^TEST .*: PASS$$'); \
+	 echo "top-level tests: $$passed of $(words $(TB_TESTS)) passed"; \
+	 for log in $^; do tail -n 1 $$log | grep -q ': PASS$$' || exit 1; done
+
+# -----------------------------------------------------------------------------
+# Measurements
+# -----------------------------------------------------------------------------
+measure-latency: $(TB_BIN)
+	@$(TB_RUN) measure_latency $(TB_TIMEOUT) $(TB_LOGS)/measure_latency.log \
+	  $(TB_BIN) --test measure_latency --seed 1 $(call TB_PLUSARGS,1)
+
+measure-rate: $(TB_BIN)
+	@$(TB_RUN) measure_rate $(TB_TIMEOUT) $(TB_LOGS)/measure_rate.log \
+	  $(TB_BIN) --test measure_rate --seed 1 --count 40 $(call TB_PLUSARGS,1)
+
+# Decode rate (t 17 to 25) and miscorrections (t 26 to 32) at l = 4, RS(255,223),
+# cap 25. Shards are split by t and seed. The reduced set runs 2 x 250 frames
+# per t, the full set 8 x 2,500 = 20,000 frames per t.
+TB_DECODE_T         := 17 18 19 20 21 22 23 24 25 26 27 28 29 30 31 32
+TB_DECODE_CI_SEEDS  := 1 2
+TB_DECODE_CI_COUNT  := 250
+TB_DECODE_SEEDS     := 1 2 3 4 5 6 7 8
+TB_DECODE_COUNT     := 2500
+
+TB_CI_SHARDS   := $(foreach t,$(TB_DECODE_T),$(foreach s,$(TB_DECODE_CI_SEEDS),$(TB_BUILD)/decode_ci/t$(t)_s$(s).log))
+TB_FULL_SHARDS := $(foreach t,$(TB_DECODE_T),$(foreach s,$(TB_DECODE_SEEDS),$(TB_BUILD)/decode_full/t$(t)_s$(s).log))
+
+tb_shard_t = $(word 1,$(subst _, ,$(patsubst t%,%,$(1))))
+tb_shard_s = $(word 2,$(subst _s, ,$(1)))
+
+$(TB_BUILD)/decode_ci/%.log: $(TB_BIN)
+	-@$(TB_RUN) measure_decode_t$(call tb_shard_t,$*) 86400 $@ $(TB_BIN) --test measure_decode \
+	  --t $(call tb_shard_t,$*) --seed $(call tb_shard_s,$*) --count $(TB_DECODE_CI_COUNT) \
+	  $(call TB_PLUSARGS,$(call tb_shard_s,$*))
+
+$(TB_BUILD)/decode_full/%.log: $(TB_BIN)
+	-@$(TB_RUN) measure_decode_t$(call tb_shard_t,$*) 86400 $@ $(TB_BIN) --test measure_decode \
+	  --t $(call tb_shard_t,$*) --seed $(call tb_shard_s,$*) --count $(TB_DECODE_COUNT) \
+	  $(call TB_PLUSARGS,$(call tb_shard_s,$*))
+
+measure-decode: $(TB_CI_SHARDS)
+	@sh $(TB_ROOT)/dv/tb/decode_summary.sh $^
+
+measure-decode-full: $(TB_FULL_SHARDS)
+	@sh $(TB_ROOT)/dv/tb/decode_summary.sh $^
+
+tb-clean:
+	rm -rf $(TB_BUILD)

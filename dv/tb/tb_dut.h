@@ -1,0 +1,85 @@
+// =============================================================================
+// tb_dut.h : simulator-neutral pins of tk_irs_top
+// =============================================================================
+#ifndef TB_DUT_H
+#define TB_DUT_H
+
+#include <array>
+#include <cstdint>
+#include <memory>
+
+namespace tb {
+
+using Lanes = std::array<uint8_t, 16>;
+
+// -----------------------------------------------------------------------------
+// Inputs
+// -----------------------------------------------------------------------------
+struct PinsIn {
+  bool rst_n = false;
+
+  bool     dec_in_tvalid = false;
+  Lanes    dec_in_tdata{};
+  uint32_t dec_in_tuser  = 0;
+  bool     dec_in_tlast  = false;
+  bool     dec_out_tready = false;
+  bool     sts_tready     = false;
+
+  bool     apb_psel    = false;
+  bool     apb_penable = false;
+  bool     apb_pwrite  = false;
+  uint32_t apb_paddr   = 0;
+  uint32_t apb_pwdata  = 0;
+  uint32_t apb_pstrb   = 0;
+  uint32_t apb_pprot   = 0;
+
+  bool     enc_in_tvalid = false;
+  Lanes    enc_in_tdata{};
+  uint32_t enc_in_tuser  = 0;
+  bool     enc_in_tlast  = false;
+  bool     enc_out_tready = false;
+};
+
+// -----------------------------------------------------------------------------
+// Outputs
+// -----------------------------------------------------------------------------
+struct PinsOut {
+  bool     dec_in_tready = false;
+  bool     dec_out_tvalid = false;
+  Lanes    dec_out_tdata{};
+  uint32_t dec_out_tuser = 0;
+  bool     dec_out_tlast = false;
+  bool     sts_tvalid    = false;
+  uint64_t sts_tdata     = 0;
+
+  bool     apb_pready  = false;
+  uint32_t apb_prdata  = 0;
+  bool     apb_pslverr = false;
+  bool     irq         = false;
+
+  bool     enc_in_tready  = false;
+  bool     enc_out_tvalid = false;
+  Lanes    enc_out_tdata{};
+  bool     enc_out_tlast  = false;
+};
+
+// -----------------------------------------------------------------------------
+// Simulator binding
+// -----------------------------------------------------------------------------
+// One cycle is drive(), settle() with the clock low, sample(), then rise().
+class Dut {
+ public:
+  virtual ~Dut() = default;
+  virtual void drive(const PinsIn& in) = 0;
+  virtual void settle() = 0;
+  virtual PinsOut sample() = 0;
+  virtual void rise() = 0;
+  virtual bool assertion_failed() = 0;
+  virtual void finish() = 0;
+};
+
+std::unique_ptr<Dut> make_dut(int argc, char** argv);
+
+}  // namespace tb
+
+#endif  // TB_DUT_H

@@ -1,0 +1,652 @@
+// =============================================================================
+// tb_env.cpp : drivers, monitors and scoreboard around tk_irs_top
+// =============================================================================
+#include "tb_env.h"
+
+#include <cstdio>
+#include <sstream>
+
+#include "tk_irs_regs.h"
+
+namespace tb {
+
+// -----------------------------------------------------------------------------
+// Helpers
+// -----------------------------------------------------------------------------
+bool ReadyGen::next(Rng& rng) {
+  if (held_) return level_;
+  if (stall_left_ > 0) {
+    --stall_left_;
+    return false;
+  }
+  if (shape.stall > 0.0 && chance(rng, shape.stall)) {
+    stall_left_ = uniform(rng, 1, std::max(1, shape.stall_max)) - 1;
+    return false;
+  }
+  return !(shape.low > 0.0 && chance(rng, shape.low));
+}
+
+std::string status_text(uint64_t record) {
+  const tkm::Status st = tkm::unpack_status(record);
+  char text[160];
+  std::snprintf(text, sizeof text,
+                "seq %d profile %d outcome %d cause %d t %d erasures %d corrected %d (0x%016llx)",
+                st.seq, st.profile, st.outcome, st.cause, st.t, st.erasures, st.corrected,
+                static_cast<unsigned long long>(record));
+  return text;
+}
+
+namespace {
+
+std::string beat_text(const tkm::OutBeat& beat) {
+  std::string text;
+  char byte[4];
+  for (int k = 15; k >= 0; --k) {
+    std::snprintf(byte, sizeof byte, "%02x", beat.data[k]);
+    text += byte;
+  }
+  char tail[64];
+  std::snprintf(tail, sizeof tail, " flags %04x mark %d last %d", beat.flags, beat.mark ? 1 : 0,
+                beat.last ? 1 : 0);
+  return text + tail;
+}
+
+std::string hex32(uint32_t value) {
+  char text[16];
+  std::snprintf(text, sizeof text, "0x%08x", value);
+  return text;
+}
+
+}  // namespace
+
+// -----------------------------------------------------------------------------
+// Construction and power-on
+// -----------------------------------------------------------------------------
+Env::Env(int argc, char** argv, uint64_t seed)
+    : rng(seed), dut_(make_dut(argc, argv)), start_(std::chrono::steady_clock::now()) {
+  in_.rst_n = false;
+  run(4);
+  release_reset();
+
+  build = read(TK_IRS_BUILD);
+  field_poly = 0x100u | ((build & TK_IRS_BUILD_FIELD_POLY_MASK) >> TK_IRS_BUILD_FIELD_POLY_SHIFT);
+  engines = int((build & TK_IRS_BUILD_ENGINES_MASK) >> TK_IRS_BUILD_ENGINES_SHIFT);
+  encoder_built = (build & TK_IRS_BUILD_ENCODER_EN_MASK) != 0;
+  erasure_built = (build & TK_IRS_BUILD_ERASURE_EN_MASK) != 0;
+  model_ = tkm::Model(field_poly);
+}
+
+Env::~Env() {
+  dut_->finish();
+}
+
+void Env::fail(const std::string& message) {
+  throw TestFailure(message + " (cycle " + std::to_string(cycles) + ")");
+}
+
+void Env::report_rate(const std::string& name) const {
+  const double seconds =
+      std::chrono::duration<double>(std::chrono::steady_clock::now() - start_).count();
+  std::printf("%s: %llu cycles in %.2f s, %.0f simulated cycles per second\n", name.c_str(),
+              static_cast<unsigned long long>(cycles), seconds,
+              seconds > 0.0 ? double(cycles) / seconds : 0.0);
+}
+
+// -----------------------------------------------------------------------------
+// Clock
+// -----------------------------------------------------------------------------
+void Env::cycle() {
+  const bool was_active = active();
+  drive_inputs();
+  if (drive_hook) drive_hook(in_);
+  dut_->drive(in_);
+  dut_->settle();
+  out_ = dut_->sample();
+  if (dut_->assertion_failed()) fail("assertion failed in the RTL");
+
+  if (!active()) {
+    check_quiet();
+  } else {
+    if (was_active) check_holds();
+    observe();
+  }
+  if (sample_hook) sample_hook(out_);
+  prev_out_ = out_;
+  prev_in_ = in_;
+
+  dut_->rise();
+  ++cycles;
+  if (in_.rst_n && edges_since_release_ < 2) ++edges_since_release_;
+
+  if ((!idle() || !apb_idle()) && cycles - last_progress_ > watchdog_limit) {
+    fail("watchdog, no transfer for " + std::to_string(watchdog_limit) +
+         " cycles with work pending (" + std::to_string(pending_.size()) + " frames open, " +
+         std::to_string(in_frames_.size()) + " queued)");
+  }
+}
+
+void Env::run(uint64_t count) {
+  for (uint64_t i = 0; i < count; ++i) cycle();
+}
+
+void Env::wait_for(const std::function<bool()>& done, uint64_t limit, const std::string& what) {
+  const uint64_t start = cycles;
+  while (!done()) {
+    if (cycles - start > limit) fail("timeout waiting for " + what);
+    cycle();
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Reset
+// -----------------------------------------------------------------------------
+void Env::assert_reset() {
+  in_.rst_n = false;
+  edges_since_release_ = 0;
+  flush();
+
+  // Assertion is asynchronous, so the ports must be quiet before any edge
+  drive_inputs();
+  dut_->drive(in_);
+  dut_->settle();
+  out_ = dut_->sample();
+  check_quiet();
+}
+
+void Env::release_reset() {
+  in_.rst_n = true;
+  edges_since_release_ = 0;
+  last_progress_ = cycles;
+  run(2);
+}
+
+void Env::reset(int low_cycles) {
+  assert_reset();
+  run(low_cycles);
+  release_reset();
+}
+
+void Env::flush() {
+  in_frames_.clear();
+  in_beat_ = 0;
+  in_presenting_ = false;
+  in_gap_left_ = 0;
+  in_frame_open_ = false;
+  pending_.clear();
+  status_order_.clear();
+  data_order_.clear();
+  apb_ops_.clear();
+  apb_phase_ = 0;
+  enc_in.clear();
+  tb_seq_ = 0;
+  sts_ever_low_ = false;
+  for (bool& flag : committed_) flag = false;
+  model_ = tkm::Model(field_poly);
+  tally = Tally{};
+}
+
+void Env::check_quiet() {
+  std::string loud;
+  if (out_.dec_in_tready) loud += " dec_in_tready_o";
+  if (out_.dec_out_tvalid) loud += " dec_out_tvalid_o";
+  if (out_.sts_tvalid) loud += " sts_tvalid_o";
+  if (out_.apb_pready) loud += " apb_pready_o";
+  if (out_.irq) loud += " irq_o";
+  if (out_.enc_in_tready) loud += " enc_in_tready_o";
+  if (out_.enc_out_tvalid) loud += " enc_out_tvalid_o";
+  if (!loud.empty()) fail("high while in reset:" + loud);
+}
+
+// -----------------------------------------------------------------------------
+// Drivers
+// -----------------------------------------------------------------------------
+void Env::drive_inputs() {
+  const bool live = active();
+
+  // Decoder ingress
+  in_.dec_in_tvalid = false;
+  if (live && !in_frames_.empty()) {
+    if (!in_presenting_) {
+      if (in_gap_left_ > 0) {
+        --in_gap_left_;
+      } else {
+        in_presenting_ = true;
+      }
+    }
+    if (in_presenting_) {
+      const tkm::InBeat& beat = in_frames_.front().beats[in_beat_];
+      in_.dec_in_tvalid = true;
+      in_.dec_in_tdata = beat.data;
+      in_.dec_in_tuser = uint32_t(beat.flags) |
+                         ((uint32_t(beat.profile) << TK_IRS_DEC_IN_PROFILE_SHIFT) &
+                          TK_IRS_DEC_IN_PROFILE_MASK);
+      in_.dec_in_tlast = beat.last;
+    }
+  }
+  if (!in_.dec_in_tvalid) in_.dec_in_tlast = false;
+
+  // Egress and status backpressure
+  in_.dec_out_tready = dec_out_ready.next(rng);
+  in_.sts_tready = sts_ready.next(rng);
+  in_.enc_out_tready = enc_out_ready.next(rng);
+
+  // Registers
+  if (!live) apb_phase_ = 0;
+  if (live && apb_phase_ == 0 && !apb_ops_.empty()) apb_phase_ = 1;
+  in_.apb_psel = apb_phase_ != 0;
+  in_.apb_penable = apb_phase_ == 2;
+  in_.apb_pstrb = 0xf;
+  in_.apb_pprot = 0;
+  if (apb_phase_ != 0) {
+    const ApbOp& op = apb_ops_.front();
+    in_.apb_pwrite = op.write;
+    in_.apb_paddr = op.addr;
+    in_.apb_pwdata = op.write ? op.data : 0;
+  }
+
+  // Encoder ingress
+  in_.enc_in_tvalid = live && !enc_in.empty();
+  if (in_.enc_in_tvalid) {
+    in_.enc_in_tdata = enc_in.front().data;
+    in_.enc_in_tuser = enc_in.front().user;
+    in_.enc_in_tlast = enc_in.front().last;
+  } else {
+    in_.enc_in_tlast = false;
+  }
+}
+
+void Env::apb_queue(bool write, uint32_t addr, uint32_t data) {
+  apb_ops_.push_back(ApbOp{write, addr, data});
+}
+
+uint32_t Env::read(uint32_t addr) {
+  apb_queue(false, addr, 0);
+  wait_for([this] { return apb_idle(); }, 200000, "APB read of " + hex32(addr));
+  return apb_last_read_;
+}
+
+void Env::write(uint32_t addr, uint32_t data) {
+  apb_queue(true, addr, data);
+  wait_for([this] { return apb_idle(); }, 200000, "APB write of " + hex32(addr));
+}
+
+// -----------------------------------------------------------------------------
+// Monitors
+// -----------------------------------------------------------------------------
+void Env::check_holds() {
+  if (prev_out_.dec_out_tvalid && !prev_in_.dec_out_tready) {
+    if (!out_.dec_out_tvalid) fail("dec_out_tvalid_o dropped before the transfer");
+    if (out_.dec_out_tdata != prev_out_.dec_out_tdata ||
+        out_.dec_out_tuser != prev_out_.dec_out_tuser ||
+        out_.dec_out_tlast != prev_out_.dec_out_tlast) {
+      fail("dec_out payload changed while waiting for ready");
+    }
+  }
+  if (prev_out_.sts_tvalid && !prev_in_.sts_tready) {
+    if (!out_.sts_tvalid) fail("sts_tvalid_o dropped before the transfer");
+    if (out_.sts_tdata != prev_out_.sts_tdata) fail("sts payload changed while waiting for ready");
+  }
+  if (prev_out_.enc_out_tvalid && !prev_in_.enc_out_tready) {
+    if (!out_.enc_out_tvalid) fail("enc_out_tvalid_o dropped before the transfer");
+    if (out_.enc_out_tdata != prev_out_.enc_out_tdata ||
+        out_.enc_out_tlast != prev_out_.enc_out_tlast) {
+      fail("enc_out payload changed while waiting for ready");
+    }
+  }
+}
+
+void Env::observe() {
+  // Registers
+  if (apb_phase_ == 1) {
+    apb_phase_ = 2;
+    apb_wait_ = 0;
+  } else if (apb_phase_ == 2) {
+    const ApbOp op = apb_ops_.front();
+    if (out_.apb_pready) {
+      if (out_.apb_pslverr) fail("apb_pslverr_o high at " + hex32(op.addr));
+      if (!op.write) apb_last_read_ = out_.apb_prdata;
+      apb_ops_.pop_front();
+      apb_phase_ = 0;
+      ++apb_done_count_;
+      last_progress_ = cycles;
+    } else {
+      ++apb_wait_;
+      if (!(op.write && op.addr == TK_IRS_COMMIT)) {
+        fail("apb_pready_o low in the access phase at " + hex32(op.addr));
+      }
+    }
+  }
+
+  // Status before data, so a record and a first beat in one clock pass
+  if (!in_.sts_tready) sts_ever_low_ = true;
+  if (out_.sts_tvalid && in_.sts_tready) {
+    last_progress_ = cycles;
+    status_seen(out_.sts_tdata);
+  }
+  if (out_.dec_out_tvalid && in_.dec_out_tready) {
+    last_progress_ = cycles;
+    tkm::OutBeat beat;
+    beat.data = out_.dec_out_tdata;
+    beat.flags = uint16_t(out_.dec_out_tuser & TK_IRS_DEC_OUT_ERASE_MASK);
+    beat.mark = (out_.dec_out_tuser & TK_IRS_DEC_OUT_MARK_MASK) != 0;
+    beat.last = out_.dec_out_tlast;
+    if (out_.dec_out_tuser & ~(TK_IRS_DEC_OUT_ERASE_MASK | TK_IRS_DEC_OUT_MARK_MASK)) {
+      fail("dec_out_tuser_o has bits above MARK");
+    }
+    data_seen(beat);
+  }
+
+  // Decoder ingress
+  if (in_frame_open_ && !out_.dec_in_tready) fail("dec_in_tready_o low inside a frame");
+  if (in_.dec_in_tvalid && out_.dec_in_tready) {
+    last_progress_ = cycles;
+    Frame& frame = in_frames_.front();
+    if (in_beat_ == 0) {
+      frame_started(frame);
+      last_first_beat_cycle_ = cycles;
+      in_frame_open_ = true;
+    }
+    const bool last = frame.beats[in_beat_].last;
+    in_presenting_ = false;
+    if (dec_in_gaps.gap > 0.0 && chance(rng, dec_in_gaps.gap)) {
+      in_gap_left_ = uniform(rng, 1, std::max(1, dec_in_gaps.gap_max));
+    }
+    if (last) {
+      pending_.back()->last_in_cycle = cycles;
+      pending_.back()->in_done = true;
+      in_frame_open_ = false;
+      in_frames_.pop_front();
+      in_beat_ = 0;
+    } else {
+      ++in_beat_;
+    }
+  }
+
+  // Encoder streams
+  if (in_.enc_in_tvalid && out_.enc_in_tready) {
+    last_progress_ = cycles;
+    enc_in.pop_front();
+  }
+  if (out_.enc_out_tvalid && in_.enc_out_tready) {
+    last_progress_ = cycles;
+    enc_out.push_back(EncBeat{out_.enc_out_tdata, 0, out_.enc_out_tlast});
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Scoreboard
+// -----------------------------------------------------------------------------
+void Env::send(Frame frame) {
+  if (frame.beats.empty()) build_beats(rng, frame);
+  in_frames_.push_back(std::move(frame));
+}
+
+bool Env::idle() const {
+  return in_frames_.empty() && pending_.empty() && enc_in.empty();
+}
+
+void Env::drain(uint64_t limit) {
+  if (limit == 0) limit = 2000000;
+  wait_for([this] { return idle() && apb_idle(); }, limit, "the decoder to drain");
+}
+
+void Env::expect_silence(uint64_t count) {
+  run(count);
+}
+
+void Env::frame_started(Frame& frame) {
+  auto pending = std::make_shared<Pending>();
+  pending->frame = frame;
+  pending->seq = tb_seq_++;
+  pending->committed = committed_[frame.profile];
+  if (pending->committed) pending->prof = model_.profile(frame.profile);
+  pending->expected = model_.frame(frame.beats);
+  pending->first_in_cycle = cycles;
+  pending_.push_back(pending);
+  status_order_.push_back(pending);
+  if (!pending->expected.beats.empty()) data_order_.push_back(pending);
+}
+
+void Env::status_seen(uint64_t record) {
+  if (status_order_.empty()) fail("status record with no open frame: " + status_text(record));
+  auto pending = status_order_.front();
+  status_order_.pop_front();
+  pending->status_seen = true;
+  pending->status = record;
+  pending->status_cycle = cycles;
+  if (record != pending->expected.status) {
+    fail("status mismatch on seq " + std::to_string(pending->seq) + " " + pending->frame.name +
+         "\n  expected " +
+         status_text(pending->expected.status) + "\n  seen     " + status_text(record));
+  }
+  try_complete();
+}
+
+void Env::data_seen(const tkm::OutBeat& beat) {
+  if (data_order_.empty()) fail("data beat with no open frame: " + beat_text(beat));
+  auto pending = data_order_.front();
+  const size_t index = pending->beats.size();
+  if (index == 0 && !sts_ever_low_ && !pending->status_seen) {
+    fail("first data beat of seq " + std::to_string(pending->seq) + " before its status record");
+  }
+  const tkm::OutBeat& want = pending->expected.beats[index];
+  if (beat.data != want.data || beat.flags != want.flags || beat.mark != want.mark ||
+      beat.last != want.last) {
+    fail("data mismatch on seq " + std::to_string(pending->seq) + " beat " +
+         std::to_string(index) + " of " + std::to_string(pending->expected.beats.size()) +
+         "\n  expected " + beat_text(want) + "\n  seen     " + beat_text(beat) +
+         "\n  status   " + status_text(pending->expected.status));
+  }
+  pending->beats.push_back(beat);
+  if (pending->beats.size() == pending->expected.beats.size()) {
+    pending->last_out_cycle = cycles;
+    data_order_.pop_front();
+  }
+  try_complete();
+}
+
+void Env::try_complete() {
+  while (!pending_.empty()) {
+    Pending& head = *pending_.front();
+    if (!head.status_seen || head.beats.size() != head.expected.beats.size()) break;
+    complete(head);
+    pending_.pop_front();
+  }
+}
+
+void Env::complete(Pending& pending) {
+  const tkm::Status st = tkm::unpack_status(pending.status);
+  const Frame& frame = pending.frame;
+  const std::string where = "seq " + std::to_string(pending.seq) +
+                            (frame.name.empty() ? "" : " (" + frame.name + ")");
+
+  // Counters mirrored for the statistics registers
+  ++tally.frames;
+  ++tally.outcome[st.outcome & 7];
+  if (st.outcome == tkm::kOutFailed) ++tally.cause[st.cause & 15];
+  if (st.outcome == tkm::kOutCorrected && st.t <= 32) ++tally.hist_t[st.t];
+  tally.symbols_corrected += uint64_t(st.corrected);
+  tally.erasures += uint64_t(st.erasures);
+  if (!pending.beats.empty()) tally.latency.push_back(pending.last_out_cycle - pending.last_in_cycle);
+
+  // Checks that do not lean on the model
+  if (st.seq != pending.seq) fail("SEQ " + std::to_string(st.seq) + " on " + where);
+  if (st.profile != frame.profile) fail("PROFILE field wrong on " + where);
+  if (pending.status & TK_IRS_STS_RESERVED_MASK) fail("reserved status bits set on " + where);
+  int want_outcome = -1;
+  if (!pending.committed) {
+    want_outcome = tkm::kOutProfile;
+  } else if (frame.kind == Kind::kShort) {
+    want_outcome = tkm::kOutShort;
+  } else if (frame.kind == Kind::kLong) {
+    want_outcome = tkm::kOutLong;
+  }
+  if (want_outcome >= 0 && st.outcome != want_outcome) {
+    fail("outcome " + std::to_string(st.outcome) + " instead of " + std::to_string(want_outcome) +
+         " on " + where);
+  }
+  if (want_outcome >= 0 && !pending.beats.empty()) fail("data beats for a bad frame, " + where);
+  if (frame.kind != Kind::kGood || !pending.committed) {
+    if (on_frame_done) on_frame_done(pending);
+    return;
+  }
+
+  const tkm::Profile& prof = pending.prof;
+  const bool success = st.outcome == tkm::kOutClean || st.outcome == tkm::kOutCorrected;
+  bool any_flags = false;
+  for (const Row& row : frame.flags) {
+    for (uint8_t flag : row) any_flags = any_flags || flag;
+  }
+
+  if (success) {
+    const Rows info = unpack_info(prof, pending.beats);
+    for (const auto& beat : pending.beats) {
+      if (beat.flags || beat.mark) fail("flags or MARK on a decoded frame, " + where);
+    }
+
+    // Re-encoded output against the received frame
+    Rows words(prof.rows);
+    for (int r = 0; r < prof.rows; ++r) words[r] = tkm::encode(info[r], prof.length, prof.dim[r]);
+    int columns = 0;
+    for (int c = 0; c < prof.length; ++c) {
+      bool differs = false;
+      for (int r = 0; r < prof.rows; ++r) {
+        const Row& word = words[r];
+        const bool erased = prof.erasure_en && frame.flags[r][c];
+        if (!erased && word[c] != frame.rx[r][c]) differs = true;
+      }
+      if (differs) ++columns;
+    }
+    if (columns > prof.cap) {
+      fail("declared success differs from the received frame in " + std::to_string(columns) +
+           " columns, cap " + std::to_string(prof.cap) + ", " + where);
+    }
+
+    if (frame.truth) {
+      ++tally.with_truth;
+      if (info == frame.info) {
+        ++tally.decoded;
+      } else {
+        ++tally.miscorrected;
+      }
+    }
+
+    // Single-row decodes below the guaranteed radius
+    if (frame.galois && frame.errors <= t_guaranteed(prof)) {
+      for (int r = 0; r < prof.rows; ++r) {
+        if (!frame.galois_ok[r]) fail("galois failed row " + std::to_string(r) + " below t_g");
+        Row expect;
+        for (int c = prof.length - 1; c >= prof.length - prof.dim[r]; --c) {
+          expect.push_back(frame.galois_cw[r][c]);
+        }
+        if (info[r] != expect) fail("row " + std::to_string(r) + " differs from galois, " + where);
+      }
+    }
+  } else if (st.outcome == tkm::kOutFailed) {
+    if (frame.truth) {
+      ++tally.with_truth;
+      ++tally.declared_failed;
+    }
+    if (prof.policy == tkm::kPolicyDrop && !pending.beats.empty()) {
+      fail("failed frame under drop policy sent data, " + where);
+    }
+    for (const auto& beat : pending.beats) {
+      if (beat.mark != (prof.policy == tkm::kPolicyMarked)) fail("MARK wrong on " + where);
+    }
+  } else {
+    fail("outcome " + std::to_string(st.outcome) + " on a good frame, " + where);
+  }
+
+  // Guaranteed radius
+  if (frame.truth && !any_flags && frame.errors <= t_guaranteed(prof)) {
+    if (!success || unpack_info(prof, pending.beats) != frame.info) {
+      fail(std::to_string(frame.errors) + " error columns, at most t_g = " +
+           std::to_string(t_guaranteed(prof)) + ", not decoded, " + where);
+    }
+    int changed = 0;
+    for (int r = 0; r < prof.rows; ++r) {
+      for (int c = 0; c < prof.length; ++c) changed += frame.rx[r][c] != frame.cw[r][c];
+    }
+    const int want = frame.errors == 0 ? tkm::kOutClean : tkm::kOutCorrected;
+    if (st.outcome != want || st.t != frame.errors || st.corrected != changed) {
+      fail("status of a frame below t_g is wrong, " + where + ": " + status_text(pending.status));
+    }
+  }
+  if (frame.must_fail && st.outcome != tkm::kOutFailed) fail("frame declared success, " + where);
+
+  if (on_frame_done) on_frame_done(pending);
+}
+
+// -----------------------------------------------------------------------------
+// Profiles and statistics
+// -----------------------------------------------------------------------------
+int Env::commit(int id, const tkm::Profile& prof) {
+  write(TK_IRS_STAGE_CFG, cfg_word(prof));
+  write(TK_IRS_STAGE_DIM0, dim_word(prof, 0));
+  write(TK_IRS_STAGE_DIM1, dim_word(prof, 1));
+  write(TK_IRS_COMMIT, uint32_t(id));
+
+  uint32_t status = 0;
+  for (int poll = 0;; ++poll) {
+    status = read(TK_IRS_STATUS);
+    if (!(status & TK_IRS_STATUS_COMMIT_BUSY_MASK)) break;
+    if (poll > 1000) fail("COMMIT_BUSY stuck");
+  }
+  const bool refused = (status & TK_IRS_STATUS_REFUSED_MASK) != 0;
+  const int reason =
+      refused ? int((status & TK_IRS_STATUS_REASON_MASK) >> TK_IRS_STATUS_REASON_SHIFT) : 0;
+
+  tkm::Profile taken = prof;
+  if (!erasure_built) taken.erasure_en = 0;
+  const int model_reason = tkm::validate(taken);
+  if (model_reason != reason) {
+    fail("commit of profile " + std::to_string(id) + " gave reason " + std::to_string(reason) +
+         ", expected " + std::to_string(model_reason) + " (STATUS " + hex32(status) + ")");
+  }
+  if (reason != 0) return reason;
+
+  const uint32_t cfg = read(TK_IRS_PROF_CFG(id));
+  const uint32_t dim0 = read(TK_IRS_PROF_DIM0(id));
+  const uint32_t dim1 = read(TK_IRS_PROF_DIM1(id));
+  if (cfg != (cfg_word(taken) | TK_IRS_CFG_VALID_MASK) || dim0 != dim_word(taken, 0) ||
+      dim1 != dim_word(taken, 1)) {
+    fail("PROF(" + std::to_string(id) + ") reads " + hex32(cfg) + " " + hex32(dim0) + " " +
+         hex32(dim1) + " after commit of " + hex32(cfg_word(taken)));
+  }
+  model_.commit(id, taken);
+  committed_[id] = true;
+  return 0;
+}
+
+void Env::check_stats() {
+  struct Counter {
+    uint32_t    addr;
+    uint64_t    want;
+    std::string name;
+  };
+  std::vector<Counter> counters = {
+      {TK_IRS_FRAMES_CLEAN, tally.outcome[0], "FRAMES_CLEAN"},
+      {TK_IRS_FRAMES_CORRECTED, tally.outcome[1], "FRAMES_CORRECTED"},
+      {TK_IRS_FRAMES_FAILED, tally.outcome[2], "FRAMES_FAILED"},
+      {TK_IRS_FRAMES_SHORT, tally.outcome[3], "FRAMES_SHORT"},
+      {TK_IRS_FRAMES_LONG, tally.outcome[4], "FRAMES_LONG"},
+      {TK_IRS_FRAMES_PROFILE, tally.outcome[5], "FRAMES_PROFILE"},
+      {TK_IRS_SYMBOLS_CORRECTED, tally.symbols_corrected, "SYMBOLS_CORRECTED"},
+      {TK_IRS_ERASURES, tally.erasures, "ERASURES"},
+  };
+  for (unsigned c = TK_IRS_FAIL_CAUSE_FIRST; c <= TK_IRS_FAIL_CAUSE_LAST; ++c) {
+    counters.push_back({TK_IRS_FAIL_CAUSE(c), tally.cause[c], "FAIL_CAUSE(" + std::to_string(c) + ")"});
+  }
+  for (unsigned t = 0; t <= TK_IRS_HIST_T_LAST; ++t) {
+    counters.push_back({TK_IRS_HIST_T(t), tally.hist_t[t], "HIST_T(" + std::to_string(t) + ")"});
+  }
+  for (const auto& counter : counters) {
+    const uint32_t seen = read(counter.addr);
+    if (seen != counter.want) {
+      fail(counter.name + " reads " + std::to_string(seen) + ", expected " +
+           std::to_string(counter.want));
+    }
+  }
+}
+
+}  // namespace tb

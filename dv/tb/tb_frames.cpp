@@ -1,0 +1,314 @@
+// =============================================================================
+// tb_frames.cpp : test frame construction and generator input
+// =============================================================================
+#include "tb_frames.h"
+
+#include <algorithm>
+#include <fstream>
+#include <sstream>
+
+#include "tk_irs_regs.h"
+
+namespace tb {
+
+// -----------------------------------------------------------------------------
+// Profiles
+// -----------------------------------------------------------------------------
+uint32_t cfg_word(const tkm::Profile& prof) {
+  uint32_t word = 0;
+  word |= (uint32_t(prof.rows) << TK_IRS_CFG_ROWS_SHIFT) & TK_IRS_CFG_ROWS_MASK;
+  word |= (uint32_t(prof.length) << TK_IRS_CFG_LENGTH_SHIFT) & TK_IRS_CFG_LENGTH_MASK;
+  word |= (uint32_t(prof.cap) << TK_IRS_CFG_CAP_SHIFT) & TK_IRS_CFG_CAP_MASK;
+  word |= (uint32_t(prof.erasure_en) << TK_IRS_CFG_ERASURE_EN_SHIFT) & TK_IRS_CFG_ERASURE_EN_MASK;
+  word |= (uint32_t(prof.policy) << TK_IRS_CFG_POLICY_SHIFT) & TK_IRS_CFG_POLICY_MASK;
+  return word;
+}
+
+uint32_t dim_word(const tkm::Profile& prof, int half) {
+  uint32_t word = 0;
+  for (unsigned i = 0; i < TK_IRS_DIM_ROWS_PER_REG; ++i) {
+    const int row = int(TK_IRS_DIM_ROWS_PER_REG) * half + int(i);
+    word |= (uint32_t(prof.dim[row]) << TK_IRS_DIM_SHIFT(row)) & TK_IRS_DIM_MASK(row);
+  }
+  return word;
+}
+
+tkm::Profile make_profile(int rows, int length, const std::vector<int>& dims, int cap,
+                          int policy) {
+  tkm::Profile prof;
+  prof.rows = rows;
+  prof.length = length;
+  prof.policy = policy;
+  for (int r = 0; r < 8; ++r) {
+    prof.dim[r] = dims.empty() ? 0 : dims[std::min<size_t>(r, dims.size() - 1)];
+  }
+  prof.cap = cap < 0 ? t_max(prof) : cap;
+  return prof;
+}
+
+int t_guaranteed(const tkm::Profile& prof) {
+  int t = 32;
+  for (int r = 0; r < prof.rows; ++r) t = std::min(t, (prof.length - prof.dim[r]) / 2);
+  return t;
+}
+
+int t_max(const tkm::Profile& prof) {
+  int parity_sum = 0;
+  int max_dim = 0;
+  for (int r = 0; r < prof.rows; ++r) {
+    parity_sum += prof.length - prof.dim[r];
+    max_dim = std::max(max_dim, prof.dim[r]);
+  }
+  return std::min(parity_sum / (prof.rows + 1), prof.length - max_dim);
+}
+
+int info_symbols(const tkm::Profile& prof) {
+  int count = 0;
+  for (int r = 0; r < prof.rows; ++r) count += prof.dim[r];
+  return count;
+}
+
+// -----------------------------------------------------------------------------
+// Random helpers
+// -----------------------------------------------------------------------------
+int uniform(Rng& rng, int low, int high) {
+  return std::uniform_int_distribution<int>(low, high)(rng);
+}
+
+bool chance(Rng& rng, double p) {
+  return std::uniform_real_distribution<double>(0.0, 1.0)(rng) < p;
+}
+
+// -----------------------------------------------------------------------------
+// Frames
+// -----------------------------------------------------------------------------
+Frame clean_frame(Rng& rng, int profile, const tkm::Profile& prof) {
+  Frame frame;
+  frame.kind = Kind::kGood;
+  frame.profile = profile;
+  frame.prof = prof;
+  frame.truth = true;
+  frame.info.resize(prof.rows);
+  frame.cw.resize(prof.rows);
+  for (int r = 0; r < prof.rows; ++r) {
+    frame.info[r].resize(prof.dim[r]);
+    for (auto& symbol : frame.info[r]) symbol = uint8_t(uniform(rng, 0, 255));
+    frame.cw[r] = tkm::encode(frame.info[r], prof.length, prof.dim[r]);
+  }
+  frame.rx = frame.cw;
+  frame.flags.assign(prof.rows, Row(prof.length, 0));
+  return frame;
+}
+
+void add_column_errors(Rng& rng, Frame& frame, int t, const std::vector<int>& rows_hit,
+                       bool proportional) {
+  std::vector<int> columns(frame.prof.length);
+  for (int c = 0; c < frame.prof.length; ++c) columns[c] = c;
+  std::shuffle(columns.begin(), columns.end(), rng);
+  columns.resize(t);
+
+  const uint8_t factor = uint8_t(uniform(rng, 1, 255));
+  for (int c : columns) {
+    uint8_t first = 0;
+    for (int r : rows_hit) {
+      uint8_t value = uint8_t(uniform(rng, 1, 255));
+      if (proportional && r == 1) value = tkm::gf_mul(first, factor);
+      if (r == 0) first = value;
+      frame.rx[r][c] ^= value;
+    }
+  }
+  frame.errors = t;
+}
+
+void add_erasures(Rng& rng, Frame& frame, int count, bool on_errors) {
+  for (int i = 0; i < count; ++i) {
+    const int r = uniform(rng, 0, frame.prof.rows - 1);
+    int c = uniform(rng, 0, frame.prof.length - 1);
+    if (on_errors) {
+      for (int probe = 0; probe < frame.prof.length; ++probe) {
+        const int column = (c + probe) % frame.prof.length;
+        if (frame.rx[r][column] != frame.cw[r][column] && !frame.flags[r][column]) {
+          c = column;
+          break;
+        }
+      }
+    }
+    frame.flags[r][c] = 1;
+  }
+}
+
+void build_beats(Rng& rng, Frame& frame) {
+  const int rows = frame.prof.rows;
+  const int length = frame.prof.length;
+  const int count = tkm::frame_beats(rows, length);
+  frame.beats.assign(count, tkm::InBeat{});
+
+  // Padding and later profile fields are random because the block ignores them
+  for (auto& beat : frame.beats) {
+    for (auto& lane : beat.data) lane = uint8_t(uniform(rng, 0, 255));
+    beat.flags = uint16_t(uniform(rng, 0, 0xffff));
+    beat.profile = uint8_t(uniform(rng, 0, 15));
+  }
+  for (int c = length - 1; c >= 0; --c) {
+    for (int r = 0; r < rows; ++r) {
+      const int s = (length - 1 - c) * rows + r;
+      auto& beat = frame.beats[s / 16];
+      beat.data[s % 16] = frame.rx[r][c];
+      if (frame.flags[r][c]) {
+        beat.flags |= uint16_t(1u << (s % 16));
+      } else {
+        beat.flags &= uint16_t(~(1u << (s % 16)));
+      }
+    }
+  }
+  frame.beats.front().profile = uint8_t(frame.profile);
+  frame.beats.back().last = true;
+}
+
+void make_short(Rng& rng, Frame& frame) {
+  const int keep = uniform(rng, 1, int(frame.beats.size()) - 1);
+  frame.beats.resize(keep);
+  frame.beats.back().last = true;
+  frame.kind = Kind::kShort;
+}
+
+void make_long(Rng& rng, Frame& frame) {
+  frame.beats.back().last = false;
+  const int extra = uniform(rng, 1, 6);
+  for (int i = 0; i < extra; ++i) {
+    tkm::InBeat beat;
+    for (auto& lane : beat.data) lane = uint8_t(uniform(rng, 0, 255));
+    beat.profile = uint8_t(uniform(rng, 0, 15));
+    frame.beats.push_back(beat);
+  }
+  frame.beats.back().last = true;
+  frame.kind = Kind::kLong;
+}
+
+Frame noise_frame(Rng& rng, int profile, int beats) {
+  Frame frame;
+  frame.kind = Kind::kNoise;
+  frame.profile = profile;
+  frame.beats.assign(beats, tkm::InBeat{});
+  for (auto& beat : frame.beats) {
+    for (auto& lane : beat.data) lane = uint8_t(uniform(rng, 0, 255));
+    beat.profile = uint8_t(uniform(rng, 0, 15));
+  }
+  frame.beats.front().profile = uint8_t(profile);
+  frame.beats.back().last = true;
+  return frame;
+}
+
+Rows unpack_info(const tkm::Profile& prof, const std::vector<tkm::OutBeat>& beats) {
+  Rows info(prof.rows);
+  size_t index = 0;
+  for (int c = prof.length - 1; c >= 0; --c) {
+    for (int r = 0; r < prof.rows; ++r) {
+      if (c < prof.length - prof.dim[r]) continue;
+      const size_t beat = index / 16;
+      info[r].push_back(beat < beats.size() ? beats[beat].data[index % 16] : 0);
+      ++index;
+    }
+  }
+  return info;
+}
+
+// -----------------------------------------------------------------------------
+// Generator input
+// -----------------------------------------------------------------------------
+namespace {
+
+bool parse_hex(const std::string& text, int length, Row* row) {
+  if (int(text.size()) != 2 * length) return false;
+  row->resize(length);
+  for (int i = 0; i < length; ++i) {
+    (*row)[i] = uint8_t(std::stoul(text.substr(2 * i, 2), nullptr, 16));
+  }
+  return true;
+}
+
+}  // namespace
+
+std::vector<Frame> read_generator_file(const std::string& path, std::string* error) {
+  std::vector<Frame> frames;
+  std::ifstream in(path);
+  if (!in) {
+    *error = "cannot open " + path;
+    return frames;
+  }
+
+  std::string line;
+  Frame frame;
+  int line_number = 0;
+  auto bad = [&](const std::string& what) {
+    *error = path + ":" + std::to_string(line_number) + ": " + what;
+    frames.clear();
+    return frames;
+  };
+
+  while (std::getline(in, line)) {
+    ++line_number;
+    std::istringstream words(line);
+    std::string key;
+    words >> key;
+    if (key.empty()) continue;
+
+    if (key == "frame") {
+      frame = Frame{};
+      std::string label;
+      int index = 0;
+      int rows = 0;
+      int length = 0;
+      words >> index >> label >> rows >> label >> length >> label;
+      std::vector<int> dims(rows);
+      for (auto& k : dims) words >> k;
+      if (!words || rows < 1 || rows > 8) return bad("bad frame line");
+      frame.prof = make_profile(rows, length, dims, -1, 0);
+      frame.name = path + " frame " + std::to_string(index);
+      frame.truth = true;
+      frame.cw.assign(rows, Row());
+      frame.rx.assign(rows, Row());
+      frame.flags.assign(rows, Row(length, 0));
+      frame.galois_ok.assign(rows, false);
+      frame.galois_cw.assign(rows, Row());
+    } else if (key == "cw" || key == "rx") {
+      int r = -1;
+      std::string hex;
+      words >> r >> hex;
+      if (r < 0 || r >= frame.prof.rows) return bad("bad row");
+      Row& row = key == "cw" ? frame.cw[r] : frame.rx[r];
+      if (!parse_hex(hex, frame.prof.length, &row)) return bad("bad symbols");
+    } else if (key == "err") {
+      std::string list;
+      words >> list;
+      frame.errors = list == "-" ? 0 : int(std::count(list.begin(), list.end(), ',')) + 1;
+    } else if (key == "dec") {
+      int r = -1;
+      std::string result;
+      std::string hex;
+      words >> r >> result;
+      if (r < 0 || r >= frame.prof.rows) return bad("bad row");
+      frame.galois = true;
+      if (result == "ok") {
+        words >> hex;
+        if (!parse_hex(hex, frame.prof.length, &frame.galois_cw[r])) return bad("bad decode");
+        frame.galois_ok[r] = true;
+      }
+    } else if (key == "end") {
+      frame.info.assign(frame.prof.rows, Row());
+      for (int r = 0; r < frame.prof.rows; ++r) {
+        if (frame.cw[r].empty() || frame.rx[r].empty()) return bad("missing row");
+        for (int c = frame.prof.length - 1; c >= frame.prof.length - frame.prof.dim[r]; --c) {
+          frame.info[r].push_back(frame.cw[r][c]);
+        }
+      }
+      frames.push_back(frame);
+    } else {
+      return bad("unknown line " + key);
+    }
+  }
+  if (frames.empty()) *error = path + ": no frames";
+  return frames;
+}
+
+}  // namespace tb

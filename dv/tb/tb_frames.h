@@ -1,0 +1,92 @@
+// =============================================================================
+// tb_frames.h : test frame construction and generator input
+// =============================================================================
+#ifndef TB_FRAMES_H
+#define TB_FRAMES_H
+
+#include <cstdint>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "tk_model.h"
+
+namespace tb {
+
+using Row  = std::vector<uint8_t>;
+using Rows = std::vector<Row>;
+
+// -----------------------------------------------------------------------------
+// Profiles
+// -----------------------------------------------------------------------------
+uint32_t cfg_word(const tkm::Profile& prof);
+uint32_t dim_word(const tkm::Profile& prof, int half);
+tkm::Profile make_profile(int rows, int length, const std::vector<int>& dims, int cap, int policy);
+
+// Half the minimum distance of the weakest row
+int t_guaranteed(const tkm::Profile& prof);
+
+// min(floor(sum(N - K) / (l + 1)), N - max K)
+int t_max(const tkm::Profile& prof);
+
+int info_symbols(const tkm::Profile& prof);
+
+// -----------------------------------------------------------------------------
+// Frames
+// -----------------------------------------------------------------------------
+enum class Kind {
+  kGood,
+  kShort,
+  kLong,
+  kNoise
+};
+
+struct Frame {
+  Kind         kind = Kind::kGood;
+  int          profile = 0;
+  tkm::Profile prof;
+  bool         truth = false;
+  Rows         info;
+  Rows         cw;
+  Rows         rx;
+  Rows         flags;
+  int          errors = 0;
+  bool         must_fail = false;
+  bool         galois = false;
+  std::vector<bool> galois_ok;
+  Rows         galois_cw;
+  std::string  name;
+  std::vector<tkm::InBeat> beats;
+};
+
+using Rng = std::mt19937_64;
+
+int uniform(Rng& rng, int low, int high);
+bool chance(Rng& rng, double p);
+
+// Random codeword per row, no errors
+Frame clean_frame(Rng& rng, int profile, const tkm::Profile& prof);
+
+// Adds errors at t distinct columns. Every hit row gets a nonzero value in
+// every error column. With proportional set, row 1 is a multiple of row 0.
+void add_column_errors(Rng& rng, Frame& frame, int t, const std::vector<int>& rows_hit,
+                       bool proportional);
+
+void add_erasures(Rng& rng, Frame& frame, int count, bool on_errors);
+
+// Stream beats of frame.rx with random padding, profile on the first beat only
+void build_beats(Rng& rng, Frame& frame);
+
+void make_short(Rng& rng, Frame& frame);
+void make_long(Rng& rng, Frame& frame);
+Frame noise_frame(Rng& rng, int profile, int beats);
+
+// Information symbols per row in egress stream order
+Rows unpack_info(const tkm::Profile& prof, const std::vector<tkm::OutBeat>& beats);
+
+// Blocks written by the frame generator
+std::vector<Frame> read_generator_file(const std::string& path, std::string* error);
+
+}  // namespace tb
+
+#endif  // TB_FRAMES_H

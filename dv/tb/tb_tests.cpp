@@ -1,0 +1,983 @@
+// =============================================================================
+// tb_tests.cpp : top-level tests and measurements
+// =============================================================================
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <functional>
+#include <map>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "tb_env.h"
+#include "tb_frames.h"
+#include "tk_irs_regs.h"
+
+namespace tb {
+namespace {
+
+// -----------------------------------------------------------------------------
+// Options
+// -----------------------------------------------------------------------------
+struct Options {
+  std::string test;
+  std::string name;
+  uint64_t    seed = 1;
+  int         t = -1;
+  int         count = 0;
+  std::vector<std::string> gen_files;
+};
+
+using TestFn = std::function<void(Env&, const Options&)>;
+
+void require(Env& env, bool condition, const std::string& what) {
+  if (!condition) env.fail(what);
+}
+
+std::string hex32(uint32_t value) {
+  char text[16];
+  std::snprintf(text, sizeof text, "0x%08x", value);
+  return text;
+}
+
+void expect_read(Env& env, uint32_t addr, uint32_t want, const std::string& name) {
+  const uint32_t seen = env.read(addr);
+  if (seen != want) env.fail(name + " reads " + hex32(seen) + ", expected " + hex32(want));
+}
+
+void commit_ok(Env& env, int id, const tkm::Profile& prof) {
+  const int reason = env.commit(id, prof);
+  if (reason != 0) env.fail("commit of profile " + std::to_string(id) + " refused, reason " +
+                            std::to_string(reason));
+}
+
+std::vector<int> all_rows(int rows) {
+  std::vector<int> list(rows);
+  for (int r = 0; r < rows; ++r) list[r] = r;
+  return list;
+}
+
+// Random profile, parity 2 to 32 per row, optionally one K for every row
+tkm::Profile random_profile(Rng& rng, int rows, int length, bool same_dim, int policy) {
+  std::vector<int> dims(rows);
+  const int top = std::min(32, length - 1);
+  const int parity = uniform(rng, 2, top);
+  for (int r = 0; r < rows; ++r) dims[r] = length - (same_dim ? parity : uniform(rng, 2, top));
+  return make_profile(rows, length, dims, -1, policy);
+}
+
+Frame error_frame(Rng& rng, int profile, const tkm::Profile& prof, int t) {
+  Frame frame = clean_frame(rng, profile, prof);
+  if (t > 0) add_column_errors(rng, frame, t, all_rows(prof.rows), false);
+  build_beats(rng, frame);
+  return frame;
+}
+
+void print_tally(const Env& env, const std::string& name) {
+  const Tally& tally = env.tally;
+  std::printf("%s: frames %llu clean %llu corrected %llu failed %llu short %llu long %llu "
+              "profile %llu\n",
+              name.c_str(), (unsigned long long)tally.frames, (unsigned long long)tally.outcome[0],
+              (unsigned long long)tally.outcome[1], (unsigned long long)tally.outcome[2],
+              (unsigned long long)tally.outcome[3], (unsigned long long)tally.outcome[4],
+              (unsigned long long)tally.outcome[5]);
+}
+
+// Frames from the generator, committed as profile 1 with cap t_max
+void send_generated(Env& env, const std::vector<std::string>& files, int policy, bool must_fail,
+                    int want_cause, int* sent) {
+  if (files.empty()) env.fail("no generator files given");
+  for (const auto& path : files) {
+    std::string error;
+    std::vector<Frame> frames = read_generator_file(path, &error);
+    if (frames.empty()) env.fail("generator input: " + error);
+    tkm::Profile prof = frames.front().prof;
+    prof.policy = policy;
+    env.drain();
+    commit_ok(env, 1, prof);
+    for (auto& frame : frames) {
+      frame.profile = 1;
+      frame.prof = prof;
+      frame.must_fail = must_fail;
+      build_beats(env.rng, frame);
+      env.send(frame);
+      ++*sent;
+    }
+    if (want_cause >= 0) {
+      env.on_frame_done = [&env, want_cause](const Pending& pending) {
+        const tkm::Status st = tkm::unpack_status(pending.status);
+        if (st.cause != want_cause) {
+          env.fail("cause " + std::to_string(st.cause) + ", expected " + std::to_string(want_cause) +
+                   " on " + pending.frame.name);
+        }
+      };
+    }
+    env.drain();
+    env.on_frame_done = nullptr;
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Register tests
+// -----------------------------------------------------------------------------
+void test_regs_reset(Env& env, const Options&) {
+  expect_read(env, TK_IRS_ID, TK_IRS_ID_VALUE, "ID");
+  const uint32_t build = env.read(TK_IRS_BUILD);
+  require(env, (build >> TK_IRS_BUILD_VERSION_SHIFT) == TK_IRS_VERSION_VALUE, "BUILD.VERSION");
+  require(env, env.engines >= 1, "BUILD.ENGINES is 0");
+  require(env, (build & 0x0000000Cu) == 0, "BUILD reserved bits set");
+  std::printf("regs_reset: BUILD %s, engines %d, encoder %d, erasures %d, field 0x%03x\n",
+              hex32(build).c_str(), env.engines, env.encoder_built, env.erasure_built,
+              env.field_poly);
+
+  const uint32_t zero_regs[] = {TK_IRS_CTRL,       TK_IRS_STATUS,     TK_IRS_IRQ_STATUS,
+                                TK_IRS_IRQ_ENABLE, TK_IRS_STAGE_CFG,  TK_IRS_STAGE_DIM0,
+                                TK_IRS_STAGE_DIM1, TK_IRS_COMMIT};
+  for (uint32_t addr : zero_regs) expect_read(env, addr, 0, "register " + hex32(addr));
+  for (int p = 0; p < 16; ++p) {
+    expect_read(env, TK_IRS_PROF_CFG(p), 0, "PROF_CFG");
+    expect_read(env, TK_IRS_PROF_DIM0(p), 0, "PROF_DIM0");
+    expect_read(env, TK_IRS_PROF_DIM1(p), 0, "PROF_DIM1");
+    expect_read(env, TK_IRS_PROF_CFG(p) + 0xC, 0, "unmapped profile word");
+  }
+  for (uint32_t addr = TK_IRS_STATS_BASE; addr <= TK_IRS_STATS_END; addr += 4) {
+    expect_read(env, addr, 0, "statistics " + hex32(addr));
+  }
+  const uint32_t unmapped[] = {0x018, 0x01C, 0x030, 0x0FC, 0x400, 0x800, 0xFFC};
+  for (uint32_t addr : unmapped) expect_read(env, addr, 0, "unmapped " + hex32(addr));
+  require(env, !env.pins_out().irq, "irq_o high after reset");
+
+  // Writes to read-only and unmapped words
+  env.write(TK_IRS_ID, 0);
+  env.write(TK_IRS_BUILD, 0);
+  env.write(TK_IRS_STATUS, 0xFFFFFFFFu);
+  env.write(TK_IRS_PROF_CFG(2), 0x80001F01u);
+  env.write(TK_IRS_FRAMES_CLEAN, 5);
+  env.write(0x030, 0xFFFFFFFFu);
+  expect_read(env, TK_IRS_ID, TK_IRS_ID_VALUE, "ID after write");
+  expect_read(env, TK_IRS_BUILD, build, "BUILD after write");
+  expect_read(env, TK_IRS_STATUS, 0, "STATUS after write");
+  expect_read(env, TK_IRS_PROF_CFG(2), 0, "PROF_CFG after write");
+  expect_read(env, TK_IRS_FRAMES_CLEAN, 0, "FRAMES_CLEAN after write");
+  expect_read(env, 0x030, 0, "unmapped after write");
+}
+
+void test_regs_rw(Env& env, const Options&) {
+  for (int round = 0; round < 20; ++round) {
+    tkm::Profile prof = random_profile(env.rng, uniform(env.rng, 1, 8), uniform(env.rng, 32, 255),
+                                       false, uniform(env.rng, 0, 3));
+    prof.cap = uniform(env.rng, 0, 63);
+    prof.erasure_en = uniform(env.rng, 0, 1);
+    for (int r = 0; r < 8; ++r) prof.dim[r] = uniform(env.rng, 0, 255);
+    env.write(TK_IRS_STAGE_CFG, cfg_word(prof));
+    env.write(TK_IRS_STAGE_DIM0, dim_word(prof, 0));
+    env.write(TK_IRS_STAGE_DIM1, dim_word(prof, 1));
+    tkm::Profile shown = prof;
+    if (!env.erasure_built) shown.erasure_en = 0;
+    expect_read(env, TK_IRS_STAGE_CFG, cfg_word(shown), "STAGE_CFG");
+    expect_read(env, TK_IRS_STAGE_DIM0, dim_word(prof, 0), "STAGE_DIM0");
+    expect_read(env, TK_IRS_STAGE_DIM1, dim_word(prof, 1), "STAGE_DIM1");
+
+    const uint32_t enable = uint32_t(uniform(env.rng, 0, 63));
+    env.write(TK_IRS_IRQ_ENABLE, enable);
+    expect_read(env, TK_IRS_IRQ_ENABLE, enable, "IRQ_ENABLE");
+  }
+  env.write(TK_IRS_CTRL, TK_IRS_CTRL_STATS_CLEAR_MASK);
+  expect_read(env, TK_IRS_CTRL, 0, "CTRL after STATS_CLEAR");
+  env.write(TK_IRS_IRQ_STATUS, TK_IRS_IRQ_ALL_MASK);
+  expect_read(env, TK_IRS_IRQ_STATUS, 0, "IRQ_STATUS");
+}
+
+void test_regs_commit(Env& env, const Options&) {
+  const tkm::Profile base = make_profile(8, 255, {223}, 28, 0);
+  commit_ok(env, 5, base);
+  expect_read(env, TK_IRS_STATUS, 0, "STATUS after a good commit");
+
+  struct Case {
+    std::string  name;
+    tkm::Profile prof;
+    int          reason;
+  };
+  std::vector<Case> cases;
+  auto add = [&](const std::string& name, tkm::Profile prof, int reason) {
+    cases.push_back({name, prof, reason});
+  };
+  tkm::Profile p = make_profile(2, 100, {80}, 5, 0);
+  p.rows = 0;
+  add("ROWS 0", p, TK_IRS_REASON_ROWS);
+  for (int rows : {9, 15}) {
+    p = make_profile(8, 100, {80}, 5, 0);
+    p.rows = rows;
+    add("ROWS " + std::to_string(rows), p, TK_IRS_REASON_ROWS);
+  }
+  for (int length : {0, 31}) {
+    p = make_profile(1, 40, {30}, 2, 0);
+    p.length = length;
+    for (int r = 0; r < 8; ++r) p.dim[r] = 0;
+    p.dim[0] = length > 1 ? length - 2 : 0;
+    add("LENGTH " + std::to_string(length), p, TK_IRS_REASON_LENGTH);
+  }
+  for (int row = 0; row < 8; ++row) {
+    p = make_profile(8, 255, {223}, 10, 0);
+    p.dim[row] = 0;
+    add("K 0 in row " + std::to_string(row), p, TK_IRS_REASON_DIM);
+  }
+  p = make_profile(3, 60, {50}, 2, 0);
+  p.dim[1] = 60;
+  add("K equal to N", p, TK_IRS_REASON_DIM);
+  p = make_profile(3, 60, {50}, 2, 0);
+  p.dim[2] = 200;
+  add("K above N", p, TK_IRS_REASON_DIM);
+  p = make_profile(4, 255, {223}, 10, 0);
+  p.dim[3] = 222;
+  add("N - K of 33", p, TK_IRS_REASON_PARITY);
+  p = make_profile(1, 255, {223}, 17, 0);
+  add("CAP times l + 1 above parity sum", p, TK_IRS_REASON_CAP_SUM);
+  p = make_profile(8, 255, {223}, 6, 0);
+  p.dim[6] = 250;
+  add("CAP above N - max K", p, TK_IRS_REASON_CAP_MAX);
+  p = make_profile(2, 255, {223}, 10, 3);
+  add("POLICY 3", p, TK_IRS_REASON_POLICY);
+
+  for (const auto& item : cases) {
+    const int reason = env.commit(5, item.prof);
+    if (reason != item.reason) {
+      env.fail(item.name + ": reason " + std::to_string(reason) + ", expected " +
+               std::to_string(item.reason));
+    }
+    const uint32_t status = env.read(TK_IRS_STATUS);
+    require(env, (status & TK_IRS_STATUS_REFUSED_MASK) != 0, item.name + ": REFUSED clear");
+    const uint32_t irq = env.read(TK_IRS_IRQ_STATUS);
+    require(env, (irq & TK_IRS_IRQ_REFUSED_MASK) != 0, item.name + ": IRQ_STATUS.REFUSED clear");
+    expect_read(env, TK_IRS_PROF_CFG(5), cfg_word(base) | TK_IRS_CFG_VALID_MASK,
+                item.name + ": PROF_CFG(5) changed by a refused commit");
+    expect_read(env, TK_IRS_PROF_DIM1(5), dim_word(base, 1), item.name + ": PROF_DIM1(5)");
+    env.write(TK_IRS_IRQ_STATUS, TK_IRS_IRQ_REFUSED_MASK);
+    expect_read(env, TK_IRS_IRQ_STATUS, 0, item.name + ": IRQ_STATUS after W1C");
+  }
+
+  // Rows at and above l are stored as written
+  p = make_profile(2, 64, {48, 40}, 5, 1);
+  p.dim[2] = 0;
+  p.dim[5] = 255;
+  p.dim[7] = 17;
+  commit_ok(env, 5, p);
+  require(env, (env.read(TK_IRS_STATUS) & TK_IRS_STATUS_REFUSED_MASK) == 0,
+          "REFUSED still set after a good commit");
+
+  // Two commits in a row, staged while the first runs
+  const tkm::Profile first = make_profile(3, 90, {70, 72, 74}, 10, 0);
+  const tkm::Profile second = make_profile(6, 200, {180}, 17, 2);
+  env.apb_queue(true, TK_IRS_STAGE_CFG, cfg_word(first));
+  env.apb_queue(true, TK_IRS_STAGE_DIM0, dim_word(first, 0));
+  env.apb_queue(true, TK_IRS_STAGE_DIM1, dim_word(first, 1));
+  env.apb_queue(true, TK_IRS_COMMIT, 9);
+  env.apb_queue(true, TK_IRS_STAGE_CFG, cfg_word(second));
+  env.apb_queue(true, TK_IRS_STAGE_DIM0, dim_word(second, 0));
+  env.apb_queue(true, TK_IRS_STAGE_DIM1, dim_word(second, 1));
+  env.apb_queue(true, TK_IRS_COMMIT, 9);
+  env.apb_queue(true, TK_IRS_COMMIT, 10);
+  env.wait_for([&env] { return env.apb_idle(); }, 10000, "queued commits");
+  env.wait_for([&env] { return !(env.read(TK_IRS_STATUS) & TK_IRS_STATUS_COMMIT_BUSY_MASK); },
+               10000, "COMMIT_BUSY to clear");
+  expect_read(env, TK_IRS_PROF_CFG(9), cfg_word(second) | TK_IRS_CFG_VALID_MASK, "PROF_CFG(9)");
+  expect_read(env, TK_IRS_PROF_DIM1(9), dim_word(second, 1), "PROF_DIM1(9)");
+  expect_read(env, TK_IRS_PROF_CFG(10), cfg_word(second) | TK_IRS_CFG_VALID_MASK, "PROF_CFG(10)");
+  expect_read(env, TK_IRS_PROF_DIM0(10), dim_word(second, 0), "PROF_DIM0(10)");
+  expect_read(env, TK_IRS_PROF_CFG(11), 0, "PROF_CFG(11)");
+}
+
+void test_irq(Env& env, const Options&) {
+  const tkm::Profile prof = make_profile(2, 64, {48}, 10, 0);
+  commit_ok(env, 3, prof);
+  auto irq_pin = [&env] {
+    env.run(2);
+    return env.pins_out().irq;
+  };
+
+  // Profile error, short frame, failed frame
+  env.send(noise_frame(env.rng, 7, 3));
+  env.drain();
+  expect_read(env, TK_IRS_IRQ_STATUS, TK_IRS_IRQ_PROF_ERR_MASK, "IRQ_STATUS after a profile error");
+  require(env, !irq_pin(), "irq_o high with nothing enabled");
+  env.write(TK_IRS_IRQ_ENABLE, TK_IRS_IRQ_LEN_ERR_MASK);
+  require(env, !irq_pin(), "irq_o high for a disabled bit");
+  env.write(TK_IRS_IRQ_ENABLE, TK_IRS_IRQ_PROF_ERR_MASK);
+  require(env, irq_pin(), "irq_o low for an enabled bit");
+  env.write(TK_IRS_IRQ_STATUS, TK_IRS_IRQ_LEN_ERR_MASK | TK_IRS_IRQ_DEC_FAIL_MASK);
+  expect_read(env, TK_IRS_IRQ_STATUS, TK_IRS_IRQ_PROF_ERR_MASK, "IRQ_STATUS after W1C of others");
+  env.write(TK_IRS_IRQ_STATUS, TK_IRS_IRQ_PROF_ERR_MASK);
+  expect_read(env, TK_IRS_IRQ_STATUS, 0, "IRQ_STATUS after W1C");
+  require(env, !irq_pin(), "irq_o high after W1C");
+
+  Frame frame = clean_frame(env.rng, 3, prof);
+  build_beats(env.rng, frame);
+  make_short(env.rng, frame);
+  env.send(frame);
+  frame = clean_frame(env.rng, 3, prof);
+  build_beats(env.rng, frame);
+  make_long(env.rng, frame);
+  env.send(frame);
+  env.drain();
+  expect_read(env, TK_IRS_IRQ_STATUS, TK_IRS_IRQ_LEN_ERR_MASK, "IRQ_STATUS after length errors");
+  env.write(TK_IRS_IRQ_ENABLE, TK_IRS_IRQ_ALL_MASK);
+  require(env, irq_pin(), "irq_o low for LEN_ERR");
+  env.write(TK_IRS_IRQ_STATUS, TK_IRS_IRQ_ALL_MASK);
+
+  for (int i = 0; i < 4; ++i) {
+    frame = error_frame(env.rng, 3, prof, 14);
+    env.send(frame);
+  }
+  env.drain();
+  require(env, env.tally.outcome[tkm::kOutFailed] > 0, "no frame failed");
+  expect_read(env, TK_IRS_IRQ_STATUS, TK_IRS_IRQ_DEC_FAIL_MASK, "IRQ_STATUS after failures");
+  require(env, irq_pin(), "irq_o low for DEC_FAIL");
+  env.write(TK_IRS_IRQ_STATUS, TK_IRS_IRQ_DEC_FAIL_MASK);
+
+  tkm::Profile bad = prof;
+  bad.policy = 3;
+  require(env, env.commit(4, bad) == TK_IRS_REASON_POLICY, "bad policy accepted");
+  expect_read(env, TK_IRS_IRQ_STATUS, TK_IRS_IRQ_REFUSED_MASK, "IRQ_STATUS after a refusal");
+  require(env, irq_pin(), "irq_o low for REFUSED");
+  env.write(TK_IRS_IRQ_ENABLE, 0);
+  require(env, !irq_pin(), "irq_o high after disable");
+  env.write(TK_IRS_IRQ_STATUS, TK_IRS_IRQ_REFUSED_MASK);
+  expect_read(env, TK_IRS_IRQ_STATUS, 0, "IRQ_STATUS at the end");
+}
+
+// -----------------------------------------------------------------------------
+// Decoding tests
+// -----------------------------------------------------------------------------
+// Profiles of every l and a spread of N, several frames each
+void sweep(Env& env, int frames_per_profile, const std::function<int(const tkm::Profile&)>& errors) {
+  const int lengths[] = {32, 33, 47, 64, 100, 129, 160, 200, 254, 255};
+  int id = 0;
+  for (int rows = 1; rows <= 8; ++rows) {
+    for (int length : lengths) {
+      const bool same = uniform(env.rng, 0, 1) != 0;
+      const tkm::Profile prof = random_profile(env.rng, rows, length, same, 0);
+      id = (id + 1) % 16;
+      env.drain();
+      commit_ok(env, id, prof);
+      for (int i = 0; i < frames_per_profile; ++i) env.send(error_frame(env.rng, id, prof, errors(prof)));
+    }
+  }
+  env.drain();
+}
+
+void test_clean(Env& env, const Options&) {
+  sweep(env, 3, [](const tkm::Profile&) { return 0; });
+  require(env, env.tally.outcome[0] == env.tally.frames, "not every clean frame was clean");
+  print_tally(env, "clean");
+}
+
+void test_below_tg(Env& env, const Options&) {
+  sweep(env, 4, [&env](const tkm::Profile& prof) { return uniform(env.rng, 1, t_guaranteed(prof)); });
+  print_tally(env, "below_tg");
+}
+
+void test_galois(Env& env, const Options& options) {
+  int sent = 0;
+  send_generated(env, options.gen_files, 0, false, -1, &sent);
+  require(env, env.tally.frames == uint64_t(sent), "frame count");
+  print_tally(env, "galois");
+}
+
+void test_beyond_root(Env& env, const Options& options) {
+  int sent = 0;
+  send_generated(env, options.gen_files, 0, true, tkm::kCauseBeyond, &sent);
+  require(env, env.tally.outcome[2] == uint64_t(sent), "not every frame failed");
+  print_tally(env, "beyond_root");
+}
+
+void test_beyond_tg(Env& env, const Options&) {
+  const tkm::Profile l8 = make_profile(8, 255, {223}, 28, 0);
+  const tkm::Profile l4 = make_profile(4, 255, {223}, 25, 0);
+  commit_ok(env, 8, l8);
+  commit_ok(env, 4, l4);
+  for (int t = 17; t <= 28; ++t) {
+    for (int i = 0; i < 3; ++i) env.send(error_frame(env.rng, 8, l8, t));
+  }
+  for (int t = 17; t <= 25; ++t) {
+    for (int i = 0; i < 3; ++i) env.send(error_frame(env.rng, 4, l4, t));
+  }
+  const tkm::Profile mixed = make_profile(5, 180, {150, 152, 148, 160, 156}, -1, 0);
+  commit_ok(env, 6, mixed);
+  for (int t = t_guaranteed(mixed) + 1; t <= mixed.cap; ++t) env.send(error_frame(env.rng, 6, mixed, t));
+  env.drain();
+  require(env, env.tally.miscorrected == 0, "miscorrection inside the cap");
+  print_tally(env, "beyond_tg");
+  std::printf("beyond_tg: decoded %llu of %llu\n", (unsigned long long)env.tally.decoded,
+              (unsigned long long)env.tally.with_truth);
+}
+
+void test_above_cap(Env& env, const Options&) {
+  const tkm::Profile l8 = make_profile(8, 255, {223}, 28, 1);
+  const tkm::Profile l4 = make_profile(4, 255, {223}, 25, 0);
+  const tkm::Profile l3 = make_profile(3, 120, {100}, 15, 2);
+  commit_ok(env, 1, l8);
+  commit_ok(env, 2, l4);
+  commit_ok(env, 3, l3);
+  for (int t = 29; t <= 40; ++t) env.send(error_frame(env.rng, 1, l8, t));
+  for (int t = 26; t <= 40; ++t) env.send(error_frame(env.rng, 2, l4, t));
+  for (int t = 16; t <= 30; ++t) env.send(error_frame(env.rng, 3, l3, t));
+  env.drain();
+  print_tally(env, "above_cap");
+}
+
+void test_proportional(Env& env, const Options&) {
+  const tkm::Profile l2 = make_profile(2, 255, {223}, -1, 0);
+  const tkm::Profile l4 = make_profile(4, 200, {170}, -1, 1);
+  commit_ok(env, 2, l2);
+  commit_ok(env, 4, l4);
+  for (const auto& entry : {std::make_pair(2, l2), std::make_pair(4, l4)}) {
+    const tkm::Profile& prof = entry.second;
+    for (int t = t_guaranteed(prof) + 1; t <= prof.cap; ++t) {
+      for (int i = 0; i < 2; ++i) {
+        Frame frame = clean_frame(env.rng, entry.first, prof);
+        add_column_errors(env.rng, frame, t, {0, 1}, true);
+        frame.must_fail = true;
+        build_beats(env.rng, frame);
+        env.send(frame);
+      }
+    }
+  }
+  env.drain();
+  print_tally(env, "proportional");
+}
+
+void test_bad_frames(Env& env, const Options&) {
+  const tkm::Profile a = make_profile(8, 255, {223}, -1, 0);
+  const tkm::Profile b = make_profile(3, 77, {60, 55, 65}, -1, 1);
+  const tkm::Profile c = make_profile(1, 32, {30}, -1, 0);
+  commit_ok(env, 0, a);
+  commit_ok(env, 1, b);
+  commit_ok(env, 15, c);
+  env.dec_in_gaps = GapShape{0.05, 4};
+  const int ids[] = {0, 1, 15};
+  const tkm::Profile profs[] = {a, b, c};
+  for (int i = 0; i < 90; ++i) {
+    const int pick = uniform(env.rng, 0, 2);
+    const int kind = uniform(env.rng, 0, 4);
+    Frame frame = error_frame(env.rng, ids[pick], profs[pick],
+                              uniform(env.rng, 0, t_guaranteed(profs[pick])));
+    if (kind == 1) make_short(env.rng, frame);
+    if (kind == 2) make_long(env.rng, frame);
+    if (kind == 3) frame = noise_frame(env.rng, uniform(env.rng, 2, 14), uniform(env.rng, 1, 130));
+    env.send(frame);
+  }
+  // One-beat frames of every kind
+  env.send(noise_frame(env.rng, 9, 1));
+  Frame one = error_frame(env.rng, 15, c, 0);
+  make_long(env.rng, one);
+  env.send(one);
+  one = error_frame(env.rng, 0, a, 0);
+  one.beats.resize(1);
+  one.beats.back().last = true;
+  one.kind = Kind::kShort;
+  env.send(one);
+  env.drain();
+  print_tally(env, "bad_frames");
+  env.check_stats();
+}
+
+void test_policy(Env& env, const Options&) {
+  const int policies[] = {TK_IRS_POLICY_RAW, TK_IRS_POLICY_MARKED, TK_IRS_POLICY_DROP};
+  tkm::Profile profs[3];
+  for (int i = 0; i < 3; ++i) {
+    profs[i] = make_profile(4, 150, {130, 128, 126, 132}, 10, policies[i]);
+    commit_ok(env, 12 + i, profs[i]);
+  }
+  uint64_t failed[3] = {};
+  env.on_frame_done = [&](const Pending& pending) {
+    if (tkm::unpack_status(pending.status).outcome == tkm::kOutFailed) ++failed[pending.frame.profile - 12];
+  };
+  for (int i = 0; i < 60; ++i) {
+    const int pick = i % 3;
+    Frame frame = clean_frame(env.rng, 12 + pick, profs[pick]);
+    const int t = uniform(env.rng, 0, 3) == 0 ? uniform(env.rng, 0, 8) : uniform(env.rng, 11, 30);
+    if (t > 0) add_column_errors(env.rng, frame, t, all_rows(4), false);
+    add_erasures(env.rng, frame, uniform(env.rng, 0, 12), false);
+    build_beats(env.rng, frame);
+    env.send(frame);
+  }
+  env.drain();
+  env.on_frame_done = nullptr;
+  for (int i = 0; i < 3; ++i) {
+    require(env, failed[i] > 0, "no failed frame under policy " + std::to_string(policies[i]));
+  }
+  print_tally(env, "policy");
+}
+
+void test_backpressure(Env& env, const Options&) {
+  const tkm::Profile a = make_profile(8, 255, {223}, 28, 1);
+  const tkm::Profile b = make_profile(2, 64, {40, 48}, -1, 0);
+  commit_ok(env, 1, a);
+  commit_ok(env, 2, b);
+  env.watchdog_limit = 50000;
+
+  // Random stalls on both outputs, gaps on the input
+  env.dec_in_gaps = GapShape{0.02, 20};
+  env.dec_out_ready.shape = ReadyShape{0.3, 0.002, 3000};
+  env.sts_ready.shape = ReadyShape{0.3, 0.004, 3000};
+  for (int i = 0; i < 60; ++i) {
+    const bool big = uniform(env.rng, 0, 1) != 0;
+    const tkm::Profile& prof = big ? a : b;
+    env.send(error_frame(env.rng, big ? 1 : 2, prof, uniform(env.rng, 0, prof.cap + 2)));
+  }
+  env.drain(5000000);
+
+  // Status held off: data of fewer frames than the status FIFO must still flow
+  env.dec_in_gaps = GapShape{};
+  env.dec_out_ready.shape = ReadyShape{};
+  env.sts_ready.shape = ReadyShape{};
+  env.sts_ready.hold(false);
+  for (int i = 0; i < 12; ++i) env.send(error_frame(env.rng, 2, b, uniform(env.rng, 0, 3)));
+  const uint64_t done = env.tally.frames;
+  env.wait_for([&env] { return env.queued() == 0; }, 100000, "ingress with status held");
+  env.run(20000);
+  require(env, env.tally.frames == done, "frames completed without status");
+  env.sts_ready.release();
+  env.drain();
+
+  // Data held off for a long time
+  env.dec_out_ready.hold(false);
+  for (int i = 0; i < 20; ++i) env.send(error_frame(env.rng, 1, a, uniform(env.rng, 0, 20)));
+  env.run(40000);
+  env.dec_out_ready.release();
+  env.drain();
+  print_tally(env, "backpressure");
+}
+
+void test_data_before_fifo_full(Env& env, const Options&) {
+  // With status held, every data beat of 12 frames must leave the block
+  const tkm::Profile b = make_profile(2, 64, {40, 48}, -1, 0);
+  commit_ok(env, 2, b);
+  env.sts_ready.hold(false);
+  uint64_t beats_wanted = 0;
+  for (int i = 0; i < 12; ++i) {
+    env.send(error_frame(env.rng, 2, b, uniform(env.rng, 0, 3)));
+    beats_wanted += uint64_t((info_symbols(b) + 15) / 16);
+  }
+  uint64_t beats_seen = 0;
+  env.sample_hook = [&](const PinsOut& out) {
+    if (out.dec_out_tvalid && env.pins_in().dec_out_tready) ++beats_seen;
+  };
+  env.wait_for([&] { return beats_seen == beats_wanted; }, 100000,
+               "data with the status stream held (" + std::to_string(beats_wanted) + " beats)");
+  env.sample_hook = nullptr;
+  env.sts_ready.release();
+  env.drain();
+}
+
+void test_switch(Env& env, const Options&) {
+  const tkm::Profile old1 = make_profile(8, 255, {223}, 28, 0);
+  const tkm::Profile p2 = make_profile(3, 100, {80}, -1, 0);
+  const tkm::Profile new1 = make_profile(5, 150, {130, 120, 140, 125, 135}, -1, 1);
+  const tkm::Profile p3 = make_profile(7, 37, {30, 31, 29, 33, 28, 30, 34}, -1, 0);
+  commit_ok(env, 1, old1);
+  commit_ok(env, 2, p2);
+
+  for (int i = 0; i < 6; ++i) {
+    env.send(error_frame(env.rng, 1, old1, uniform(env.rng, 0, 24)));
+    env.send(error_frame(env.rng, 2, p2, uniform(env.rng, 0, 10)));
+  }
+  // Rewrite profile 1 while its last frame streams in, profile 2 keeps flowing
+  env.send(error_frame(env.rng, 1, old1, 20));
+  for (int i = 0; i < 6; ++i) env.send(error_frame(env.rng, 2, p2, uniform(env.rng, 0, 10)));
+  env.wait_for([&env] { return env.queued() == 6; }, 200000, "the last old profile 1 frame");
+  commit_ok(env, 1, new1);
+  commit_ok(env, 3, p3);
+  for (int i = 0; i < 8; ++i) {
+    env.send(error_frame(env.rng, 1, new1, uniform(env.rng, 0, new1.cap)));
+    env.send(error_frame(env.rng, 3, p3, uniform(env.rng, 0, p3.cap)));
+    env.send(error_frame(env.rng, 2, p2, uniform(env.rng, 0, 10)));
+  }
+  env.drain();
+  print_tally(env, "switch");
+}
+
+void test_switch_inflight(Env& env, const Options&) {
+  // A commit to the profile of a frame already started leaves that frame alone
+  const tkm::Profile old1 = make_profile(8, 255, {223}, 28, 0);
+  const tkm::Profile new1 = make_profile(2, 100, {80}, -1, 0);
+  commit_ok(env, 1, old1);
+  env.dec_in_gaps = GapShape{0.5, 3};
+  env.send(error_frame(env.rng, 1, old1, 10));
+  env.wait_for([&env] { return env.outstanding() == 1; }, 10000, "the first beat");
+  commit_ok(env, 1, new1);
+  require(env, env.queued() == 1, "frame ended before the commit, test is not exercising it");
+  env.drain();
+  env.send(error_frame(env.rng, 1, new1, 5));
+  env.drain();
+}
+
+void test_stats(Env& env, const Options&) {
+  const tkm::Profile a = make_profile(4, 255, {223}, 25, 0);
+  const tkm::Profile b = make_profile(2, 60, {40}, -1, 2);
+  commit_ok(env, 0, a);
+  commit_ok(env, 1, b);
+  for (int i = 0; i < 40; ++i) {
+    const int kind = uniform(env.rng, 0, 9);
+    Frame frame = kind < 5 ? error_frame(env.rng, 0, a, uniform(env.rng, 0, 32))
+                           : error_frame(env.rng, 1, b, uniform(env.rng, 0, 14));
+    if (kind == 8) make_short(env.rng, frame);
+    if (kind == 9) frame = noise_frame(env.rng, 5, 4);
+    env.send(frame);
+  }
+  env.drain();
+  env.check_stats();
+  env.write(TK_IRS_CTRL, TK_IRS_CTRL_STATS_CLEAR_MASK);
+  env.tally = Tally{};
+  env.check_stats();
+  for (int i = 0; i < 10; ++i) env.send(error_frame(env.rng, 0, a, uniform(env.rng, 0, 20)));
+  env.drain();
+  env.check_stats();
+  print_tally(env, "stats");
+}
+
+void test_erasures(Env& env, const Options&) {
+  if (!env.erasure_built) {
+    // Flags must not change decoding when the build has no erasure support
+    tkm::Profile prof = make_profile(3, 128, {112}, -1, 0);
+    prof.erasure_en = 1;
+    commit_ok(env, 2, prof);
+    expect_read(env, TK_IRS_PROF_CFG(2), cfg_word(make_profile(3, 128, {112}, -1, 0)) |
+                TK_IRS_CFG_VALID_MASK, "PROF_CFG ERASURE_EN in a build without erasures");
+  }
+  tkm::Profile prof = make_profile(3, 128, {112}, -1, 0);
+  prof.erasure_en = 1;
+  commit_ok(env, 2, prof);
+  for (int i = 0; i < 30; ++i) {
+    Frame frame = clean_frame(env.rng, 2, prof);
+    const int t = uniform(env.rng, 0, 8);
+    if (t) add_column_errors(env.rng, frame, t, all_rows(3), false);
+    add_erasures(env.rng, frame, uniform(env.rng, 0, i < 25 ? 8 : 60), uniform(env.rng, 0, 1) != 0);
+    build_beats(env.rng, frame);
+    env.send(frame);
+  }
+  env.drain();
+  print_tally(env, "erasures");
+}
+
+void test_random(Env& env, const Options& options) {
+  env.dec_in_gaps = GapShape{0.02, 8};
+  env.dec_out_ready.shape = ReadyShape{0.1, 0.001, 500};
+  env.sts_ready.shape = ReadyShape{0.1, 0.001, 500};
+  env.watchdog_limit = 30000;
+  tkm::Profile profs[16];
+  for (int id = 0; id < 16; ++id) {
+    const int rows = uniform(env.rng, 1, 8);
+    profs[id] = random_profile(env.rng, rows, uniform(env.rng, 32, 255), uniform(env.rng, 0, 1) != 0,
+                               uniform(env.rng, 0, 2));
+    commit_ok(env, id, profs[id]);
+  }
+  const int frames = options.count > 0 ? options.count : 300;
+  for (int i = 0; i < frames; ++i) {
+    const int id = uniform(env.rng, 0, 15);
+    const tkm::Profile& prof = profs[id];
+    int t = uniform(env.rng, 0, prof.cap + 3);
+    if (uniform(env.rng, 0, 3) == 0) t = 0;
+    Frame frame = error_frame(env.rng, id, prof, t);
+    const int kind = uniform(env.rng, 0, 40);
+    if (kind == 0) make_short(env.rng, frame);
+    if (kind == 1) make_long(env.rng, frame);
+    env.send(frame);
+    if (env.queued() > 20) env.wait_for([&env] { return env.queued() < 10; }, 500000, "ingress");
+  }
+  env.drain(10000000);
+  env.check_stats();
+  print_tally(env, "random");
+}
+
+// -----------------------------------------------------------------------------
+// Reset tests
+// -----------------------------------------------------------------------------
+void test_reset_mid(Env& env, const Options&) {
+  env.watchdog_limit = 50000;
+  for (int round = 0; round < 4; ++round) {
+    const tkm::Profile a = make_profile(8, 255, {223}, 28, 0);
+    const tkm::Profile b = make_profile(3, 90, {70}, -1, 1);
+    commit_ok(env, 1, a);
+    commit_ok(env, 2, b);
+    env.dec_out_ready.shape = ReadyShape{0.2, 0.01, 200};
+    env.sts_ready.shape = ReadyShape{0.2, 0.01, 200};
+    env.write(TK_IRS_IRQ_ENABLE, TK_IRS_IRQ_ALL_MASK);
+    for (int i = 0; i < 12; ++i) {
+      env.send(error_frame(env.rng, 1 + (i & 1), (i & 1) ? b : a, uniform(env.rng, 0, 30)));
+    }
+    env.send(noise_frame(env.rng, 7, 5));
+    env.run(uint64_t(uniform(env.rng, 50, 3000)));
+
+    env.assert_reset();
+    env.run(uint64_t(uniform(env.rng, 1, 5)));
+    env.release_reset();
+    env.dec_out_ready.shape = ReadyShape{};
+    env.sts_ready.shape = ReadyShape{};
+
+    // Profiles, counters and sequence numbers start again
+    for (int p = 0; p < 16; ++p) expect_read(env, TK_IRS_PROF_CFG(p), 0, "PROF_CFG after reset");
+    expect_read(env, TK_IRS_IRQ_STATUS, 0, "IRQ_STATUS after reset");
+    expect_read(env, TK_IRS_IRQ_ENABLE, 0, "IRQ_ENABLE after reset");
+    env.check_stats();
+    env.send(error_frame(env.rng, 1, a, 3));
+    env.drain();
+    require(env, env.tally.outcome[tkm::kOutProfile] == 1, "old profile survived reset");
+    commit_ok(env, 1, a);
+    for (int i = 0; i < 4; ++i) env.send(error_frame(env.rng, 1, a, uniform(env.rng, 0, 28)));
+    env.drain();
+  }
+}
+
+void test_reset_first_cycle(Env& env, const Options&) {
+  for (int round = 0; round < 2; ++round) {
+    if (round == 1) {
+      const tkm::Profile a = make_profile(8, 255, {223}, 28, 0);
+      commit_ok(env, 1, a);
+      env.send(error_frame(env.rng, 1, a, 10));
+      env.run(40);
+    }
+    env.assert_reset();
+    env.run(3);
+
+    // Queued in reset, so every driver acts in the first cycle out of it
+    env.dec_out_ready.hold(true);
+    env.sts_ready.hold(true);
+    env.enc_out_ready.hold(true);
+    env.send(noise_frame(env.rng, 4, 3));
+    env.apb_queue(false, TK_IRS_ID, 0);
+    env.apb_queue(true, TK_IRS_STAGE_CFG, 0x00051001u);
+    env.enc_in.push_back(EncBeat{Lanes{}, 4, true});
+    env.release_reset();
+
+    bool dec_in_taken = false;
+    bool setup_seen = false;
+    env.sample_hook = [&](const PinsOut& out) {
+      dec_in_taken = env.pins_in().dec_in_tvalid && out.dec_in_tready;
+      setup_seen = env.pins_in().apb_psel && !env.pins_in().apb_penable;
+    };
+    env.cycle();
+    env.sample_hook = nullptr;
+    require(env, setup_seen, "no APB setup phase in the first cycle");
+    require(env, dec_in_taken, "dec_in_tready_o low in the first cycle out of reset");
+    env.cycle();
+    require(env, env.pins_out().apb_pready, "apb_pready_o low in the first access phase");
+    require(env, env.last_read() == TK_IRS_ID_VALUE, "ID read in the first cycles is wrong");
+    env.wait_for([&env] { return env.apb_idle(); }, 100, "first APB accesses");
+    expect_read(env, TK_IRS_STAGE_CFG, 0x00051001u, "STAGE_CFG written in the first cycles");
+
+    env.run(50);
+    if (!env.encoder_built) {
+      require(env, !env.enc_in.empty(), "encoder ingress took a beat in a build without it");
+      env.enc_in.clear();
+    }
+    env.drain();
+    require(env, env.tally.outcome[tkm::kOutProfile] == 1, "first frame not a profile error");
+    env.dec_out_ready.release();
+    env.sts_ready.release();
+    env.enc_out_ready.release();
+    if (!env.encoder_built) require(env, env.enc_out.empty(), "encoder egress active");
+  }
+}
+
+void test_encoder(Env& env, const Options&) {
+  if (!env.encoder_built) {
+    env.enc_in.push_back(EncBeat{Lanes{}, 1, true});
+    env.enc_out_ready.hold(true);
+    env.run(200);
+    require(env, env.enc_in.size() == 1, "enc_in_tready_o high without the encoder");
+    require(env, env.enc_out.empty(), "enc_out_tvalid_o high without the encoder");
+    env.enc_in.clear();
+    return;
+  }
+  const tkm::Profile prof = make_profile(3, 100, {80, 84, 76}, -1, 0);
+  commit_ok(env, 6, prof);
+  for (int i = 0; i < 6; ++i) {
+    Frame frame = clean_frame(env.rng, 6, prof);
+    build_beats(env.rng, frame);
+    tkm::FrameOut clean;
+    std::vector<uint8_t> info;
+    for (int c = prof.length - 1; c >= 0; --c) {
+      for (int r = 0; r < prof.rows; ++r) {
+        if (c >= prof.length - prof.dim[r]) info.push_back(frame.cw[r][c]);
+      }
+    }
+    const size_t beats = (info.size() + 15) / 16;
+    for (size_t b = 0; b < beats; ++b) {
+      EncBeat beat;
+      for (int k = 0; k < 16; ++k) beat.data[k] = b * 16 + k < info.size() ? info[b * 16 + k] : 0;
+      beat.user = b == 0 ? 6u : 0u;
+      beat.last = b + 1 == beats;
+      env.enc_in.push_back(beat);
+    }
+    env.enc_out.clear();
+    env.wait_for([&] { return !env.enc_out.empty() && env.enc_out.back().last; }, 20000,
+                 "encoder frame");
+    require(env, env.enc_out.size() == frame.beats.size(), "encoder frame length");
+    const int symbols = prof.rows * prof.length;
+    for (int s = 0; s < symbols; ++s) {
+      if (env.enc_out[s / 16].data[s % 16] != frame.beats[s / 16].data[s % 16]) {
+        env.fail("encoder symbol " + std::to_string(s) + " wrong");
+      }
+    }
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Measurements
+// -----------------------------------------------------------------------------
+void measure_latency(Env& env, const Options&) {
+  const tkm::Profile prof = make_profile(8, 255, {223}, 28, 0);
+  commit_ok(env, 1, prof);
+  uint64_t worst = 0;
+  for (int t : {0, 1, 8, 16, 20, 24, 28, 29, 33}) {
+    env.tally.latency.clear();
+    env.send(error_frame(env.rng, 1, prof, t));
+    env.drain();
+    const uint64_t latency = env.tally.latency.empty() ? 0 : env.tally.latency.back();
+    std::printf("LATENCY l 8 N 255 K 223 t %2d: %llu cycles\n", t, (unsigned long long)latency);
+    if (t > 0) worst = std::max(worst, latency);
+  }
+  std::printf("LATENCY worst %llu cycles, target 1000\n", (unsigned long long)worst);
+  require(env, worst <= 1000, "latency " + std::to_string(worst) + " above 1000 cycles");
+}
+
+void measure_rate(Env& env, const Options& options) {
+  const tkm::Profile prof = make_profile(8, 255, {223}, 28, 0);
+  commit_ok(env, 1, prof);
+  const int frames = options.count > 0 ? options.count : 40;
+  for (int i = 0; i < frames; ++i) env.send(error_frame(env.rng, 1, prof, 16));
+  uint64_t beats = 0;
+  uint64_t first = 0;
+  uint64_t last = 0;
+  env.sample_hook = [&](const PinsOut& out) {
+    if (env.pins_in().dec_in_tvalid && out.dec_in_tready) {
+      if (beats == 0) first = env.cycles;
+      last = env.cycles;
+      ++beats;
+    }
+  };
+  env.drain(10000000);
+  env.sample_hook = nullptr;
+  const double rate = double(beats) / double(last - first + 1);
+  std::printf("RATE l 8 N 255 K 223 t 16: %llu beats in %llu cycles, %.3f beats per cycle, "
+              "%.1f cycles per frame, %d engines\n",
+              (unsigned long long)beats, (unsigned long long)(last - first + 1), rate,
+              double(last - first + 1) / frames, env.engines);
+}
+
+void measure_decode(Env& env, const Options& options) {
+  if (options.t < 0) env.fail("--t missing");
+  const tkm::Profile prof = make_profile(4, 255, {223}, 25, 0);
+  commit_ok(env, 1, prof);
+  const int frames = options.count > 0 ? options.count : 200;
+  for (int i = 0; i < frames; ++i) {
+    env.send(error_frame(env.rng, 1, prof, options.t));
+    if (env.queued() > 16) env.wait_for([&env] { return env.queued() < 8; }, 500000, "ingress");
+  }
+  env.drain(10000000);
+  const Tally& tally = env.tally;
+  std::printf("DECODE t %d seed %llu frames %llu decoded %llu failed %llu miscorrected %llu\n",
+              options.t, (unsigned long long)options.seed, (unsigned long long)tally.with_truth,
+              (unsigned long long)tally.decoded, (unsigned long long)tally.declared_failed,
+              (unsigned long long)tally.miscorrected);
+}
+
+// -----------------------------------------------------------------------------
+// Registry
+// -----------------------------------------------------------------------------
+const std::map<std::string, TestFn>& registry() {
+  static const std::map<std::string, TestFn> tests = {
+      {"regs_reset", test_regs_reset},
+      {"regs_rw", test_regs_rw},
+      {"regs_commit", test_regs_commit},
+      {"irq", test_irq},
+      {"clean", test_clean},
+      {"below_tg", test_below_tg},
+      {"galois", test_galois},
+      {"beyond_root", test_beyond_root},
+      {"beyond_tg", test_beyond_tg},
+      {"above_cap", test_above_cap},
+      {"proportional", test_proportional},
+      {"bad_frames", test_bad_frames},
+      {"policy", test_policy},
+      {"backpressure", test_backpressure},
+      {"status_held", test_data_before_fifo_full},
+      {"switch", test_switch},
+      {"switch_inflight", test_switch_inflight},
+      {"stats", test_stats},
+      {"erasures", test_erasures},
+      {"random", test_random},
+      {"reset_mid", test_reset_mid},
+      {"reset_first_cycle", test_reset_first_cycle},
+      {"encoder", test_encoder},
+      {"measure_latency", measure_latency},
+      {"measure_rate", measure_rate},
+      {"measure_decode", measure_decode},
+  };
+  return tests;
+}
+
+}  // namespace
+}  // namespace tb
+
+int main(int argc, char** argv) {
+  tb::Options options;
+  for (int i = 1; i < argc; ++i) {
+    const std::string arg = argv[i];
+    auto value = [&]() -> std::string { return i + 1 < argc ? argv[++i] : ""; };
+    if (arg == "--test") {
+      options.test = value();
+    } else if (arg == "--seed") {
+      options.seed = std::strtoull(value().c_str(), nullptr, 0);
+    } else if (arg == "--t") {
+      options.t = std::atoi(value().c_str());
+    } else if (arg == "--count") {
+      options.count = std::atoi(value().c_str());
+    } else if (arg == "--name") {
+      options.name = value();
+    } else if (arg == "--gen") {
+      std::stringstream list(value());
+      std::string path;
+      while (std::getline(list, path, ',')) {
+        if (!path.empty()) options.gen_files.push_back(path);
+      }
+    }
+  }
+  std::string name = options.test.empty() ? "unnamed" : options.test;
+  if (options.t >= 0) name += "_t" + std::to_string(options.t);
+  if (!options.name.empty()) name = options.name;
+
+  const auto& tests = tb::registry();
+  const auto found = tests.find(options.test);
+  if (found == tests.end()) {
+    std::printf("TEST %s: FAIL unknown test\n", name.c_str());
+    return 1;
+  }
+
+  std::string failure;
+  try {
+    tb::Env env(argc, argv, options.seed);
+    try {
+      found->second(env, options);
+      env.drain();
+      env.expect_silence(200);
+    } catch (const tb::TestFailure& error) {
+      failure = error.what();
+    }
+    env.report_rate(name);
+  } catch (const std::exception& error) {
+    if (failure.empty()) failure = error.what();
+  }
+
+  if (!failure.empty()) {
+    std::printf("%s\n", failure.c_str());
+    const std::string first_line = failure.substr(0, failure.find('\n'));
+    std::printf("TEST %s: FAIL %s\n", name.c_str(), first_line.c_str());
+    return 1;
+  }
+  std::printf("TEST %s: PASS\n", name.c_str());
+  return 0;
+}
