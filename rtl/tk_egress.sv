@@ -1,0 +1,555 @@
+// =============================================================================
+// tk_egress.sv : decoder egress, read-ahead, release and status
+// =============================================================================
+`include "tk_assert.svh"
+
+module tk_egress
+  import tk_pkg::*;
+(
+  input  logic                       clk_i,
+  input  logic                       rst_ni,
+
+  input  logic                       order_valid_i,
+  output logic                       order_ready_o,
+  input  syn_desc_t                  order_i,
+
+  input  logic                       verdict_valid_i,
+  output logic                       verdict_ready_o,
+  input  verdict_t                   verdict_i,
+
+  output logic                       rd_valid_o,
+  input  logic                       rd_ready_i,
+  output logic [SLOT_W-1:0]          rd_slot_o,
+  output logic [BEAT_W-1:0]          rd_beat_o,
+  input  logic                       rsp_valid_i,
+  input  logic [DATA_W-1:0]          rsp_data_i,
+  input  logic [LANES-1:0]           rsp_flags_i,
+
+  output logic                       release_valid_o,
+  output logic [SLOT_W-1:0]          release_slot_o,
+
+  output logic                       dec_out_tvalid_o,
+  input  logic                       dec_out_tready_i,
+  output logic [DATA_W-1:0]          dec_out_tdata_o,
+  output logic [LANES:0]             dec_out_tuser_o,
+  output logic                       dec_out_tlast_o,
+
+  output logic                       sts_tvalid_o,
+  input  logic                       sts_tready_i,
+  output logic [$bits(status_t)-1:0] sts_tdata_o,
+
+  output logic                       event_valid_o,
+  output status_t                    event_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Sizes and types
+  // ---------------------------------------------------------------------------
+  localparam int unsigned QUEUE_IDX_W  = $clog2(SLOTS);
+  localparam int unsigned QUEUE_PTR_W  = QUEUE_IDX_W + 1;
+  localparam int unsigned FRAMES_W     = $clog2(SLOTS + 1);
+  localparam int unsigned INFO_POS_W   = 11;
+  localparam int unsigned BUFFER_DEPTH = 24;
+  localparam int unsigned BUFFER_PTR_W = $clog2(BUFFER_DEPTH);
+  localparam int unsigned BUFFER_CNT_W = $clog2(BUFFER_DEPTH + 1);
+  localparam int unsigned TAG_DEPTH    = 8;
+  localparam int unsigned TAG_PTR_W    = $clog2(TAG_DEPTH);
+  localparam int unsigned TAG_CNT_W    = $clog2(TAG_DEPTH + 1);
+  localparam int unsigned STS_PTR_W    = $clog2(STATUS_DEPTH);
+  localparam int unsigned STS_CNT_W    = $clog2(STATUS_DEPTH + 1);
+  localparam int unsigned BEAT_SHIFT   = $clog2(LANES);
+
+  typedef logic [QUEUE_IDX_W-1:0] queue_idx_t;
+  typedef logic [QUEUE_PTR_W-1:0] queue_ptr_t;
+  typedef logic [INFO_POS_W-1:0] info_pos_t;
+  typedef logic [BEATS_W-1:0] beats_t;
+  typedef logic [BUFFER_PTR_W-1:0] buffer_ptr_t;
+  typedef logic [BUFFER_CNT_W-1:0] buffer_cnt_t;
+
+  typedef struct packed {
+    logic [LANES-1:0]  flags;
+    logic [DATA_W-1:0] data;
+  } store_beat_t;
+
+  typedef struct packed {
+    logic       last;
+    queue_idx_t index;
+  } read_tag_t;
+
+  // ---------------------------------------------------------------------------
+  // Order intake
+  // ---------------------------------------------------------------------------
+  // The info beat count is ceil((P + 1) / 16), where P is the largest stream
+  // position (K_r - 1) * l + r of an information symbol.
+  logic                           order_take;
+  logic                           order_ready_q;
+  logic [FRAMES_W-1:0]            frames_q;
+  logic [FRAMES_W-1:0]            frames_d;
+
+  logic                           intake_valid_q;
+  logic [SLOT_W-1:0]              intake_slot_q;
+  logic                           intake_ok_q;
+  logic [ROWS_W-1:0]              intake_rows_q;
+  logic [MAX_ROWS-1:0][COL_W-1:0] intake_dims_q;
+
+  logic                           position_valid_q;
+  logic [SLOT_W-1:0]              position_slot_q;
+  logic                           position_ok_q;
+  info_pos_t [MAX_ROWS-1:0]       position_q;
+  info_pos_t [MAX_ROWS-1:0]       row_position;
+
+  logic                           reduce_valid_q;
+  logic [SLOT_W-1:0]              reduce_slot_q;
+  logic                           reduce_ok_q;
+  info_pos_t [MAX_ROWS/2-1:0]     reduce_q;
+  info_pos_t [MAX_ROWS/2-1:0]     pair_max;
+  info_pos_t                      last_position;
+  beats_t                         info_beats;
+
+  logic unused_order_fields;
+
+  assign unused_order_fields = ^{order_i.erasures, order_i.erased, order_i.overflow, order_i.fast,
+                                 order_i.desc.prof.policy, order_i.desc.prof.erasure_en,
+                                 order_i.desc.prof.cap, order_i.desc.prof.length,
+                                 order_i.desc.profile_id, order_i.desc.seq};
+  assign order_ready_o       = order_ready_q;
+  assign order_take          = order_valid_i && order_ready_o;
+
+  always_comb begin
+    for (int r = 0; r < MAX_ROWS; r++) begin
+      if (ROWS_W'(r) < intake_rows_q) begin
+        row_position[r] = (info_pos_t'(intake_dims_q[r]) - 1'b1) * info_pos_t'(intake_rows_q)
+                          + info_pos_t'(r);
+      end else begin
+        row_position[r] = '0;
+      end
+    end
+  end
+
+  always_comb begin
+    info_pos_t upper;
+    info_pos_t lower;
+    for (int p = 0; p < MAX_ROWS / 2; p++) begin
+      pair_max[p] = (position_q[2*p] > position_q[2*p+1]) ? position_q[2*p] : position_q[2*p+1];
+    end
+    upper         = (reduce_q[3] > reduce_q[2]) ? reduce_q[3] : reduce_q[2];
+    lower         = (reduce_q[1] > reduce_q[0]) ? reduce_q[1] : reduce_q[0];
+    last_position = (upper > lower) ? upper : lower;
+    info_beats    = reduce_ok_q ? beats_t'(last_position >> BEAT_SHIFT) + 1'b1 : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      intake_valid_q   <= 1'b0;
+      position_valid_q <= 1'b0;
+      reduce_valid_q   <= 1'b0;
+    end else begin
+      intake_valid_q   <= order_take;
+      position_valid_q <= intake_valid_q;
+      reduce_valid_q   <= position_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (order_take) begin
+      intake_slot_q <= order_i.desc.slot;
+      intake_ok_q   <= (order_i.desc.verdict == ING_OK);
+      intake_rows_q <= order_i.desc.prof.rows;
+      intake_dims_q <= order_i.desc.prof.dim;
+    end
+    if (intake_valid_q) begin
+      position_slot_q <= intake_slot_q;
+      position_ok_q   <= intake_ok_q;
+      position_q      <= row_position;
+    end
+    if (position_valid_q) begin
+      reduce_slot_q <= position_slot_q;
+      reduce_ok_q   <= position_ok_q;
+      reduce_q      <= pair_max;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Frame queue
+  // ---------------------------------------------------------------------------
+  logic [SLOT_W-1:0] queue_slot_q[SLOTS];
+  beats_t            queue_beats_q[SLOTS];
+  logic [SLOTS-1:0]  queue_read_done_q;
+  logic [SLOTS-1:0]  queue_verdict_done_q;
+  queue_ptr_t        wr_ptr_q;
+  queue_ptr_t        fetch_ptr_q;
+  queue_ptr_t        verdict_ptr_q;
+  queue_ptr_t        head_ptr_q;
+
+  queue_idx_t        wr_index;
+  queue_idx_t        fetch_index;
+  queue_idx_t        verdict_index;
+  queue_idx_t        head_index;
+
+  assign wr_index      = wr_ptr_q[QUEUE_IDX_W-1:0];
+  assign fetch_index   = fetch_ptr_q[QUEUE_IDX_W-1:0];
+  assign verdict_index = verdict_ptr_q[QUEUE_IDX_W-1:0];
+  assign head_index    = head_ptr_q[QUEUE_IDX_W-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Read-ahead requests
+  // ---------------------------------------------------------------------------
+  logic                 fetch_present;
+  beats_t               fetch_beats;
+  logic                 fetch_skip;
+  logic                 request_last;
+  logic                 request_load;
+  logic [BEAT_W-1:0]    fetch_beat_q;
+  logic                 rd_valid_q;
+  logic [SLOT_W-1:0]    rd_slot_q;
+  logic [BEAT_W-1:0]    rd_beat_q;
+  buffer_cnt_t          claimed_q;
+
+  read_tag_t            tag_mem_q[TAG_DEPTH];
+  logic [TAG_PTR_W-1:0] tag_wr_ptr_q;
+  logic [TAG_PTR_W-1:0] tag_rd_ptr_q;
+  logic [TAG_CNT_W-1:0] tag_count_q;
+  read_tag_t            rsp_tag;
+
+  assign fetch_present = (fetch_ptr_q != wr_ptr_q);
+  assign fetch_beats   = queue_beats_q[fetch_index];
+  assign fetch_skip    = fetch_present && (fetch_beats == '0);
+  assign request_last  = (beats_t'(fetch_beat_q) + 1'b1 == fetch_beats);
+  assign request_load  = fetch_present && (fetch_beats != '0) && (!rd_valid_q || rd_ready_i)
+                         && (claimed_q < buffer_cnt_t'(BUFFER_DEPTH))
+                         && (tag_count_q < TAG_CNT_W'(TAG_DEPTH));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_ptr_q  <= '0;
+      fetch_beat_q <= '0;
+      rd_valid_q   <= 1'b0;
+      rd_slot_q    <= '0;
+      rd_beat_q    <= '0;
+    end else begin
+      if (request_load) begin
+        rd_valid_q <= 1'b1;
+        rd_slot_q  <= queue_slot_q[fetch_index];
+        rd_beat_q  <= fetch_beat_q;
+      end else if (rd_ready_i) begin
+        rd_valid_q <= 1'b0;
+      end
+
+      if (fetch_skip || (request_load && request_last)) begin
+        fetch_ptr_q  <= fetch_ptr_q + 1'b1;
+        fetch_beat_q <= '0;
+      end else if (request_load) begin
+        fetch_beat_q <= fetch_beat_q + 1'b1;
+      end
+    end
+  end
+
+  assign rd_valid_o = rd_valid_q;
+  assign rd_slot_o  = rd_slot_q;
+  assign rd_beat_o  = rd_beat_q;
+
+  // ---------------------------------------------------------------------------
+  // Outstanding read tags
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_wr_ptr_q <= '0;
+      tag_rd_ptr_q <= '0;
+      tag_count_q  <= '0;
+    end else begin
+      tag_wr_ptr_q <= tag_wr_ptr_q + TAG_PTR_W'(request_load);
+      tag_rd_ptr_q <= tag_rd_ptr_q + TAG_PTR_W'(rsp_valid_i);
+      tag_count_q  <= tag_count_q + TAG_CNT_W'(request_load) - TAG_CNT_W'(rsp_valid_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (request_load) begin
+      tag_mem_q[tag_wr_ptr_q] <= '{last: request_last, index: fetch_index};
+    end
+  end
+
+  assign rsp_tag = tag_mem_q[tag_rd_ptr_q];
+
+  // ---------------------------------------------------------------------------
+  // Read-ahead buffer
+  // ---------------------------------------------------------------------------
+  // Space is claimed when a request is issued, so a response always has an
+  // entry even though responses cannot be held off.
+  store_beat_t   buffer_q[BUFFER_DEPTH];
+  buffer_ptr_t   buffer_wr_q;
+  buffer_ptr_t   buffer_rd_q;
+  buffer_cnt_t   buffer_count_q;
+  logic          pop;
+
+  function automatic buffer_ptr_t buffer_next(input buffer_ptr_t ptr);
+    return (ptr == buffer_ptr_t'(BUFFER_DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buffer_wr_q    <= '0;
+      buffer_rd_q    <= '0;
+      buffer_count_q <= '0;
+      claimed_q      <= '0;
+    end else begin
+      if (rsp_valid_i) begin
+        buffer_wr_q <= buffer_next(buffer_wr_q);
+      end
+      if (pop) begin
+        buffer_rd_q <= buffer_next(buffer_rd_q);
+      end
+      buffer_count_q <= buffer_count_q + buffer_cnt_t'(rsp_valid_i) - buffer_cnt_t'(pop);
+      claimed_q      <= claimed_q + buffer_cnt_t'(request_load) - buffer_cnt_t'(pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_valid_i) begin
+      buffer_q[buffer_wr_q] <= '{flags: rsp_flags_i, data: rsp_data_i};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Verdict and beat consumer
+  // ---------------------------------------------------------------------------
+  // The next verdict is taken on the clock that pops the last beat of the
+  // current frame, so back-to-back frames leave no gap.
+  logic                 consume_active_q;
+  logic                 consume_emit_q;
+  beats_t               beats_left_q;
+  logic                 pack_ready;
+  logic                 pop_last;
+  logic                 verdict_present;
+  logic                 verdict_take;
+  beats_t               take_beats;
+  logic                 take_emit;
+  logic                 take_failed;
+  policy_e              take_policy;
+  logic                 pack_start;
+  logic [STS_CNT_W-1:0] sts_count_q;
+
+  assign pop             = consume_active_q && (buffer_count_q != '0)
+                           && (!consume_emit_q || pack_ready);
+  assign pop_last        = pop && (beats_left_q == beats_t'(1));
+  assign verdict_present = (verdict_ptr_q != wr_ptr_q);
+  assign verdict_ready_o = verdict_present && (sts_count_q < STS_CNT_W'(STATUS_DEPTH))
+                           && (!consume_active_q || pop_last);
+  assign verdict_take    = verdict_valid_i && verdict_ready_o;
+  assign take_beats      = queue_beats_q[verdict_index];
+  assign take_policy     = verdict_i.sd.desc.prof.policy;
+  assign take_failed     = (verdict_i.outcome == OUT_FAILED);
+  assign take_emit       = (verdict_i.outcome == OUT_CLEAN) || (verdict_i.outcome == OUT_CORRECTED)
+                           || (take_failed && (take_policy != POLICY_DROP));
+  assign pack_start      = verdict_take && take_emit && (take_beats != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      consume_active_q <= 1'b0;
+      consume_emit_q   <= 1'b0;
+      beats_left_q     <= '0;
+      verdict_ptr_q    <= '0;
+    end else begin
+      if (verdict_take) begin
+        consume_active_q <= (take_beats != '0);
+        consume_emit_q   <= take_emit;
+        beats_left_q     <= take_beats;
+        verdict_ptr_q    <= verdict_ptr_q + 1'b1;
+      end else if (pop_last) begin
+        consume_active_q <= 1'b0;
+        beats_left_q     <= '0;
+      end else if (pop) begin
+        beats_left_q <= beats_left_q - 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Queue entries and release
+  // ---------------------------------------------------------------------------
+  // A slot goes back to the store once its needed beats are in the buffer and
+  // its verdict is taken. The data may still wait in the buffer after that.
+  logic              release_now;
+  logic              release_valid_q;
+  logic [SLOT_W-1:0] release_slot_q;
+
+  assign frames_d    = frames_q + FRAMES_W'(order_take) - FRAMES_W'(release_now);
+  assign release_now = (head_ptr_q != wr_ptr_q) && queue_read_done_q[head_index]
+                       && queue_verdict_done_q[head_index];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q             <= '0;
+      head_ptr_q           <= '0;
+      frames_q             <= '0;
+      order_ready_q        <= 1'b0;
+      queue_read_done_q    <= '0;
+      queue_verdict_done_q <= '0;
+      release_valid_q      <= 1'b0;
+      release_slot_q       <= '0;
+      for (int i = 0; i < SLOTS; i++) begin
+        queue_slot_q[i]  <= '0;
+        queue_beats_q[i] <= '0;
+      end
+    end else begin
+      if (reduce_valid_q) begin
+        queue_slot_q[wr_index]         <= reduce_slot_q;
+        queue_beats_q[wr_index]        <= info_beats;
+        queue_read_done_q[wr_index]    <= 1'b0;
+        queue_verdict_done_q[wr_index] <= 1'b0;
+        wr_ptr_q                       <= wr_ptr_q + 1'b1;
+      end
+      if (fetch_skip) begin
+        queue_read_done_q[fetch_index] <= 1'b1;
+      end
+      if (rsp_valid_i && rsp_tag.last) begin
+        queue_read_done_q[rsp_tag.index] <= 1'b1;
+      end
+      if (verdict_take) begin
+        queue_verdict_done_q[verdict_index] <= 1'b1;
+      end
+      if (release_now) begin
+        head_ptr_q <= head_ptr_q + 1'b1;
+      end
+      frames_q        <= frames_d;
+      order_ready_q   <= (frames_d < FRAMES_W'(SLOTS));
+      release_valid_q <= release_now;
+      release_slot_q  <= queue_slot_q[head_index];
+    end
+  end
+
+  assign release_valid_o = release_valid_q;
+  assign release_slot_o  = release_slot_q;
+
+  // ---------------------------------------------------------------------------
+  // Status FIFO and event
+  // ---------------------------------------------------------------------------
+  status_t               record;
+  status_t               sts_mem_q[STATUS_DEPTH];
+  logic [STS_PTR_W-1:0]  sts_wr_ptr_q;
+  logic [STS_PTR_W-1:0]  sts_rd_ptr_q;
+  logic                  sts_pop;
+  logic                  event_valid_q;
+  status_t               event_q;
+
+  always_comb begin
+    record           = '0;
+    record.seq       = verdict_i.sd.desc.seq;
+    record.profile   = verdict_i.sd.desc.profile_id;
+    record.outcome   = verdict_i.outcome;
+    record.cause     = verdict_i.cause;
+    record.t         = verdict_i.t;
+    record.erasures  = verdict_i.sd.erasures;
+    record.corrected = verdict_i.corrected;
+  end
+
+  assign sts_pop = sts_tvalid_o && sts_tready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sts_wr_ptr_q  <= '0;
+      sts_rd_ptr_q  <= '0;
+      sts_count_q   <= '0;
+      event_valid_q <= 1'b0;
+      event_q       <= '0;
+    end else begin
+      sts_wr_ptr_q  <= sts_wr_ptr_q + STS_PTR_W'(verdict_take);
+      sts_rd_ptr_q  <= sts_rd_ptr_q + STS_PTR_W'(sts_pop);
+      sts_count_q   <= sts_count_q + STS_CNT_W'(verdict_take) - STS_CNT_W'(sts_pop);
+      event_valid_q <= verdict_take;
+      if (verdict_take) begin
+        event_q <= record;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (verdict_take) begin
+      sts_mem_q[sts_wr_ptr_q] <= record;
+    end
+  end
+
+  assign sts_tvalid_o  = (sts_count_q != '0);
+  assign sts_tdata_o   = sts_mem_q[sts_rd_ptr_q];
+  assign event_valid_o = event_valid_q;
+  assign event_o       = event_q;
+
+  // ---------------------------------------------------------------------------
+  // Fixes and packing
+  // ---------------------------------------------------------------------------
+  store_beat_t       pop_beat;
+  logic [LEN_W-1:0]  start_count;
+
+  assign pop_beat    = buffer_q[buffer_rd_q];
+  assign start_count = (verdict_i.outcome == OUT_CORRECTED) ? verdict_i.count : '0;
+
+  tk_egress_pack u_pack (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .start_valid_i   (pack_start),
+    .start_rows_i    (verdict_i.sd.desc.prof.rows),
+    .start_length_i  (verdict_i.sd.desc.prof.length),
+    .start_dims_i    (verdict_i.sd.desc.prof.dim),
+    .start_fixes_i   (verdict_i.fixes),
+    .start_count_i   (start_count),
+    .start_flags_i   (take_failed),
+    .start_mark_i    (take_failed && (take_policy == POLICY_MARKED)),
+    .beat_ready_o    (pack_ready),
+    .beat_valid_i    (pop && consume_emit_q),
+    .beat_last_i     (beats_left_q == beats_t'(1)),
+    .beat_data_i     (pop_beat.data),
+    .beat_flags_i    (pop_beat.flags),
+    .dec_out_tvalid_o(dec_out_tvalid_o),
+    .dec_out_tready_i(dec_out_tready_i),
+    .dec_out_tdata_o (dec_out_tdata_o),
+    .dec_out_tuser_o (dec_out_tuser_o),
+    .dec_out_tlast_o (dec_out_tlast_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `TK_ASSERT_HANDSHAKE(rd_stable, rd_valid_o, rd_ready_i, {rd_slot_o, rd_beat_o})
+  `TK_ASSERT_HANDSHAKE(sts_stable, sts_tvalid_o, sts_tready_i, sts_tdata_o)
+  `TK_ASSERT(quiet_in_reset,
+             !rst_ni |-> !sts_tvalid_o && !rd_valid_o && !release_valid_o && !event_valid_o
+                         && !order_ready_o && !verdict_ready_o, clk_i, 1'b1)
+  `TK_ASSERT_KNOWN(sts_valid_known, sts_tvalid_o)
+  `TK_ASSERT_KNOWN(release_valid_known, release_valid_o)
+  `TK_ASSERT_KNOWN(rd_valid_known, rd_valid_o)
+  `TK_ASSERT(response_expected, rsp_valid_i |-> (tag_count_q != '0))
+  `TK_ASSERT(buffer_no_overflow, rsp_valid_i |-> (buffer_count_q < buffer_cnt_t'(BUFFER_DEPTH)))
+  `TK_ASSERT(buffer_claim_bounded, claimed_q <= buffer_cnt_t'(BUFFER_DEPTH))
+  `TK_ASSERT(buffer_pop_claimed, pop |-> (buffer_count_q != '0))
+  `TK_ASSERT(tags_no_overflow, tag_count_q <= TAG_CNT_W'(TAG_DEPTH))
+  `TK_ASSERT(status_no_overflow, sts_count_q <= STS_CNT_W'(STATUS_DEPTH))
+  `TK_ASSERT(order_queue_bounded, frames_q <= FRAMES_W'(SLOTS))
+  `TK_ASSERT(verdict_matches_order,
+             verdict_take |-> (verdict_i.sd.desc.slot == queue_slot_q[verdict_index])
+                              && ((verdict_i.sd.desc.verdict == ING_OK) == (take_beats != '0)))
+  `TK_ASSERT(release_complete,
+             release_now |-> queue_read_done_q[head_index] && queue_verdict_done_q[head_index])
+
+`ifdef TK_SVA_ON
+  // Slots held between order and release
+  logic [SLOTS-1:0] held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (order_take && (order_i.desc.slot == SLOT_W'(s))) begin
+          held_q[s] <= 1'b1;
+        end else if (release_valid_q && (release_slot_q == SLOT_W'(s))) begin
+          held_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  `TK_ASSERT(order_slot_free, order_take |-> !held_q[order_i.desc.slot])
+  `TK_ASSERT(release_slot_held, release_valid_o |-> held_q[release_slot_o])
+`endif
+
+endmodule

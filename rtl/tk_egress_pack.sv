@@ -1,0 +1,534 @@
+// =============================================================================
+// tk_egress_pack.sv : egress fix application and symbol packing
+// =============================================================================
+`include "tk_assert.svh"
+
+module tk_egress_pack
+  import tk_pkg::*;
+(
+  input  logic                           clk_i,
+  input  logic                           rst_ni,
+
+  input  logic                           start_valid_i,
+  input  logic [ROWS_W-1:0]              start_rows_i,
+  input  logic [COL_W-1:0]               start_length_i,
+  input  logic [MAX_ROWS-1:0][COL_W-1:0] start_dims_i,
+  input  fix_t [MAX_PARITY-1:0]          start_fixes_i,
+  input  logic [LEN_W-1:0]               start_count_i,
+  input  logic                           start_flags_i,
+  input  logic                           start_mark_i,
+
+  output logic                           beat_ready_o,
+  input  logic                           beat_valid_i,
+  input  logic                           beat_last_i,
+  input  logic [DATA_W-1:0]              beat_data_i,
+  input  logic [LANES-1:0]               beat_flags_i,
+
+  output logic                           dec_out_tvalid_o,
+  input  logic                           dec_out_tready_i,
+  output logic [DATA_W-1:0]              dec_out_tdata_o,
+  output logic [LANES:0]                 dec_out_tuser_o,
+  output logic                           dec_out_tlast_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Sizes and types
+  // ---------------------------------------------------------------------------
+  localparam int unsigned WINDOW      = LANES;
+  localparam int unsigned SHIFT_W     = $clog2(WINDOW + 1);
+  localparam int unsigned DCOL_W      = 5;
+  localparam int unsigned GEO_LANE_W  = 5;
+  localparam int unsigned GEO_INDEX_W = 2 * ROW_W + GEO_LANE_W;
+  localparam int unsigned GEO_ENTRIES = 1 << GEO_INDEX_W;
+  localparam int unsigned LANE_COL_W  = COL_W + 1;
+  localparam int unsigned POS_W       = $clog2(LANES);
+  localparam int unsigned COUNT_W     = $clog2(LANES + 1);
+  localparam int unsigned MERGED      = 2 * LANES;
+  localparam int unsigned OUT_DEPTH   = 8;
+  localparam int unsigned OUT_PTR_W   = $clog2(OUT_DEPTH);
+  localparam int unsigned CREDIT_W    = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned TUSER_W     = LANES + 1;
+
+  typedef logic [LANE_COL_W-1:0] lane_col_t;
+  typedef logic [POS_W-1:0] pos_t;
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [CREDIT_W-1:0] credit_t;
+
+  typedef struct packed {
+    logic valid;
+    fix_t fix;
+  } fix_entry_t;
+
+  typedef struct packed {
+    logic flag;
+    sym_t sym;
+  } lane_sym_t;
+
+  typedef struct packed {
+    logic [DCOL_W-1:0] dcol;
+    logic [ROW_W-1:0]  row;
+  } lane_geo_t;
+
+  typedef struct packed {
+    logic                last;
+    logic [TUSER_W-1:0]  user;
+    logic [DATA_W-1:0]   data;
+  } out_beat_t;
+
+  typedef logic [$bits(lane_geo_t)-1:0] geo_table_t[GEO_ENTRIES];
+
+  // ---------------------------------------------------------------------------
+  // Lane geometry table
+  // ---------------------------------------------------------------------------
+  // Entry {l-1, r0, k} gives row (r0+k) mod l and column offset (r0+k)/l of
+  // lane k in a beat whose lane 0 is row r0. Lane LANES gives the next beat.
+  function automatic geo_table_t build_geo_table();
+    geo_table_t               table_out;
+    lane_geo_t                entry;
+    logic [GEO_INDEX_W-1:0]   index;
+    for (int rows = 1; rows <= MAX_ROWS; rows++) begin
+      for (int row0 = 0; row0 < MAX_ROWS; row0++) begin
+        for (int lane = 0; lane < (1 << GEO_LANE_W); lane++) begin
+          index            = {ROW_W'(rows - 1), ROW_W'(row0), GEO_LANE_W'(lane)};
+          entry.row        = ROW_W'((row0 + lane) % rows);
+          entry.dcol       = DCOL_W'((row0 + lane) / rows);
+          table_out[index] = entry;
+        end
+      end
+    end
+    return table_out;
+  endfunction
+
+  localparam geo_table_t GEO_TABLE = build_geo_table();
+
+  // ---------------------------------------------------------------------------
+  // Frame state
+  // ---------------------------------------------------------------------------
+  logic [ROWS_W-1:0]              rows_q;
+  logic [MAX_ROWS-1:0][COL_W-1:0] dims_q;
+  logic                           flags_q;
+  logic                           mark_q;
+  logic [ROW_W-1:0]               row0_q;
+  logic [COL_W-1:0]               index0_q;
+  logic [COL_W-1:0]               column0_q;
+  logic [MAX_PARITY-1:0]          list_valid_q;
+  fix_t [MAX_PARITY-1:0]          list_fix_q;
+  fix_entry_t [MAX_PARITY-1:0]    list_q;
+
+  fix_entry_t [MAX_PARITY-1:0]    start_list;
+  logic [ROW_W-1:0]               rows_m1;
+  lane_geo_t                      next_geo;
+
+  always_comb begin
+    for (int i = 0; i < MAX_PARITY; i++) begin
+      list_q[i].valid     = list_valid_q[i];
+      list_q[i].fix       = list_fix_q[i];
+      start_list[i].valid = (LEN_W'(i) < start_count_i);
+      start_list[i].fix   = start_fixes_i[i];
+    end
+  end
+
+  assign rows_m1  = ROW_W'(rows_q - 1'b1);
+  assign next_geo = GEO_TABLE[{rows_m1, row0_q, GEO_LANE_W'(LANES)}];
+
+  // ---------------------------------------------------------------------------
+  // Fix window
+  // ---------------------------------------------------------------------------
+  // Fixes are sorted by descending column, so the ones whose column lies
+  // above this beat form a prefix of the list and are shifted out here.
+  logic [WINDOW-1:0]           passed;
+  logic [SHIFT_W-1:0]          shift_amount;
+  fix_entry_t [MAX_PARITY-1:0] shift_level[SHIFT_W+1];
+  fix_entry_t [MAX_PARITY-1:0] list_shifted;
+
+  always_comb begin
+    for (int i = 0; i < WINDOW; i++) begin
+      passed[i] = list_q[i].valid && (list_q[i].fix.col > column0_q);
+    end
+    shift_amount = SHIFT_W'(WINDOW);
+    for (int i = WINDOW - 1; i >= 0; i--) begin
+      if (!passed[i]) begin
+        shift_amount = SHIFT_W'(i);
+      end
+    end
+  end
+
+  always_comb begin
+    shift_level[0] = list_q;
+    for (int b = 0; b < SHIFT_W; b++) begin
+      for (int i = 0; i < MAX_PARITY; i++) begin
+        if (!shift_amount[b]) begin
+          shift_level[b+1][i] = shift_level[b][i];
+        end else if (i + (1 << b) < MAX_PARITY) begin
+          shift_level[b+1][i] = shift_level[b][i+(1<<b)];
+        end else begin
+          shift_level[b+1][i] = '0;
+        end
+      end
+    end
+  end
+
+  assign list_shifted = shift_level[SHIFT_W];
+
+  // ---------------------------------------------------------------------------
+  // Lane geometry
+  // ---------------------------------------------------------------------------
+  logic [LANES-1:0][ROW_W-1:0] lane_row;
+  lane_col_t [LANES-1:0]       lane_index;
+  lane_col_t [LANES-1:0]       lane_column;
+
+  always_comb begin
+    lane_geo_t geo;
+    for (int k = 0; k < LANES; k++) begin
+      geo            = GEO_TABLE[{rows_m1, row0_q, GEO_LANE_W'(k)}];
+      lane_row[k]    = geo.row;
+      lane_index[k]  = {1'b0, index0_q} + LANE_COL_W'(geo.dcol);
+      lane_column[k] = {1'b0, column0_q} - LANE_COL_W'(geo.dcol);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Frame state update
+  // ---------------------------------------------------------------------------
+  // A new frame can start on the clock that takes the last beat of the
+  // previous one. That beat still sees the old state, which is replaced here.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rows_q    <= ROWS_W'(1);
+      dims_q    <= '0;
+      flags_q   <= 1'b0;
+      mark_q    <= 1'b0;
+      row0_q    <= '0;
+      index0_q  <= '0;
+      column0_q <= '0;
+      list_valid_q <= '0;
+    end else if (start_valid_i) begin
+      rows_q    <= start_rows_i;
+      dims_q    <= start_dims_i;
+      flags_q   <= start_flags_i;
+      mark_q    <= start_mark_i;
+      row0_q    <= '0;
+      index0_q  <= '0;
+      column0_q <= start_length_i - 1'b1;
+      for (int i = 0; i < MAX_PARITY; i++) begin
+        list_valid_q[i] <= start_list[i].valid;
+      end
+    end else if (beat_valid_i) begin
+      row0_q    <= next_geo.row;
+      index0_q  <= index0_q + COL_W'(next_geo.dcol);
+      column0_q <= column0_q - COL_W'(next_geo.dcol);
+      for (int i = 0; i < MAX_PARITY; i++) begin
+        list_valid_q[i] <= list_shifted[i].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_valid_i) begin
+      for (int i = 0; i < MAX_PARITY; i++) begin
+        list_fix_q[i] <= start_list[i].fix;
+      end
+    end else if (beat_valid_i) begin
+      for (int i = 0; i < MAX_PARITY; i++) begin
+        list_fix_q[i] <= list_shifted[i].fix;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window stage
+  // ---------------------------------------------------------------------------
+  logic                           win_valid_q;
+  logic                           win_last_q;
+  logic                           win_mark_q;
+  logic [DATA_W-1:0]              win_data_q;
+  logic [LANES-1:0]               win_flags_q;
+  logic [MAX_ROWS-1:0][COL_W-1:0] win_dims_q;
+  logic [LANES-1:0][ROW_W-1:0]    win_row_q;
+  lane_col_t [LANES-1:0]          win_index_q;
+  lane_col_t [LANES-1:0]          win_column_q;
+  fix_entry_t [WINDOW-1:0]        win_fix_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_valid_q <= 1'b0;
+      win_last_q  <= 1'b0;
+    end else begin
+      win_valid_q <= beat_valid_i;
+      win_last_q  <= beat_valid_i && beat_last_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_valid_i) begin
+      win_mark_q   <= mark_q;
+      win_data_q   <= beat_data_i;
+      win_flags_q  <= beat_flags_i & {LANES{flags_q}};
+      win_dims_q   <= dims_q;
+      win_row_q    <= lane_row;
+      win_index_q  <= lane_index;
+      win_column_q <= lane_column;
+      win_fix_q    <= list_shifted[WINDOW-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane matching and keep mask
+  // ---------------------------------------------------------------------------
+  logic [LANES-1:0][WINDOW-1:0] lane_hit;
+  lane_sym_t [LANES-1:0]        fixed_sym;
+  logic [LANES-1:0]             keep;
+  pos_t [LANES-1:0]             keep_pos;
+  count_t                       keep_count;
+
+  function automatic logic hits_unique(input logic [LANES-1:0][WINDOW-1:0] hits);
+    logic unique_hits;
+    unique_hits = 1'b1;
+    for (int k = 0; k < LANES; k++) begin
+      unique_hits = unique_hits && $onehot0(hits[k]);
+    end
+    return unique_hits;
+  endfunction
+
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      for (int i = 0; i < WINDOW; i++) begin
+        lane_hit[k][i] = win_fix_q[i].valid && !win_column_q[k][COL_W]
+                         && (win_fix_q[i].fix.col == win_column_q[k][COL_W-1:0]);
+      end
+    end
+  end
+
+  always_comb begin
+    sym_t fix_value;
+    for (int k = 0; k < LANES; k++) begin
+      fix_value = '0;
+      for (int i = 0; i < WINDOW; i++) begin
+        if (lane_hit[k][i]) begin
+          fix_value = fix_value | win_fix_q[i].fix.value[win_row_q[k]];
+        end
+      end
+      fixed_sym[k].sym  = win_data_q[k*SYM_W+:SYM_W] ^ fix_value;
+      fixed_sym[k].flag = win_flags_q[k];
+      keep[k]           = win_index_q[k] < {1'b0, win_dims_q[win_row_q[k]]};
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      keep_pos[k] = POS_W'($countones(keep & ((LANES'(1) << k) - 1'b1)));
+    end
+    keep_count = COUNT_W'($countones(keep));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fix stage
+  // ---------------------------------------------------------------------------
+  logic                  fixed_valid_q;
+  logic                  fixed_last_q;
+  logic                  fixed_mark_q;
+  lane_sym_t [LANES-1:0] fixed_sym_q;
+  logic [LANES-1:0]      fixed_keep_q;
+  pos_t [LANES-1:0]      fixed_pos_q;
+  count_t                fixed_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fixed_valid_q <= 1'b0;
+      fixed_last_q  <= 1'b0;
+    end else begin
+      fixed_valid_q <= win_valid_q;
+      fixed_last_q  <= win_valid_q && win_last_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (win_valid_q) begin
+      fixed_mark_q  <= win_mark_q;
+      fixed_sym_q   <= fixed_sym;
+      fixed_keep_q  <= keep;
+      fixed_pos_q   <= keep_pos;
+      fixed_count_q <= keep_count;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Compaction
+  // ---------------------------------------------------------------------------
+  lane_sym_t [LANES-1:0] compacted;
+
+  always_comb begin
+    for (int m = 0; m < LANES; m++) begin
+      compacted[m] = '0;
+      for (int k = m; k < LANES; k++) begin
+        if (fixed_keep_q[k] && (fixed_pos_q[k] == POS_W'(m))) begin
+          compacted[m] = compacted[m] | fixed_sym_q[k];
+        end
+      end
+    end
+  end
+
+  logic                  compact_valid_q;
+  logic                  compact_last_q;
+  logic                  compact_mark_q;
+  lane_sym_t [LANES-1:0] compact_sym_q;
+  count_t                compact_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      compact_valid_q <= 1'b0;
+      compact_last_q  <= 1'b0;
+      compact_count_q <= '0;
+    end else begin
+      compact_valid_q <= fixed_valid_q;
+      compact_last_q  <= fixed_valid_q && fixed_last_q;
+      if (fixed_valid_q) begin
+        compact_count_q <= fixed_count_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fixed_valid_q) begin
+      compact_mark_q <= fixed_mark_q;
+      compact_sym_q  <= compacted;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Carry merge
+  // ---------------------------------------------------------------------------
+  // Symbols at or past the fill count are kept at zero in both the carry and
+  // the compacted beat, so the merge is an OR and padding comes out as zero.
+  lane_sym_t [LANES-1:0]  carry_q;
+  pos_t                   carry_count_q;
+  lane_sym_t [MERGED-1:0] merge_level[POS_W+1];
+  lane_sym_t [MERGED-1:0] merged;
+  count_t                 merge_total;
+  logic                   write_first;
+  logic                   write_second;
+  out_beat_t              first_beat;
+  out_beat_t              second_beat;
+
+  always_comb begin
+    merge_level[0] = {{LANES{lane_sym_t'('0)}}, compact_sym_q};
+    for (int b = 0; b < POS_W; b++) begin
+      for (int q = 0; q < MERGED; q++) begin
+        if (!carry_count_q[b]) begin
+          merge_level[b+1][q] = merge_level[b][q];
+        end else if (q >= (1 << b)) begin
+          merge_level[b+1][q] = merge_level[b][q-(1<<b)];
+        end else begin
+          merge_level[b+1][q] = '0;
+        end
+      end
+    end
+    merged = merge_level[POS_W] | {{LANES{lane_sym_t'('0)}}, carry_q};
+  end
+
+  assign merge_total  = COUNT_W'(carry_count_q) + compact_count_q;
+  assign write_first  = compact_valid_q && (merge_total[COUNT_W-1] || compact_last_q);
+  assign write_second = compact_valid_q && compact_last_q && (merge_total > count_t'(LANES));
+
+  always_comb begin
+    first_beat.last  = compact_last_q && (merge_total <= count_t'(LANES));
+    second_beat.last = 1'b1;
+    first_beat.user  = '0;
+    second_beat.user = '0;
+    first_beat.user[LANES]  = compact_mark_q;
+    second_beat.user[LANES] = compact_mark_q;
+    for (int k = 0; k < LANES; k++) begin
+      first_beat.data[k*SYM_W+:SYM_W]  = merged[k].sym;
+      first_beat.user[k]               = merged[k].flag;
+      second_beat.data[k*SYM_W+:SYM_W] = merged[LANES+k].sym;
+      second_beat.user[k]              = merged[LANES+k].flag;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_q       <= '0;
+      carry_count_q <= '0;
+    end else if (compact_valid_q) begin
+      if (compact_last_q) begin
+        carry_q       <= '0;
+        carry_count_q <= '0;
+      end else if (merge_total[COUNT_W-1]) begin
+        carry_q       <= merged[MERGED-1:LANES];
+        carry_count_q <= merge_total[POS_W-1:0];
+      end else begin
+        carry_q       <= merged[LANES-1:0];
+        carry_count_q <= merge_total[POS_W-1:0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output FIFO and credits
+  // ---------------------------------------------------------------------------
+  // Every beat entering the pipeline holds one FIFO entry, and the last beat
+  // of a frame two, because it may flush a full beat and the carry together.
+  // Entries not used by the merge are handed back there.
+  out_beat_t                out_mem_q[OUT_DEPTH];
+  logic [OUT_PTR_W-1:0]     out_wr_ptr_q;
+  logic [OUT_PTR_W-1:0]     out_rd_ptr_q;
+  credit_t                  out_count_q;
+  credit_t                  credits_q;
+  logic                     out_pop;
+  logic [1:0]               out_writes;
+  logic [1:0]               credit_take;
+  logic [1:0]               credit_return;
+
+  assign out_pop       = dec_out_tvalid_o && dec_out_tready_i;
+  assign out_writes    = 2'(write_first) + 2'(write_second);
+  assign credit_take   = beat_valid_i ? (beat_last_i ? 2'd2 : 2'd1) : 2'd0;
+  assign credit_return = compact_valid_q ? ((compact_last_q ? 2'd2 : 2'd1) - out_writes) : 2'd0;
+  assign beat_ready_o  = (credits_q >= credit_t'(2));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_wr_ptr_q <= '0;
+      out_rd_ptr_q <= '0;
+      out_count_q  <= '0;
+      credits_q    <= credit_t'(OUT_DEPTH);
+    end else begin
+      out_wr_ptr_q <= out_wr_ptr_q + OUT_PTR_W'(out_writes);
+      out_rd_ptr_q <= out_rd_ptr_q + OUT_PTR_W'(out_pop);
+      out_count_q  <= out_count_q + credit_t'(out_writes) - credit_t'(out_pop);
+      credits_q    <= credits_q - credit_t'(credit_take) + credit_t'(credit_return)
+                      + credit_t'(out_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write_first) begin
+      out_mem_q[out_wr_ptr_q] <= first_beat;
+    end
+    if (write_second) begin
+      out_mem_q[out_wr_ptr_q+1'b1] <= second_beat;
+    end
+  end
+
+  assign dec_out_tvalid_o = (out_count_q != '0);
+  assign dec_out_tdata_o  = out_mem_q[out_rd_ptr_q].data;
+  assign dec_out_tuser_o  = out_mem_q[out_rd_ptr_q].user;
+  assign dec_out_tlast_o  = out_mem_q[out_rd_ptr_q].last;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `TK_ASSERT_HANDSHAKE(dec_out_stable, dec_out_tvalid_o, dec_out_tready_i,
+                       {dec_out_tdata_o, dec_out_tuser_o, dec_out_tlast_o})
+  `TK_ASSERT(dec_out_quiet_in_reset, !rst_ni |-> !dec_out_tvalid_o, clk_i, 1'b1)
+  `TK_ASSERT_KNOWN(dec_out_valid_known, dec_out_tvalid_o)
+  `TK_ASSERT(beat_has_credit, beat_valid_i |-> beat_ready_o)
+  `TK_ASSERT(credits_bounded, credits_q <= credit_t'(OUT_DEPTH))
+  `TK_ASSERT(out_fifo_no_overflow,
+             out_count_q + credit_t'(out_writes) <= credit_t'(OUT_DEPTH) + credit_t'(out_pop))
+  `TK_ASSERT(fixes_sorted, (passed & (passed + 1'b1)) == '0)
+  `TK_ASSERT(one_fix_per_lane, win_valid_q |-> hits_unique(lane_hit))
+  `TK_ASSERT(last_beat_not_empty, compact_valid_q && compact_last_q |-> merge_total != '0)
+  `TK_ASSERT(start_rows_legal,
+             start_valid_i |-> (start_rows_i != '0) && (start_rows_i <= ROWS_W'(MAX_ROWS)))
+
+endmodule
