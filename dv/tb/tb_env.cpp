@@ -4,6 +4,7 @@
 #include "tb_env.h"
 
 #include <cstdio>
+#include <cstdlib>
 #include <sstream>
 
 #include "tk_irs_regs.h"
@@ -63,7 +64,10 @@ std::string hex32(uint32_t value) {
 // Construction and power-on
 // -----------------------------------------------------------------------------
 Env::Env(int argc, char** argv, uint64_t seed)
-    : rng(seed), dut_(make_dut(argc, argv)), start_(std::chrono::steady_clock::now()) {
+    : rng(seed),
+      trace_(std::getenv("TB_TRACE") != nullptr),
+      dut_(make_dut(argc, argv)),
+      start_(std::chrono::steady_clock::now()) {
   in_.rst_n = false;
   run(4);
   release_reset();
@@ -402,6 +406,12 @@ void Env::frame_started(Frame& frame) {
   if (pending->committed) pending->prof = model_.profile(frame.profile);
   pending->expected = model_.frame(frame.beats);
   pending->first_in_cycle = cycles;
+  if (trace_) {
+    std::printf("[%llu] frame seq %u profile %d kind %d beats %zu expected %s\n",
+                static_cast<unsigned long long>(cycles), pending->seq, frame.profile,
+                static_cast<int>(frame.kind), frame.beats.size(),
+                status_text(pending->expected.status).c_str());
+  }
   pending_.push_back(pending);
   status_order_.push_back(pending);
   if (!pending->expected.beats.empty()) data_order_.push_back(pending);
@@ -640,13 +650,15 @@ void Env::check_stats() {
   for (unsigned t = 0; t <= TK_IRS_HIST_T_LAST; ++t) {
     counters.push_back({TK_IRS_HIST_T(t), tally.hist_t[t], "HIST_T(" + std::to_string(t) + ")"});
   }
+  std::string wrong;
   for (const auto& counter : counters) {
     const uint32_t seen = read(counter.addr);
     if (seen != counter.want) {
-      fail(counter.name + " reads " + std::to_string(seen) + ", expected " +
-           std::to_string(counter.want));
+      wrong += (wrong.empty() ? "" : ", ") + counter.name + " reads " + std::to_string(seen) +
+               " not " + std::to_string(counter.want);
     }
   }
+  if (!wrong.empty()) fail(wrong);
 }
 
 }  // namespace tb

@@ -159,6 +159,7 @@ class Env {
   void report_rate(const std::string& name) const;
 
  private:
+  bool                 trace_ = false;
   std::unique_ptr<Dut> dut_;
   tkm::Model           model_;
   PinsIn               in_;

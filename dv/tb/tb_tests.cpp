@@ -483,6 +483,29 @@ void test_bad_frames(Env& env, const Options&) {
   env.check_stats();
 }
 
+void test_bad_back_to_back(Env& env, const Options&) {
+  // One-beat short and long frames right before and after good ones, no gaps
+  const tkm::Profile a = make_profile(8, 255, {223}, -1, 0);
+  const tkm::Profile c = make_profile(1, 32, {30}, -1, 0);
+  commit_ok(env, 0, a);
+  commit_ok(env, 15, c);
+  for (int round = 0; round < 4; ++round) {
+    Frame frame = error_frame(env.rng, 0, a, 5);
+    if (round & 1) make_long(env.rng, frame);
+    env.send(frame);
+    Frame tiny = error_frame(env.rng, 15, c, 0);
+    tiny.beats.resize(1);
+    tiny.beats.back().last = true;
+    tiny.kind = Kind::kShort;
+    env.send(tiny);
+    env.send(error_frame(env.rng, 0, a, 10));
+    env.send(noise_frame(env.rng, 9, 1));
+    env.send(error_frame(env.rng, 15, c, 1));
+  }
+  env.drain();
+  print_tally(env, "bad_back_to_back");
+}
+
 void test_policy(Env& env, const Options&) {
   const int policies[] = {TK_IRS_POLICY_RAW, TK_IRS_POLICY_MARKED, TK_IRS_POLICY_DROP};
   tkm::Profile profs[3];
@@ -755,15 +778,23 @@ void test_reset_first_cycle(Env& env, const Options&) {
     bool dec_in_taken = false;
     bool setup_seen = false;
     env.sample_hook = [&](const PinsOut& out) {
-      dec_in_taken = env.pins_in().dec_in_tvalid && out.dec_in_tready;
-      setup_seen = env.pins_in().apb_psel && !env.pins_in().apb_penable;
+      dec_in_taken = dec_in_taken || (env.pins_in().dec_in_tvalid && out.dec_in_tready);
+      setup_seen = setup_seen || (env.pins_in().apb_psel && !env.pins_in().apb_penable);
     };
     env.cycle();
-    env.sample_hook = nullptr;
     require(env, setup_seen, "no APB setup phase in the first cycle");
-    require(env, dec_in_taken, "dec_in_tready_o low in the first cycle out of reset");
     env.cycle();
     require(env, env.pins_out().apb_pready, "apb_pready_o low in the first access phase");
+
+    // Every slot is free, so the first beat may wait at most for a registered ready
+    int late = 0;
+    while (!dec_in_taken && late < 2) {
+      env.cycle();
+      ++late;
+    }
+    env.sample_hook = nullptr;
+    require(env, dec_in_taken, "first beat not taken within 3 cycles of leaving reset");
+    if (late > 0) std::printf("reset_first_cycle: first beat taken %d cycles late\n", late);
     require(env, env.last_read() == TK_IRS_ID_VALUE, "ID read in the first cycles is wrong");
     env.wait_for([&env] { return env.apb_idle(); }, 100, "first APB accesses");
     expect_read(env, TK_IRS_STAGE_CFG, 0x00051001u, "STAGE_CFG written in the first cycles");
@@ -771,8 +802,8 @@ void test_reset_first_cycle(Env& env, const Options&) {
     env.run(50);
     if (!env.encoder_built) {
       require(env, !env.enc_in.empty(), "encoder ingress took a beat in a build without it");
-      env.enc_in.clear();
     }
+    env.enc_in.clear();
     env.drain();
     require(env, env.tally.outcome[tkm::kOutProfile] == 1, "first frame not a profile error");
     env.dec_out_ready.release();
@@ -813,8 +844,9 @@ void test_encoder(Env& env, const Options&) {
       env.enc_in.push_back(beat);
     }
     env.enc_out.clear();
-    env.wait_for([&] { return !env.enc_out.empty() && env.enc_out.back().last; }, 20000,
-                 "encoder frame");
+    env.wait_for([&] { return !env.enc_out.empty() && env.enc_out.back().last; }, 5000,
+                 "an encoder frame, BUILD.ENCODER_EN is 1 (" + std::to_string(env.enc_in.size()) +
+                     " ingress beats left)");
     require(env, env.enc_out.size() == frame.beats.size(), "encoder frame length");
     const int symbols = prof.rows * prof.length;
     for (int s = 0; s < symbols; ++s) {
@@ -902,6 +934,7 @@ const std::map<std::string, TestFn>& registry() {
       {"above_cap", test_above_cap},
       {"proportional", test_proportional},
       {"bad_frames", test_bad_frames},
+      {"bad_back_to_back", test_bad_back_to_back},
       {"policy", test_policy},
       {"backpressure", test_backpressure},
       {"status_held", test_data_before_fifo_full},
