@@ -133,6 +133,15 @@ def search_cases(rng):
 
     bypass = search_job(full, locator([1, 2]), 2, decode=0)
     cases.append(("bypass", bypass))
+
+    for n in range(6):
+        rows = rng.randint(1, 8)
+        length = rng.randint(40, 255)
+        dims = [length - rng.randint(8, 32) for _ in range(rows)]
+        count = rng.randint(1, 16)
+        roots = rng.sample(range(255 if n % 2 else length), count)
+        cases.append((f"random {n}", search_job(profile(rows, length, dims, 16),
+                                                locator(roots), count)))
     return cases
 
 
@@ -207,6 +216,16 @@ def evaluator_cases(rng):
     columns = rng.sample(range(255), 28)
     cases.append(eval_case("l=8 twenty-eight", dense, random_pattern(rng, 8, columns, 0.6),
                            slot=7, budget=100))
+
+    for n in range(6):
+        rows = rng.randint(1, 8)
+        length = rng.randint(40, 255)
+        parity = [rng.randint(8, 32) for _ in range(rows)]
+        count = rng.randint(1, min(parity))
+        columns = rng.sample(range(length), count)
+        prof = profile(rows, length, [length - x for x in parity], count)
+        cases.append(eval_case(f"random {n}", prof, random_pattern(rng, rows, columns, 0.5),
+                               slot=n))
 
     cases.append(eval_case("clean", single, {10: [1]}, fast=1, decode=0))
     cases.append(eval_case("overflow", single, {10: [1]}, overflow=1, decode=0))

@@ -27,7 +27,7 @@ fail() {
 mkdir -p "${build}" || fail "no build folder"
 log="${build}/${name}.log"
 
-python3 "${here}/gen_cases.py" "${build}/gen" > "${log}" 2>&1 || fail "case generation"
+python3 "${here}/gen_cases.py" --seed "${SEED:-5}" "${build}/gen" > "${log}" 2>&1 || fail "case generation"
 
 verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
   -j 2 -I"${root}/rtl" -I"${build}/gen" --top-module "tb_${name}" -Mdir "${build}/obj_${name}" \
