@@ -75,6 +75,7 @@ class Dut {
   virtual PinsOut sample() = 0;
   virtual void rise() = 0;
   virtual bool assertion_failed() = 0;
+  virtual void clear_assertions() = 0;
   virtual void finish() = 0;
 };
 

@@ -108,6 +108,10 @@ class VerilatorDut : public Dut {
     return context_->gotError();
   }
 
+  void clear_assertions() override {
+    context_->gotError(false);
+  }
+
   void finish() override {
     top_->final();
   }

@@ -109,7 +109,7 @@ void Env::cycle() {
   if (dut_->assertion_failed()) fail("assertion failed in the RTL");
 
   if (!active()) {
-    check_quiet();
+    if (cycles > 0) check_quiet();
   } else {
     if (was_active) check_holds();
     observe();
@@ -120,6 +120,14 @@ void Env::cycle() {
 
   dut_->rise();
   ++cycles;
+
+  // At power-on a flop reset through the synchronizer sees no reset edge in a
+  // two-state simulator until the first clock, so checks on the ports and the
+  // RTL assertions start after that clock.
+  if (cycles == 1 && dut_->assertion_failed()) {
+    std::printf("power-on: RTL assertion reports before the first clock are discarded\n");
+    dut_->clear_assertions();
+  }
   if (in_.rst_n && edges_since_release_ < 2) ++edges_since_release_;
 
   if ((!idle() || !apb_idle()) && cycles - last_progress_ > watchdog_limit) {
