@@ -85,7 +85,10 @@ Env::~Env() {
 }
 
 void Env::fail(const std::string& message) {
-  throw TestFailure(message + " (cycle " + std::to_string(cycles) + ")");
+  const size_t end = message.find('\n');
+  const std::string stamp = " (cycle " + std::to_string(cycles) + ")";
+  if (end == std::string::npos) throw TestFailure(message + stamp);
+  throw TestFailure(message.substr(0, end) + stamp + message.substr(end));
 }
 
 void Env::report_rate(const std::string& name) const {
@@ -434,8 +437,8 @@ void Env::status_seen(uint64_t record) {
   pending->status_cycle = cycles;
   if (record != pending->expected.status) {
     fail("status mismatch on seq " + std::to_string(pending->seq) + " " + pending->frame.name +
-         "\n  expected " +
-         status_text(pending->expected.status) + "\n  seen     " + status_text(record));
+         "\n  expected " + status_text(pending->expected.status) + "\n  seen     " +
+         status_text(record));
   }
   try_complete();
 }
@@ -658,15 +661,19 @@ void Env::check_stats() {
   for (unsigned t = 0; t <= TK_IRS_HIST_T_LAST; ++t) {
     counters.push_back({TK_IRS_HIST_T(t), tally.hist_t[t], "HIST_T(" + std::to_string(t) + ")"});
   }
-  std::string wrong;
+  std::vector<std::string> wrong;
   for (const auto& counter : counters) {
     const uint32_t seen = read(counter.addr);
     if (seen != counter.want) {
-      wrong += (wrong.empty() ? "" : ", ") + counter.name + " reads " + std::to_string(seen) +
-               " not " + std::to_string(counter.want);
+      wrong.push_back(counter.name + " reads " + std::to_string(seen) + " not " +
+                      std::to_string(counter.want));
     }
   }
-  if (!wrong.empty()) fail(wrong);
+  if (!wrong.empty()) {
+    std::string list;
+    for (const auto& item : wrong) list += "\n  " + item;
+    fail(std::to_string(wrong.size()) + " statistics counters wrong, first " + wrong.front() + list);
+  }
 }
 
 }  // namespace tb

@@ -213,7 +213,7 @@ void test_regs_commit(Env& env, const Options&) {
     add("ROWS " + std::to_string(rows), p, TK_IRS_REASON_ROWS);
   }
   for (int length : {0, 31}) {
-    p = make_profile(1, 40, {30}, 2, 0);
+    p = make_profile(1, 40, {30}, 0, 0);
     p.length = length;
     for (int r = 0; r < 8; ++r) p.dim[r] = 0;
     p.dim[0] = length > 1 ? length - 2 : 0;
@@ -673,6 +673,21 @@ void test_erasures(Env& env, const Options&) {
   tkm::Profile prof = make_profile(3, 128, {112}, -1, 0);
   prof.erasure_en = 1;
   commit_ok(env, 2, prof);
+
+  // ERASURES counts the flags of the frame's symbols when erasures are on
+  if (env.erasure_built) {
+    env.on_frame_done = [&env](const Pending& pending) {
+      int flags = 0;
+      for (const Row& row : pending.frame.flags) {
+        for (uint8_t flag : row) flags += flag;
+      }
+      const tkm::Status st = tkm::unpack_status(pending.status);
+      if (st.outcome != tkm::kOutFailed && st.erasures != flags) {
+        env.fail("ERASURES " + std::to_string(st.erasures) + " for " + std::to_string(flags) +
+                 " flagged symbols, seq " + std::to_string(pending.seq));
+      }
+    };
+  }
   for (int i = 0; i < 30; ++i) {
     Frame frame = clean_frame(env.rng, 2, prof);
     const int t = uniform(env.rng, 0, 8);
@@ -682,6 +697,7 @@ void test_erasures(Env& env, const Options&) {
     env.send(frame);
   }
   env.drain();
+  env.on_frame_done = nullptr;
   print_tally(env, "erasures");
 }
 
