@@ -15,6 +15,7 @@ TB_JOBS      ?= 2
 TB_TIMEOUT   ?= 1800
 TB_FILELIST  ?= $(TB_ROOT)/rtl/tk_irs.f
 TB_DEFINES   ?=
+TB_TEST_ARGS ?=
 
 TB_CXX_SRCS  := $(TB_ROOT)/dv/tb/tb_tests.cpp \
                 $(TB_ROOT)/dv/tb/tb_env.cpp \
@@ -92,16 +93,17 @@ tb-cases-refresh:
 
 TB_FORCE:
 
-# One log per test, so make -j2 runs two at a time
+# One log per test, so make -j2 runs two at a time. TB_TEST_ARGS can add flow
+# control, for example --in-gap 0.1 --out-stall 0.01 --sts-low 0.3.
 TB_ARGS_galois      = $(TB_GALOIS_ARG)
 TB_ARGS_beyond_root = $(TB_BEYOND_ARG)
 
 $(TB_LOGS)/random_s%.log: $(TB_BIN) TB_FORCE
 	-@$(TB_RUN) random_s$* $(TB_TIMEOUT) $@ $(TB_BIN) --test random --name random_s$* \
-	  --seed $* $(call TB_PLUSARGS,$*)
+	  --seed $* $(TB_TEST_ARGS) $(call TB_PLUSARGS,$*)
 
 $(TB_LOGS)/%.log: $(TB_BIN) TB_FORCE
-	-@$(TB_RUN) $* $(TB_TIMEOUT) $@ $(TB_BIN) --test $* --seed 1 $(TB_ARGS_$*) \
+	-@$(TB_RUN) $* $(TB_TIMEOUT) $@ $(TB_BIN) --test $* --seed 1 $(TB_ARGS_$*) $(TB_TEST_ARGS) \
 	  $(call TB_PLUSARGS,1)
 
 test-top: $(addprefix $(TB_LOGS)/,$(addsuffix .log,$(TB_TESTS)))
@@ -132,18 +134,18 @@ TB_DECODE_COUNT     := 2500
 TB_CI_SHARDS   := $(foreach t,$(TB_DECODE_T),$(foreach s,$(TB_DECODE_CI_SEEDS),$(TB_BUILD)/decode_ci/t$(t)_s$(s).log))
 TB_FULL_SHARDS := $(foreach t,$(TB_DECODE_T),$(foreach s,$(TB_DECODE_SEEDS),$(TB_BUILD)/decode_full/t$(t)_s$(s).log))
 
-tb_shard_t = $(word 1,$(subst _, ,$(patsubst t%,%,$(1))))
-tb_shard_s = $(word 2,$(subst _s, ,$(1)))
+TB_SHARD_T = $(word 1,$(subst _, ,$(patsubst t%,%,$(1))))
+TB_SHARD_S = $(word 2,$(subst _s, ,$(1)))
 
 $(TB_BUILD)/decode_ci/%.log: $(TB_BIN)
-	-@$(TB_RUN) measure_decode_t$(call tb_shard_t,$*) 86400 $@ $(TB_BIN) --test measure_decode \
-	  --t $(call tb_shard_t,$*) --seed $(call tb_shard_s,$*) --count $(TB_DECODE_CI_COUNT) \
-	  $(call TB_PLUSARGS,$(call tb_shard_s,$*))
+	-@$(TB_RUN) measure_decode_t$(call TB_SHARD_T,$*) 86400 $@ $(TB_BIN) --test measure_decode \
+	  --t $(call TB_SHARD_T,$*) --seed $(call TB_SHARD_S,$*) --count $(TB_DECODE_CI_COUNT) \
+	  $(call TB_PLUSARGS,$(call TB_SHARD_S,$*))
 
 $(TB_BUILD)/decode_full/%.log: $(TB_BIN)
-	-@$(TB_RUN) measure_decode_t$(call tb_shard_t,$*) 86400 $@ $(TB_BIN) --test measure_decode \
-	  --t $(call tb_shard_t,$*) --seed $(call tb_shard_s,$*) --count $(TB_DECODE_COUNT) \
-	  $(call TB_PLUSARGS,$(call tb_shard_s,$*))
+	-@$(TB_RUN) measure_decode_t$(call TB_SHARD_T,$*) 86400 $@ $(TB_BIN) --test measure_decode \
+	  --t $(call TB_SHARD_T,$*) --seed $(call TB_SHARD_S,$*) --count $(TB_DECODE_COUNT) \
+	  $(call TB_PLUSARGS,$(call TB_SHARD_S,$*))
 
 measure-decode: $(TB_CI_SHARDS)
 	@sh $(TB_ROOT)/dv/tb/decode_summary.sh $^

@@ -28,6 +28,11 @@ struct Options {
   int         t = -1;
   int         count = 0;
   std::vector<std::string> gen_files;
+
+  // Flow control defaults, tests may set their own
+  GapShape   in_gaps;
+  ReadyShape out_ready;
+  ReadyShape sts_ready;
 };
 
 using TestFn = std::function<void(Env&, const Options&)>;
@@ -985,6 +990,19 @@ int main(int argc, char** argv) {
       options.t = std::atoi(value().c_str());
     } else if (arg == "--count") {
       options.count = std::atoi(value().c_str());
+    } else if (arg == "--in-gap") {
+      options.in_gaps.gap = std::atof(value().c_str());
+      options.in_gaps.gap_max = 8;
+    } else if (arg == "--out-low") {
+      options.out_ready.low = std::atof(value().c_str());
+    } else if (arg == "--out-stall") {
+      options.out_ready.stall = std::atof(value().c_str());
+      options.out_ready.stall_max = 2000;
+    } else if (arg == "--sts-low") {
+      options.sts_ready.low = std::atof(value().c_str());
+    } else if (arg == "--sts-stall") {
+      options.sts_ready.stall = std::atof(value().c_str());
+      options.sts_ready.stall_max = 2000;
     } else if (arg == "--name") {
       options.name = value();
     } else if (arg == "--gen") {
@@ -1009,6 +1027,10 @@ int main(int argc, char** argv) {
   std::string failure;
   try {
     tb::Env env(argc, argv, options.seed);
+    env.dec_in_gaps = options.in_gaps;
+    env.dec_out_ready.shape = options.out_ready;
+    env.sts_ready.shape = options.sts_ready;
+    if (options.out_ready.stall > 0.0 || options.sts_ready.stall > 0.0) env.watchdog_limit = 50000;
     try {
       found->second(env, options);
       env.drain();
