@@ -183,5 +183,6 @@
 #define TK_IRS_DEC_OUT_ERASE_MASK       0x0FFFFu
 #define TK_IRS_DEC_OUT_MARK_SHIFT       16u
 #define TK_IRS_DEC_OUT_MARK_MASK        0x10000u
+#define TK_IRS_ENC_IN_PROFILE_MASK      0x0000Fu
 
 #endif /* TK_IRS_REGS_H */
