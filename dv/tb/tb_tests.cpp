@@ -793,7 +793,7 @@ void test_reset_first_cycle(Env& env, const Options&) {
     env.send(noise_frame(env.rng, 4, 3));
     env.apb_queue(false, TK_IRS_ID, 0);
     env.apb_queue(true, TK_IRS_STAGE_CFG, 0x00051001u);
-    env.enc_in.push_back(EncBeat{Lanes{}, 4, true});
+    env.enc_in.push_back(EncBeat{Lanes{}, 4u & TK_IRS_ENC_IN_PROFILE_MASK, true});
     env.release_reset();
 
     bool dec_in_taken = false;
