@@ -80,6 +80,7 @@ module tk_ingress
   // State
   // ---------------------------------------------------------------------------
   logic active_q;
+  logic started_q;
   logic in_frame_d, in_frame_q;
   logic discard_d, discard_q;
   logic [ SEQ_W-1:0] seq_q;
@@ -96,7 +97,12 @@ module tk_ingress
   profile_t              entry;
   logic                  entry_valid;
 
-  assign dec_in_tready_o = active_q && (in_frame_q || (alloc_valid_i && start_ready_i));
+  // The beat outputs are registered, so the syndrome unit sees a start one
+  // clock after it is taken here. A start is refused in the clock right after
+  // another, because start_ready_i does not count the one still in flight.
+  // Only a one-beat (short or profile-error) frame can meet this bubble.
+  assign dec_in_tready_o = active_q
+                           && (in_frame_q || (alloc_valid_i && start_ready_i && !started_q));
   assign fire            = dec_in_tvalid_i && dec_in_tready_o;
   assign start           = fire && !in_frame_q;
   assign alloc_take_o    = start;
@@ -204,6 +210,7 @@ module tk_ingress
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q     <= 1'b0;
+      started_q    <= 1'b0;
       in_frame_q   <= 1'b0;
       discard_q    <= 1'b0;
       seq_q        <= '0;
@@ -212,6 +219,7 @@ module tk_ingress
       desc_q       <= '0;
     end else begin
       active_q   <= 1'b1;
+      started_q  <= start;
       in_frame_q <= in_frame_d;
       discard_q  <= discard_d;
       desc_q     <= desc_d;
