@@ -16,6 +16,7 @@ rtl/tk_reset_sync.sv
 
 // Units
 rtl/tk_regs.sv
+rtl/tk_stats.sv
 rtl/tk_ingress.sv
 rtl/tk_frame_store.sv
 rtl/tk_syndrome.sv

@@ -167,6 +167,17 @@ module tk_irs_top
   logic                           event_valid;
   status_t                        event_status;
 
+  // Statistics
+  logic                           stats_clear;
+  logic                           stats_read;
+  logic        [            11:0] stats_addr;
+  logic        [            31:0] stats_rdata;
+  logic                           stats_saturated;
+
+  // Encoder events
+  logic                           enc_frame_done;
+  logic                           enc_len_err;
+
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
@@ -175,23 +186,43 @@ module tk_irs_top
     .ERASURE_EN (ERASURE_EN),
     .NUM_ENGINES(NUM_ENGINES)
   ) u_regs (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .apb_psel_i     (apb_psel_i),
-    .apb_penable_i  (apb_penable_i),
-    .apb_pwrite_i   (apb_pwrite_i),
-    .apb_paddr_i    (apb_paddr_i),
-    .apb_pwdata_i   (apb_pwdata_i),
-    .apb_pstrb_i    (apb_pstrb_i),
-    .apb_pprot_i    (apb_pprot_i),
-    .apb_pready_o   (apb_pready_o),
-    .apb_prdata_o   (apb_prdata_o),
-    .apb_pslverr_o  (apb_pslverr_o),
-    .profiles_o     (profiles),
-    .profile_valid_o(profile_valid),
-    .event_valid_i  (event_valid),
-    .event_i        (event_status),
-    .irq_o          (irq_o)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .apb_psel_i       (apb_psel_i),
+    .apb_penable_i    (apb_penable_i),
+    .apb_pwrite_i     (apb_pwrite_i),
+    .apb_paddr_i      (apb_paddr_i),
+    .apb_pwdata_i     (apb_pwdata_i),
+    .apb_pstrb_i      (apb_pstrb_i),
+    .apb_pprot_i      (apb_pprot_i),
+    .apb_pready_o     (apb_pready_o),
+    .apb_prdata_o     (apb_prdata_o),
+    .apb_pslverr_o    (apb_pslverr_o),
+    .profiles_o       (profiles),
+    .profile_valid_o  (profile_valid),
+    .event_valid_i    (event_valid),
+    .event_i          (event_status),
+    .enc_len_err_i    (enc_len_err),
+    .stats_clear_o    (stats_clear),
+    .stats_read_o     (stats_read),
+    .stats_addr_o     (stats_addr),
+    .stats_rdata_i    (stats_rdata),
+    .stats_saturated_i(stats_saturated),
+    .irq_o            (irq_o)
+  );
+
+  tk_stats u_stats (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .event_valid_i(event_valid),
+    .event_i      (event_status),
+    .enc_frame_i  (enc_frame_done),
+    .enc_len_err_i(enc_len_err),
+    .clear_i      (stats_clear),
+    .read_i       (stats_read),
+    .read_addr_i  (stats_addr),
+    .read_data_o  (stats_rdata),
+    .saturated_o  (stats_saturated)
   );
 
   // ---------------------------------------------------------------------------
@@ -424,6 +455,8 @@ module tk_irs_top
   assign enc_out_tvalid_o = 1'b0;
   assign enc_out_tdata_o  = '0;
   assign enc_out_tlast_o  = 1'b0;
+  assign enc_frame_done   = 1'b0;
+  assign enc_len_err      = 1'b0;
 
   logic unused_encoder;
   assign unused_encoder = ^{enc_in_tvalid_i, enc_in_tdata_i, enc_in_tuser_i, enc_in_tlast_i,

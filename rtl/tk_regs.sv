@@ -26,6 +26,12 @@ module tk_regs
   output logic     [      NUM_PROFILES-1:0] profile_valid_o,
   input  logic                              event_valid_i,
   input  status_t                           event_i,
+  input  logic                              enc_len_err_i,
+  output logic                              stats_clear_o,
+  output logic                              stats_read_o,
+  output logic     [                  11:0] stats_addr_o,
+  input  logic     [                  31:0] stats_rdata_i,
+  input  logic                              stats_saturated_i,
   output logic                              irq_o
 );
 
@@ -52,6 +58,10 @@ module tk_regs
   localparam int unsigned IRQ_LEN_ERR  = 1;
   localparam int unsigned IRQ_PROF_ERR = 2;
   localparam int unsigned IRQ_REFUSED  = 3;
+  localparam int unsigned IRQ_ENC_LEN  = 4;
+  localparam int unsigned IRQ_SATURATE = 5;
+
+  localparam int unsigned CTRL_STATS_CLEAR = 0;
 
   localparam int unsigned REASON_W = 4;
   localparam int unsigned SUM_W    = 11;
@@ -366,7 +376,9 @@ module tk_regs
       irq_set[IRQ_LEN_ERR]  = (event_i.outcome == OUT_SHORT) || (event_i.outcome == OUT_LONG);
       irq_set[IRQ_PROF_ERR] = event_i.outcome == OUT_PROFILE;
     end
-    irq_set[IRQ_REFUSED] = refuse;
+    irq_set[IRQ_REFUSED]  = refuse;
+    irq_set[IRQ_ENC_LEN]  = enc_len_err_i;
+    irq_set[IRQ_SATURATE] = stats_saturated_i;
   end
 
   // A set in the same clock as a clear wins
@@ -434,7 +446,15 @@ module tk_regs
     end
   end
 
-  assign apb_prdata_o = rdata_q;
+  // Counter words come from their own setup-phase register and are 0 here
+  assign apb_prdata_o = rdata_q | stats_rdata_i;
+
+  // ---------------------------------------------------------------------------
+  // Statistics access
+  // ---------------------------------------------------------------------------
+  assign stats_clear_o = write_fire && (word_addr == ADDR_CTRL) && apb_pwdata_i[CTRL_STATS_CLEAR];
+  assign stats_read_o  = setup;
+  assign stats_addr_o  = word_addr;
 
   // ---------------------------------------------------------------------------
   // Unused
@@ -452,6 +472,7 @@ module tk_regs
   `TK_ASSERT(ReadyInReset_A, !rst_ni |-> !apb_pready_o, clk_i, 1'b1)
   `TK_ASSERT_KNOWN(ReadyKnown_A, apb_pready_o)
   `TK_ASSERT_KNOWN(IrqKnown_A, irq_o)
+  `TK_ASSERT(StatsPageZero_A, access && (word_addr[11:9] == 3'b001) |-> rdata_q == '0)
 
   if (!ERASURE_EN) begin : gen_no_erasure
     `TK_ASSERT(ErasureOff_A, !stage_q.erasure_en)
