@@ -4,8 +4,9 @@
 TB_DIR       := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 TB_ROOT      := $(abspath $(TB_DIR)/../..)
 TB_BUILD     := $(TB_ROOT)/build/tb
-TB_OBJ       := $(TB_BUILD)/obj
-TB_LOGS      := $(TB_BUILD)/logs
+TB_VARIANT   ?=
+TB_OBJ       := $(TB_BUILD)/obj$(if $(TB_VARIANT),_$(TB_VARIANT))
+TB_LOGS      := $(TB_BUILD)/logs$(if $(TB_VARIANT),_$(TB_VARIANT))
 TB_BIN       := $(TB_OBJ)/tb_top
 TB_RUN       := sh $(TB_ROOT)/dv/tb/run_test.sh
 
@@ -78,8 +79,8 @@ tb-build: $(TB_BIN)
 
 $(TB_BIN): $(TB_CXX_SRCS) $(TB_CXX_HDRS) $(TB_RTL) $(TB_FILELIST)
 	@mkdir -p $(TB_OBJ)
-	cd $(TB_ROOT) && $(TB_VERILATOR) $(TB_VFLAGS) $(TB_CXX_SRCS) > $(TB_BUILD)/verilate.log 2>&1 \
-	  || (tail -n 40 $(TB_BUILD)/verilate.log; exit 1)
+	cd $(TB_ROOT) && $(TB_VERILATOR) $(TB_VFLAGS) $(TB_CXX_SRCS) > $(TB_OBJ)/verilate.log 2>&1 \
+	  || (tail -n 40 $(TB_OBJ)/verilate.log; exit 1)
 
 $(TB_CASE_DIR)/tb_galois_%.txt:
 	$(TB_PYTHON) $(TB_ROOT)/dv/gen/tk_gen.py $(TB_GEN_$*) --decode --out $@
