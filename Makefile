@@ -51,6 +51,7 @@ test: $(TEST_TARGETS)
 # -----------------------------------------------------------------------------
 # Tool-specific steps
 # -----------------------------------------------------------------------------
+include dv/mutants/mutants.mk
 include tools/tools.mk
 
 summary:

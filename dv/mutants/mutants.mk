@@ -1,0 +1,16 @@
+# =============================================================================
+# mutants.mk : mutant runs and single top-level tests
+# =============================================================================
+MUTANT_JOBS    ?= 4
+MUTANT_TIMEOUT ?= 1200
+
+.PHONY: mutants
+mutants:
+	@$(RUN_TEST) mutants 7200 python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) \
+	  --timeout $(MUTANT_TIMEOUT)
+
+# One top-level test as its own target, for the mutant table
+mutant-top-%: tb-build
+	@$(RUN_TEST) mutant-top-$* 900 $(TB_BIN) --test $(firstword $(subst _s, ,$*)) \
+	  $(if $(findstring _s,$*),--seed $(lastword $(subst _s, ,$*)),--seed 1) \
+	  +verilator+rand+reset+2 +verilator+seed+1
