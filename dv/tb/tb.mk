@@ -112,6 +112,19 @@ test-top: $(addprefix $(TB_LOGS)/,$(addsuffix .log,$(TB_TESTS)))
 	 echo "top-level tests: $$passed of $(words $(TB_TESTS)) passed"; \
 	 for log in $^; do tail -n 1 $$log | grep -q ': PASS$$' || exit 1; done
 
+# Every top-level test is also a target of the shared test list, with its
+# verdict recorded by the project's runner. $(1) test, $(2) seed.
+define TB_TEST_RULE
+.PHONY: test-top-$(1)
+TEST_TARGETS += test-top-$(1)
+test-top-$(1): $(TB_BIN)
+	@$$(RUN_TEST) test-top-$(1) $(TB_TIMEOUT) $(TB_BIN) --test $(2) --name test-top-$(1) \
+	  --seed $(3) $$(TB_ARGS_$(1)) $(TB_TEST_ARGS) $$(call TB_PLUSARGS,$(3))
+endef
+
+$(foreach test,$(filter-out random_s%,$(TB_TESTS)),$(eval $(call TB_TEST_RULE,$(test),$(test),1)))
+$(foreach seed,1 2 3,$(eval $(call TB_TEST_RULE,random_s$(seed),random,$(seed))))
+
 # -----------------------------------------------------------------------------
 # Measurements
 # -----------------------------------------------------------------------------
@@ -120,8 +133,12 @@ measure-latency: $(TB_BIN)
 	  $(TB_BIN) --test measure_latency --seed 1 $(call TB_PLUSARGS,1)
 
 measure-rate: $(TB_BIN)
-	@$(TB_RUN) measure_rate $(TB_TIMEOUT) $(TB_LOGS)/measure_rate.log \
-	  $(TB_BIN) --test measure_rate --seed 1 --count 40 $(call TB_PLUSARGS,1)
+	@$(TB_RUN) measure_rate_l8 $(TB_TIMEOUT) $(TB_LOGS)/measure_rate_l8.log \
+	  $(TB_BIN) --test measure_rate --name measure_rate_l8 --rows 8 --t 28 --seed 1 \
+	  --count 2000 $(call TB_PLUSARGS,1); \
+	 $(TB_RUN) measure_rate_l1 $(TB_TIMEOUT) $(TB_LOGS)/measure_rate_l1.log \
+	  $(TB_BIN) --test measure_rate --name measure_rate_l1 --rows 1 --t 28 --seed 1 \
+	  --count 2000 $(call TB_PLUSARGS,1)
 
 # Decode rate (t 17 to 25) and miscorrections (t 26 to 32) at l = 4, RS(255,223),
 # cap 25. Shards are split by t and seed. The reduced set runs 2 x 250 frames
@@ -156,3 +173,27 @@ measure-decode-full: $(TB_FULL_SHARDS)
 
 tb-clean:
 	rm -rf $(TB_BUILD)
+
+# -----------------------------------------------------------------------------
+# Measurements in the shared test list
+# -----------------------------------------------------------------------------
+# The rate runs take 300 frames at l = 8 and 2,000 at l = 1 here, against the
+# 2,000 of the target at both depths (measure-rate runs the full count).
+TEST_TARGETS += test-measure-latency test-measure-rate-l8 test-measure-rate-l1 test-measure-decode
+.PHONY: test-measure-latency test-measure-rate-l8 test-measure-rate-l1 test-measure-decode
+
+test-measure-latency: $(TB_BIN)
+	@$(RUN_TEST) $@ $(TB_TIMEOUT) $(TB_BIN) --test measure_latency --name $@ --seed 1 \
+	  $(call TB_PLUSARGS,1)
+
+test-measure-rate-l8: $(TB_BIN)
+	@$(RUN_TEST) $@ $(TB_TIMEOUT) $(TB_BIN) --test measure_rate --name $@ --rows 8 --t 28 \
+	  --count 300 --seed 1 $(call TB_PLUSARGS,1)
+
+test-measure-rate-l1: $(TB_BIN)
+	@$(RUN_TEST) $@ $(TB_TIMEOUT) $(TB_BIN) --test measure_rate --name $@ --rows 1 --t 28 \
+	  --count 2000 --seed 1 $(call TB_PLUSARGS,1)
+
+test-measure-decode: $(TB_CI_SHARDS)
+	@$(RUN_TEST) $@ 60 sh -c 'sh $(TB_ROOT)/dv/tb/decode_summary.sh $^ \
+	  && echo "TEST $@: PASS" || echo "TEST $@: FAIL decode targets missed or shards failed"'

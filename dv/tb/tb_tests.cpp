@@ -27,6 +27,7 @@ struct Options {
   uint64_t    seed = 1;
   int         t = -1;
   int         count = 0;
+  int         rows = 8;
   std::vector<std::string> gen_files;
 
   // Flow control defaults, tests may set their own
@@ -897,28 +898,38 @@ void measure_latency(Env& env, const Options&) {
   require(env, worst <= 1000, "latency " + std::to_string(worst) + " above 1000 cycles");
 }
 
+// Ingress stall at RS(255,223) with the egress always ready. A stall is a
+// clock in which a beat is offered inside the run and not taken.
 void measure_rate(Env& env, const Options& options) {
-  const tkm::Profile prof = make_profile(8, 255, {223}, 28, 0);
+  const int rows = options.rows;
+  const int t = options.t >= 0 ? options.t : 28;
+  const tkm::Profile prof = make_profile(rows, 255, {223}, rows == 1 ? 16 : 28, 0);
   commit_ok(env, 1, prof);
   const int frames = options.count > 0 ? options.count : 40;
-  for (int i = 0; i < frames; ++i) env.send(error_frame(env.rng, 1, prof, 16));
+  for (int i = 0; i < frames; ++i) env.send(error_frame(env.rng, 1, prof, t));
   uint64_t beats = 0;
+  uint64_t stalls = 0;
   uint64_t first = 0;
   uint64_t last = 0;
   env.sample_hook = [&](const PinsOut& out) {
-    if (env.pins_in().dec_in_tvalid && out.dec_in_tready) {
+    if (!env.pins_in().dec_in_tvalid) return;
+    if (out.dec_in_tready) {
       if (beats == 0) first = env.cycles;
       last = env.cycles;
       ++beats;
+    } else if (beats > 0) {
+      ++stalls;
     }
   };
-  env.drain(10000000);
+  env.drain(50000000);
   env.sample_hook = nullptr;
-  const double rate = double(beats) / double(last - first + 1);
-  std::printf("RATE l 8 N 255 K 223 t 16: %llu beats in %llu cycles, %.3f beats per cycle, "
-              "%.1f cycles per frame, %d engines\n",
-              (unsigned long long)beats, (unsigned long long)(last - first + 1), rate,
-              double(last - first + 1) / frames, env.engines);
+  const uint64_t span = last - first + 1;
+  const double rate = double(beats) / double(span);
+  std::printf("RATE l %d N 255 K 223 t %d: %d frames, %llu beats in %llu cycles, %.3f beats per "
+              "cycle, %llu stall cycles, %d engines\n",
+              rows, t, frames, (unsigned long long)beats, (unsigned long long)span, rate,
+              (unsigned long long)stalls, env.engines);
+  require(env, stalls == 0, "ingress stalled " + std::to_string(stalls) + " cycles");
 }
 
 void measure_decode(Env& env, const Options& options) {
@@ -990,6 +1001,8 @@ int main(int argc, char** argv) {
       options.t = std::atoi(value().c_str());
     } else if (arg == "--count") {
       options.count = std::atoi(value().c_str());
+    } else if (arg == "--rows") {
+      options.rows = std::atoi(value().c_str());
     } else if (arg == "--in-gap") {
       options.in_gaps.gap = std::atof(value().c_str());
       options.in_gaps.gap_max = 8;
