@@ -1,0 +1,172 @@
+.. ============================================================================
+.. verification.rst : test plan, cover points and target measurements
+.. ============================================================================
+
+=======================
+Verification Plan
+=======================
+
+1. Approach
+===========
+
+One C++ transaction-level model (``dv/model``) is written from the interface
+and architecture specifications, without reference to the RTL. It takes a
+profile and an ingress frame and returns the egress beats, their tuser and
+the status record. Its synthesis follows Section 5.2 of the architecture
+specification, and its self-test compares it with an exact solver that finds
+the shortest common shift register by Gaussian elimination for every length
+in turn. Where the model and the RTL disagree, the specification decides
+which is fixed.
+
+A Python generator (``dv/gen/tk_gen.py``) uses galois to encode rows of any
+profile, to add error patterns and to decode single rows. Its output is text,
+read by the model's self-test and by the top-level harness.
+
+The top-level harness (``dv/tb``) drives the Verilated ``tk_irs_top`` with
+random valid gaps on the ingress and random backpressure on both egress
+streams, programs it through the register header ``sw/tk_irs_regs.h``, and
+compares every frame with the model. It starts every run from a random
+initial state, runs with assertions on, stops a test that makes no progress
+within its cycle watchdog, and prints its simulated cycles per second.
+
+2. Checks
+=========
+
+The checks applied to every frame of the top-level tests are listed in the
+next table.
+
+======================================  =================================================
+Check                                   Where
+======================================  =================================================
+egress beats, tuser, tlast, status      scoreboard against the model, frame for frame
+order and count of frames               scoreboard, status sequence numbers
+rows below t_g equal to galois          harness, with the generator's single-row decodes
+declared success is near the input      harness: each row, re-encoded from its output
+                                        information, differs from the received row in
+                                        at most cap columns
+Lambda generates every sequence         engine unit testbench, model self-test
+engine finishes within 2 steps + 8      engine assertion, engine unit testbench
+handshake stability, FIFO bounds        concurrent assertions in every module
+======================================  =================================================
+
+3. Tests
+========
+
+3.1 Unit tests
+--------------
+
+The unit tests are listed in the next table. Each prints one verdict line.
+
+=====================  ===============================  =========================================
+Make target            Unit                             Content
+=====================  ===============================  =========================================
+test-model             model                            synthesis against the exact solver on
+                                                        1,100 sequence sets (every row order),
+                                                        encode and syndrome round trips, frames
+                                                        at seven profiles, galois cross-checks
+test-engine            tk_synth_engine                  2,000 random jobs against the model, l 1
+                                                        to 8, lengths 0 to 32, two contexts, out
+                                                        of order results, completion bound
+test-eval              tk_error_eval                    3,000 jobs against the model, every
+                                                        verdict field, bypass outcomes, budget
+test-engine-smoke      tk_synth_engine                  designer test against a software copy of
+                                                        the algorithm
+test-ingress           tk_ingress, tk_frame_store       steering of every lane, length errors,
+                                                        store read-back, wrappers
+test-syndrome          tk_syndrome, tk_ctx_store        syndromes of every row at l 1 to 8, N 32,
+                                                        250, 255, against a direct evaluation
+test-root-search       tk_root_search                   roots, every cause, root beyond N
+test-eval-smoke        tk_error_eval                    known error patterns
+test-egress            tk_egress                        packing, fixes, policies, status order,
+                                                        backpressure, release rule
+=====================  ===============================  =========================================
+
+3.2 Top-level tests
+-------------------
+
+``make test-top`` runs the top-level tests listed in the next table, each on
+a fixed seed.
+
+===================  ===========================================================
+Test                 Content
+===================  ===========================================================
+regs_reset           reset values of every register
+regs_rw              read and write of every writable field
+regs_commit          every refusal reason, K of 0 in any row, read-back
+irq                  interrupt status, enable, write one to clear
+clean                clean frames at every l, fast path
+below_tg             t up to t_g at several profiles
+galois               generator frames, rows compared with galois decodes
+beyond_root          a locator root beyond a shortened N must fail
+beyond_tg            collaborative decoding, t_g < t <= cap (l = 8, 28 columns)
+above_cap            t above cap must fail
+proportional         proportional error vectors in two rows beyond t_g must fail
+bad_frames           short, long and uncommitted-profile frames among good ones
+policy               forward raw, forward marked and drop
+backpressure         long stalls on the data and status streams
+status_held          status stream held until its FIFO is full
+switch               frames switching l and K around a profile write
+switch_inflight      a commit to the profile of frames in flight
+stats                statistics counters and histogram
+erasures             erasure decoding
+reset_mid            reset in mid-traffic, ports quiet in reset, profiles lost
+reset_first_cycle    an access on every port in the first cycle after reset
+encoder              encoder streams
+random_s1 to s3      random profiles, errors and traffic on three seeds
+===================  ===========================================================
+
+4. Targets
+==========
+
+The stated targets are measured by the make targets in the next table.
+
+==========================================================  ==========================
+Target                                                      Make target
+==========================================================  ==========================
+last ingress beat to last egress beat, l = 8, RS(255,223),  measure-latency
+no backpressure, at most 1,000 cycles
+no ingress stall at l = 8 and l = 1, RS(255,223), 28        measure-rate
+column errors, egress always ready
+l = 4, RS(255,223), cap 25: at least 99% decoded for t      measure-decode (reduced),
+from 17 to 25, 1,000 frames per t                           measure-decode-full
+same profile: fewer than one miscorrection in 20,000        measure-decode (reduced),
+frames for t from 26 to 32                                  measure-decode-full
+==========================================================  ==========================
+
+``measure-decode`` runs 500 frames per t (two shards of 250), which fits the
+CI budget. ``measure-decode-full`` runs 20,000 frames per t in 8 shards, and
+is run outside CI.
+
+5. Cover Points
+===============
+
+The cover points of the test plan are listed in the next table. The tests
+that reach each one are named.
+
+======================================================  ===========================
+Cover point                                             Reached by
+======================================================  ===========================
+every l from 1 to 8, depths 3, 5, 6, 7 straddle beats   random_s1 to s3, galois
+N not a multiple of 16, N = 32 and N = 255              galois, random
+clean frame on the fast path                            clean
+t = 0 to t_g                                            below_tg, galois
+t_g < t <= cap                                          beyond_tg, measure-decode
+t > cap                                                 above_cap
+each failure cause 1 to 8                               test-root-search, test-eval
+proportional rows                                       proportional
+root beyond a shortened N                               beyond_root
+short, long, profile-error frames back to back          bad_frames
+each failure policy                                     policy
+status FIFO full, data stream held                      status_held, backpressure
+profile commit with frames in flight                    switch_inflight
+reset in mid-traffic and first cycle after reset        reset_mid, reset_first_cycle
+both engine contexts busy, results out of order         test-engine
+======================================================  ===========================
+
+6. Mutants
+==========
+
+Thirty one-line faults are drawn across the units by ``dv/mutants/draw.py``
+and kept in ``dv/mutants/table.csv`` (old text, new text, the test that must
+catch it). ``make mutants`` applies each to a copy of the tree and runs its
+test. These are deliberate test bugs, applied only to copies.
