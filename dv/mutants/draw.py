@@ -137,7 +137,7 @@ def main():
 
     fields = ["id", "file", "line", "kind", "operator", "old", "new", "test"]
     with open(args.table, "w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=fields)
+        writer = csv.DictWriter(handle, fieldnames=fields, lineterminator="\n")
         writer.writeheader()
         for row in existing + new_rows:
             writer.writerow(row)
