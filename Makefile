@@ -55,11 +55,14 @@ include dv/mutants/mutants.mk
 include tools/tools.mk
 
 summary:
-	@pass=$$(cat $(RESULTS_DIR)/*.result 2>/dev/null | grep -c '^PASS'); \
-	 fail=$$(cat $(RESULTS_DIR)/*.result 2>/dev/null | grep -c '^FAIL'); \
-	 known=$$(cat $(RESULTS_DIR)/*.result 2>/dev/null | grep -c '^KNOWN'); \
-	 grep -h '^FAIL\|^KNOWN' $(RESULTS_DIR)/*.result 2>/dev/null; \
-	 echo "$$pass passed, $$fail failed ($$known known issues)"
+	@results=$$(cat $(RESULTS_DIR)/*.result 2>/dev/null); \
+	 pass=$$(grep -c '^PASS' <<< "$$results"); \
+	 fail=$$(grep -c '^FAIL' <<< "$$results"); \
+	 known=$$(grep -c '^KNOWN' <<< "$$results"); \
+	 grep '^FAIL\|^KNOWN' <<< "$$results"; \
+	 echo "$$known known issues (dv/known_issues.txt)"; \
+	 echo "$$pass passed, $$fail failed"; \
+	 [ "$$fail" -eq 0 ] && [ "$$pass" -gt 0 ]
 
 clean:
 	rm -rf $(BUILD_DIR)

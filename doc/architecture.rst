@@ -113,7 +113,8 @@ syndrome words of rows 0 to ``l-1`` in order (``syn_valid``, ``syn_row``,
 backpressure. An engine result (``result_valid``/``result_ready``) is
 stored per slot. The head of the queue is released to the root search
 (``locate_job_t``) once its result is present, or at once for a bypass frame
-(``decode`` low).
+(``decode`` low). Every unit after the tracker takes one frame at a
+time and passes its results on in arrival order.
 
 An engine holds two frame contexts and alternates stages between them on
 every clock. A context finishes within ``2 * steps + 8`` clocks of its last
@@ -155,6 +156,11 @@ Two ``fakeram7_256x256`` hold the data, four slots each, and two
 ``fakeram7_256x32`` hold the flags. A word holds two beats. Every macro has a
 write phase and a read phase on alternate clocks, and the write side gathers
 two beats per word, so one beat write and one beat read retire every clock.
+The last beat of a frame with an odd beat count is kept in a hold register of
+its slot instead of being written as a half word, because back-to-back
+odd-length frames would otherwise build up a write backlog. Reads of that
+beat are served from the hold register. Read responses come 3 or 4 clocks
+after the request.
 
 5. Decoding Arithmetic
 ======================

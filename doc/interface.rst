@@ -133,6 +133,9 @@ Bits      Name      Description
 16        MARK      1 on every beat of a failed frame under the marked policy
 ========  ========  ==========================================================
 
+In a build without erasure support the ingress flags are ignored, and ERASE
+is always 0.
+
 3.4 Status stream
 -----------------
 
@@ -216,7 +219,8 @@ Bits      Field        Description
 33:28     T            locator length ``L`` of a corrected or failed frame
                        (33 for capacity), 0 otherwise
 35:34     reserved
-44:36     ERASURES     erasure flags counted by the decoder (Section 8)
+44:36     ERASURES     erasures taken by the decoder (Section 8), 0 when the
+                       build or the profile disables erasures
 47:45     reserved
 56:48     CORRECTED    symbols changed by the correction, parity included
 63:57     reserved
@@ -228,7 +232,8 @@ Bits      Field        Description
 ``rst_ni`` resets every register of the block, the committed profiles
 included, so after reset no profile is committed. Its assertion takes effect
 at once. Its release is synchronized, and the block leaves reset on the second
-rising edge of ``clk_i`` after ``rst_ni`` rises. While in reset,
+rising edge of ``clk_i`` after ``rst_ni`` rises. The ready outputs rise on
+the next edge or later, so a source must wait for them. While in reset,
 ``dec_in_tready_o``, ``enc_in_tready_o``, ``apb_pready_o``, every ``tvalid``
 output and ``irq_o`` are low, so no port accepts or offers a transfer. A
 frame in flight when reset is asserted is lost, without a status record, and
