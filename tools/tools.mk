@@ -13,8 +13,8 @@ elab: $(ELAB_TARGETS)
 elab-%:
 	@mkdir -p $(BUILD_DIR)/elab/$*
 	@$(RUN_TEST) $@ 600 bash -c 'grep -v "rtl/macros/" $(FLIST_$*) > $(BUILD_DIR)/elab/$*/design.f; \
-	  sed -i "s|-f rtl/tk_irs.f|-f $(BUILD_DIR)/elab/common.f|" $(BUILD_DIR)/elab/$*/design.f; \
-	  grep -v "rtl/macros/" rtl/tk_irs.f > $(BUILD_DIR)/elab/common.f; \
+	  sed -i "s|-f rtl/tk_irs.f|-f $(BUILD_DIR)/elab/$*/common.f|" $(BUILD_DIR)/elab/$*/design.f; \
+	  grep -v "rtl/macros/" rtl/tk_irs.f > $(BUILD_DIR)/elab/$*/common.f; \
 	  $(GATESYN) lint --top $(TOP) --rules chip --no-latches --check-all \
 	    $(foreach m,$(MACRO_MODELS),--ours $(m)) \
 	    -f $(BUILD_DIR)/elab/$*/design.f \
