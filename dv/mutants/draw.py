@@ -131,11 +131,11 @@ def main():
             kind = "control" if number in control else "data"
             new_rows.append({
                 "id": str(next_id), "file": path, "line": number, "kind": kind,
-                "operator": name, "old": old.strip(), "new": new.strip(), "test": test,
+                "operator": name, "old": old.strip(), "new": new.strip(), "test": test, "waiver": "",
             })
             next_id += 1
 
-    fields = ["id", "file", "line", "kind", "operator", "old", "new", "test"]
+    fields = ["id", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
     with open(args.table, "w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=fields, lineterminator="\n")
         writer.writeheader()
