@@ -132,6 +132,7 @@ class Env {
   uint32_t read(uint32_t addr);
   void     write(uint32_t addr, uint32_t data);
   uint32_t last_read() const { return apb_last_read_; }
+  int      last_waits() const { return apb_wait_; }
   int      commit(int id, const tkm::Profile& prof);
   void     check_stats();
 

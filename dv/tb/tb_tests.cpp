@@ -201,6 +201,19 @@ void test_regs_commit(Env& env, const Options&) {
   commit_ok(env, 5, base);
   expect_read(env, TK_IRS_STATUS, 0, "STATUS after a good commit");
 
+  // A COMMIT write with no commit running takes no wait state, and the staged
+  // values commit exactly once more, into the new entry
+  env.write(TK_IRS_COMMIT, 6);
+  require(env, env.last_waits() == 0,
+          "COMMIT with no commit running waited " + std::to_string(env.last_waits()) + " clocks");
+  uint32_t state = TK_IRS_STATUS_COMMIT_BUSY_MASK;
+  for (int poll = 0; poll < 100 && (state & TK_IRS_STATUS_COMMIT_BUSY_MASK); ++poll) {
+    state = env.read(TK_IRS_STATUS);
+  }
+  require(env, (state & TK_IRS_STATUS_COMMIT_BUSY_MASK) == 0, "commit of profile 6 never ended");
+  require(env, env.read(TK_IRS_PROF_CFG(6)) == env.read(TK_IRS_PROF_CFG(5)),
+          "profile 6 differs from the staged profile 5");
+
   struct Case {
     std::string  name;
     tkm::Profile prof;
