@@ -142,7 +142,7 @@ measure-rate: $(TB_BIN)
 
 # Decode rate (t 17 to 25) and miscorrections (t 26 to 32) at l = 4, RS(255,223),
 # cap 25. Shards are split by t and seed. The reduced set runs 2 x 250 frames
-# per t, the full set 8 x 2,500 = 20,000 frames per t.
+# per t.
 TB_DECODE_T         := 17 18 19 20 21 22 23 24 25 26 27 28 29 30 31 32
 TB_DECODE_CI_SEEDS  := 1 2
 TB_DECODE_CI_COUNT  := 250
@@ -150,7 +150,13 @@ TB_DECODE_SEEDS     := 1 2 3 4 5 6 7 8
 TB_DECODE_COUNT     := 2500
 
 TB_CI_SHARDS   := $(foreach t,$(TB_DECODE_T),$(foreach s,$(TB_DECODE_CI_SEEDS),$(TB_BUILD)/decode_ci/t$(t)_s$(s).log))
-TB_FULL_SHARDS := $(foreach t,$(TB_DECODE_T),$(foreach s,$(TB_DECODE_SEEDS),$(TB_BUILD)/decode_full/t$(t)_s$(s).log))
+# The full set takes the required counts: 1,000 frames per t up to the cap
+# (2 x 500) and 20,000 per t above it (8 x 2,500).
+TB_DECODE_T_LOW     := 17 18 19 20 21 22 23 24 25
+TB_DECODE_T_HIGH    := 26 27 28 29 30 31 32
+TB_FULL_SHARDS := $(foreach t,$(TB_DECODE_T_LOW),$(foreach s,1 2,$(TB_BUILD)/decode_full/t$(t)_s$(s).log)) \
+                  $(foreach t,$(TB_DECODE_T_HIGH),$(foreach s,$(TB_DECODE_SEEDS),$(TB_BUILD)/decode_full/t$(t)_s$(s).log))
+TB_FULL_COUNT   = $(if $(filter $(1),$(TB_DECODE_T_LOW)),500,$(TB_DECODE_COUNT))
 
 TB_SHARD_T = $(word 1,$(subst _, ,$(patsubst t%,%,$(1))))
 TB_SHARD_S = $(word 2,$(subst _s, ,$(1)))
@@ -162,7 +168,8 @@ $(TB_BUILD)/decode_ci/%.log: $(TB_BIN)
 
 $(TB_BUILD)/decode_full/%.log: $(TB_BIN)
 	-@$(TB_RUN) measure_decode_t$(call TB_SHARD_T,$*) 86400 $@ $(TB_BIN) --test measure_decode \
-	  --t $(call TB_SHARD_T,$*) --seed $(call TB_SHARD_S,$*) --count $(TB_DECODE_COUNT) \
+	  --t $(call TB_SHARD_T,$*) --seed $(call TB_SHARD_S,$*) \
+	  --count $(call TB_FULL_COUNT,$(call TB_SHARD_T,$*)) \
 	  $(call TB_PLUSARGS,$(call TB_SHARD_S,$*))
 
 measure-decode: $(TB_CI_SHARDS)
