@@ -20,12 +20,15 @@ cat "$@" | awk '
       if (t <= 25) {
         ok = frames[t] > 0 && rate >= 0.99
         target = ">= 99 % decoded"
+        need = 1000
       } else {
         ok = frames[t] > 0 && wrong[t] * 20000 < frames[t]
         target = "< 1 in 20000 miscorrected"
+        need = 20000
       }
       if (!ok) bad = 1
-      printf "%4d %8d %8d %8d %8d %8.4f%%  %s %s\n", t, frames[t], decoded[t], failed[t], wrong[t], 100 * rate, target, ok ? "met" : "MISSED"
+      verdict = ok ? (frames[t] >= need ? "met" : "no miss at this count, the target needs " need " frames") : "MISSED"
+      printf "%4d %8d %8d %8d %8d %8.4f%%  %s: %s\n", t, frames[t], decoded[t], failed[t], wrong[t], 100 * rate, target, verdict
     }
     if (broken != "") { print "shards failed:" broken; bad = 1 }
     exit bad
