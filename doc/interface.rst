@@ -361,8 +361,10 @@ a commit, which has already copied the staging registers.
 --------------
 
 The statistics counters are 32 bits wide and saturate. They are listed in the
-next table. A clear (CTRL.STATS_CLEAR) in the same clock as an increment
-leaves the counter at 0.
+next table. A frame is counted when its status record enters the status FIFO,
+and a read returns counts at most two clocks old. A clear (CTRL.STATS_CLEAR)
+in the same clock as an increment leaves the counter at 0. IRQ_STATUS.SATURATED
+is set when a counter reaches its maximum.
 
 =============  =====================  =============================================
 Offset         Name                   Counts
