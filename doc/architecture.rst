@@ -34,6 +34,32 @@ Codes and Concatenated Code Designs" (Schmidt, Sidorenko, Bossert), Sections
 II to IV: the frequency-domain code definition, heterogeneous IRS codes, the
 shared error locator and the t-valid test.
 
+1.1 Units
+---------
+
+The modules of the decode path are listed in the next table. The top level
+has one synthesis engine today (``NUM_ENGINES = 1``), and the encoder and the
+erasure arithmetic are not built yet.
+
+=====================  ==========================================================
+Module                 Job
+=====================  ==========================================================
+tk_reset_sync          synchronized release of the reset
+tk_regs                APB4 slave, profile staging, commit and validation, IRQ
+tk_stats               statistics counters and histogram of t
+tk_ingress             beat intake, profile capture, length check, lane steering
+tk_frame_store         8 slots in SRAM macros, slot allocation and release
+tk_syndrome            syndromes of every row with its own K, fast path
+tk_ctx_store           per-slot syndromes for the engine load and the evaluator
+tk_frame_tracker       in-order queue, dispatch, per-slot results, bypass
+tk_synth_engine        multi-sequence synthesis, two frame contexts
+tk_root_search         root search and validity checks
+tk_error_eval          error values, zero-column check, final verdict
+tk_egress              read-ahead, status FIFO, slot release
+tk_egress_pack         fixes, parity removal, packing, failure policy
+tk_fifo, tk_ram_1p     flop FIFO and single-port RAM wrapper
+=====================  ==========================================================
+
 2. Descriptors
 ==============
 
@@ -277,3 +303,19 @@ slot busy time, ingress included             about 910        below 128
 Timing follows one stage rule: a pipeline stage holds no more than one
 general GF(2^8) multiply and one 33-input XOR tree, or two multiplies in
 series. Arrays over 4,096 bits are SRAM macros behind ``tk_ram_1p``.
+
+7. RAMs
+=======
+
+The SRAM macros of the design are listed in the next table. Every other
+array is held in flops.
+
+===============================  =====================  ======  ===========================
+Array                            Macro                  Count   Organisation
+===============================  =====================  ======  ===========================
+frame store data                 fakeram7_256x256       2       four slots of 64 words each
+frame store erasure flags        fakeram7_256x32        2       four slots of 64 words each
+per-slot syndromes               fakeram7_256x256       1       address slot and row
+===============================  =====================  ======  ===========================
+
+A build without erasures leaves out the two flag macros.
