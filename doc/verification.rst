@@ -79,6 +79,10 @@ test-root-search       tk_root_search                   roots, every cause, root
 test-eval-smoke        tk_error_eval                    known error patterns
 test-egress            tk_egress                        packing, fixes, policies, status order,
                                                         backpressure, release rule
+test-tracker           tk_frame_tracker                 order and dispatch with one and three
+                                                        engines, backpressure on every port
+test-stats             tk_stats                         every counter, clear against increment,
+                                                        saturation
 =====================  ===============================  =========================================
 
 3.2 Top-level tests
@@ -133,9 +137,16 @@ same profile: fewer than one miscorrection in 20,000        measure-decode (redu
 frames for t from 26 to 32                                  measure-decode-full
 ==========================================================  ==========================
 
-``measure-decode`` runs 500 frames per t (two shards of 250), which fits the
-CI budget. ``measure-decode-full`` runs 20,000 frames per t in 8 shards, and
-is run outside CI.
+``make test`` runs the latency measurement in full, the rate measurements
+with 300 frames at l = 8 and 2,000 at l = 1, and the decode measurement with
+500 frames per t (``test-measure-decode``, two shards of 250). At that count
+the miscorrection target cannot be shown, so the summary says so for every t.
+``measure-rate`` runs 2,000 frames at both depths and ``measure-decode-full``
+runs 1,000 frames per t from 17 to 25 and 20,000 per t from 26 to 32, as the
+targets require. Both run outside CI. The measured figures are in the README.
+
+The ingress stall targets are not met with one synthesis engine, and their
+tests are listed in ``dv/known_issues.txt``.
 
 5. Cover Points
 ===============
@@ -168,5 +179,17 @@ both engine contexts busy, results out of order         test-engine
 
 Thirty one-line faults are drawn across the units by ``dv/mutants/draw.py``
 and kept in ``dv/mutants/table.csv`` (old text, new text, the test that must
-catch it). ``make mutants`` applies each to a copy of the tree and runs its
-test. These are deliberate test bugs, applied only to copies.
+catch it). These are deliberate test bugs. ``make mutants`` applies each to
+its own copy of the tree under ``build/mutants`` and runs its test there, and
+the product is never changed by them. The draw takes lines with ``shuf`` from
+a fixed seed, skips assertions, and takes half of each unit's share from
+control lines (valid, ready, state, counters, conditions).
+
+The first run killed 26 of 30. Two survivors got new checks: mutant 24 (the
+tracker's input ready) is caught by the tracker unit test, because at the top
+level the slot limit keeps that queue from filling, and mutant 28 (APB access
+decoded in the setup phase) is caught by a check that a commit with none
+running takes no wait state. Mutants 3 and 5 change the reset value of a
+register that every frame load writes before it is read, so no input sequence
+can observe them. They are the two waived rows, with the reason in the table.
+No equivalence proof was run for them.
