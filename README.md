@@ -21,17 +21,17 @@ eight rows of RS(255,223)).
 |---|---|
 | 128-bit AXI4-Stream decoder ingress and egress, 64-bit status stream | built |
 | 16 run-time profiles: l = 1 to 8, N = 32 to 255, K per row, radius cap, failure policy | built |
-| Collaborative error location with validity checks (doc/architecture.rst, 5.3) | built |
+| Collaborative error location with the validity checks of the specification | built |
 | Forney evaluation per row with the row's own K | built |
+| Heterogeneous rows (different K per row) | built, tested below t_g against galois and in the model |
 | Frame store of 8 slots in SRAM macros, read ahead of the verdict | built |
 | Failure policies: forward raw, forward marked, drop | built |
 | Short, long and uncommitted-profile frames closed and reported | built |
 | APB4 registers, profile staging and commit with validation, interrupt | built |
+| Statistics counters and histogram of t | built |
 | One synthesis engine (two frame contexts) | built |
 | Three synthesis engines for full rate | not yet |
-| Heterogeneous rows (different K per row) | built, not yet tested |
 | Erasure decoding | not yet |
-| Statistics counters and histogram of t | see known issues |
 | Systematic encoder | not yet |
 
 The interface is specified in `doc/interface.rst`, the microarchitecture and
@@ -42,14 +42,16 @@ The register header is `sw/tk_irs_regs.h`.
 ## Build and test
 
 ```
-make lint    # Verilator -Wall and slang on the four builds
-make test    # unit and top-level tests, the reduced decode-rate run
-make elab    # elaboration check of the four builds
+make lint      # Verilator -Wall and slang on the four builds
+make test      # unit and top-level tests, the target measurements at reduced counts
+make elab      # elaboration check of the four builds
+make mutants   # the mutant table, each fault applied to a copy of the tree
 ```
 
 CI runs `.ci/run`, which installs what the tests use and runs `make lint test
-elab`. The tool-specific commands and versions are kept in `tools/`
-(`tools/README.rst`).
+elab` and `make mutants`, then prints one line of passed and failed checks.
+The tool-specific commands and versions are kept in `tools/`
+(`tools/README.rst`). The simulator for all tests is Verilator.
 
 ## Measured results
 
@@ -57,8 +59,17 @@ Figures are from the default build with one synthesis engine.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| last ingress beat to last egress beat, l = 8, RS(255,223), no backpressure | ≤ 1,000 cycles | 736 cycles worst | measure-latency |
-| sustained ingress rate, l = 8, RS(255,223), 16 errors, egress ready | 1 beat per cycle | 0.569 beats per cycle | measure-rate |
+| last ingress beat to last egress beat, l = 8, RS(255,223), no backpressure | ≤ 1,000 cycles | 736 cycles worst (t = 28) | measure-latency |
+| ingress stall, l = 8, RS(255,223), 28 column errors, egress ready | none | 39,259 stall cycles in 300 frames, 0.494 beats per cycle | test-measure-rate-l8 |
+| ingress stall, l = 1, RS(255,223), 28 column errors, egress ready | none | 39,782 stall cycles in 2,000 frames, 0.446 beats per cycle | test-measure-rate-l1 |
+| l = 4, RS(255,223), cap 25, decoded at each t from 17 to 25, 1,000 frames per t | ≥ 99% | 1,000 of 1,000 at every t | measure-decode-full |
+| same profile, miscorrections at each t from 26 to 32, 20,000 frames per t | < 1 in 20,000 | 0 at every t (every frame failed) | measure-decode-full |
+| mutants killed | 30, at most 2 waived | 28 killed, 2 waived | mutants |
+
+`make test` runs the decode measurement with 500 frames per t
+(`test-measure-decode`), which shows no miss at that count but is too short
+for the miscorrection target. The full count took 12 minutes on 7 cores.
+The top-level simulation runs at about 3,000 to 5,000 cycles per second.
 
 ## Known issues
 
@@ -66,8 +77,10 @@ Failing tests listed in `dv/known_issues.txt` stay in the suite and do not fail 
 
 | Item | Reason |
 |---|---|
-| Ingress stalls at l = 8 and l = 1 with decodable frames | one synthesis engine is built, three are needed for full rate |
-| Erasure decoding | not built; flags are stored and forwarded for failed frames only |
-| Encoder | not built; its ports hold tready and tvalid low |
-| Heterogeneous rows | accepted by the commit, but not yet covered by the top-level tests |
-| Simulation speed | about 4,500 simulated cycles per second at the top level |
+| Ingress stalls at l = 8 and l = 1 (test-measure-rate-l8, test-measure-rate-l1) | one synthesis engine is built, three are needed for full rate |
+| Erasure decoding (test-top-erasures) | not built; flags are stored and forwarded for failed frames, and ERASURES reads 0 |
+| Encoder (test-top-encoder) | not built; its ports hold tready and tvalid low, and the generator table is not built |
+| Timing | no synthesis or timing run yet; several stages were judged against the stage rule on paper only |
+| Coverage and formal proofs | not run yet |
+| Mixed depths back to back | a frame following a deeper one can wait for its syndrome writes, so `dec_in_tready_o` can drop briefly between frames of different l |
+| Simulation speed | about 4,000 cycles per second at the top level, which keeps the full decode measurement out of CI |
