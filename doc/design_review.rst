@@ -39,8 +39,9 @@ exist yet says so.
        decodable frame.
      - medium
      - The equation check is sum over rows of max(0, len - L) >= L.
-     - Model self-test (test-model) for the check with a zero-length row. The
-       erasure case waits for erasure decoding.
+     - The equation check with unequal lengths in test-model and test-root-search.
+       The directed case with a fully erased row does not exist yet, because
+       erasure decoding is not built.
    * - DR-3
      - A commit to a profile that the encoder is streaming rewrites the
        generator under a frame in flight.
@@ -62,15 +63,17 @@ exist yet says so.
      - high
      - The egress reads frames ahead of their verdict and releases each slot
        once its beats are read and its verdict is taken.
-     - Read-ahead and release rule in the top-level tests. The l = 1 rate with
-       decodable frames is measured with three engines, which are not built.
+     - test-egress checks the release rule. The l = 1 rate with 1 to 16
+       errors per frame does not exist yet, because it needs the three
+       engines. test-measure-rate-l1 (28 errors) is a known issue with one.
    * - DR-6
      - A syndrome datapath that takes one row's group of 16 columns per clock
        needs 128 clocks for 125 beats at l = 8, N = 250.
      - medium
      - The syndrome unit takes one beat per clock for every profile.
-     - Syndrome unit test at l = 1 to 8 with N = 250 and 255. The top-level
-       rate at N = 250 waits for three engines.
+     - test-syndrome takes one beat per clock at l = 1 to 8 with N = 250 and
+       255. The top-level rate test at N = 250 does not exist yet, because it
+       needs the three engines.
    * - DR-7
      - The erasure path, built as a chain of factor steps, fills a whole frame
        time with 32 erasures at l = 1.
@@ -83,13 +86,14 @@ exist yet says so.
        symbols.
      - low
      - The commit refuses any K of 0.
-     - Register test of the top-level suite (refusal reason 3 and its
-       interrupt).
+     - test-top-regs_commit (K of 0 in each row refused with reason 3) and
+       test-top-irq.
    * - DR-9
      - The statistical targets need about 150,000 frames, 5 to 16 minutes on
        one core.
      - medium
      - Parallel shards by t and seed on one build, outside the coverage and
        mutant runs. Every run prints its simulated cycles per second.
-     - The decode-rate and miscorrection targets (Section 4 of the
-       verification plan).
+     - test-measure-decode in CI (500 frames per t) and measure-decode-full
+       outside it (149,000 frames in 12 minutes on 7 cores at about 3,600
+       cycles per second, slower than the estimate).
