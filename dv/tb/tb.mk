@@ -26,13 +26,14 @@ TB_CXX_SRCS  := $(TB_ROOT)/dv/tb/tb_tests.cpp \
 TB_CXX_HDRS  := $(wildcard $(TB_ROOT)/dv/tb/*.h) $(TB_ROOT)/dv/model/tk_model.h \
                 $(TB_ROOT)/sw/tk_irs_regs.h
 TB_RTL       := $(wildcard $(TB_ROOT)/rtl/*.sv $(TB_ROOT)/rtl/*.svh)
+TB_VLT       := $(TB_ROOT)/dv/tb/tb_probe.vlt
 TB_CFLAGS    := -std=c++17 -O2 -I$(TB_ROOT)/dv/tb -I$(TB_ROOT)/dv/model -I$(TB_ROOT)/sw
 
 TB_VFLAGS    := --cc --exe --build -j $(TB_JOBS) --top-module tk_irs_top \
                 --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
                 -O3 -CFLAGS "$(TB_CFLAGS)" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1" \
                 --Mdir $(TB_OBJ) -o tb_top $(TB_DEFINES) \
-                +incdir+$(TB_ROOT)/rtl -f $(TB_FILELIST)
+                +incdir+$(TB_ROOT)/rtl $(TB_VLT) -f $(TB_FILELIST)
 
 # Random initial state, seeded per run
 TB_PLUSARGS   = +verilator+rand+reset+2 +verilator+seed+$(1)
@@ -77,7 +78,7 @@ TB_GEN_b4 := --seed 34 --count 6 --rows 5 --length 160 --dims 140 --beyond --err
 
 tb-build: $(TB_BIN)
 
-$(TB_BIN): $(TB_CXX_SRCS) $(TB_CXX_HDRS) $(TB_RTL) $(TB_FILELIST)
+$(TB_BIN): $(TB_CXX_SRCS) $(TB_CXX_HDRS) $(TB_RTL) $(TB_VLT) $(TB_FILELIST)
 	@mkdir -p $(TB_OBJ)
 	cd $(TB_ROOT) && $(TB_VERILATOR) $(TB_VFLAGS) $(TB_CXX_SRCS) > $(TB_OBJ)/verilate.log 2>&1 \
 	  || (tail -n 40 $(TB_OBJ)/verilate.log; exit 1)

@@ -64,6 +64,24 @@ struct PinsOut {
 };
 
 // -----------------------------------------------------------------------------
+// Internal probes
+// -----------------------------------------------------------------------------
+constexpr int kProbeTaps = 33;
+constexpr int kProbeRows = 8;
+
+// Tracker to root search handshake, fields of locate_job_t
+struct LocateProbe {
+  bool     valid    = false;
+  bool     ready    = false;
+  bool     decode   = false;
+  bool     capacity = false;
+  int      len      = 0;
+  uint16_t seq      = 0;
+  std::array<uint8_t, kProbeTaps> lambda{};
+  std::array<uint8_t, kProbeRows> erased{};
+};
+
+// -----------------------------------------------------------------------------
 // Simulator binding
 // -----------------------------------------------------------------------------
 // One cycle is drive(), settle() with the clock low, sample(), then rise().
@@ -77,6 +95,12 @@ class Dut {
   virtual bool assertion_failed() = 0;
   virtual void clear_assertions() = 0;
   virtual void finish() = 0;
+
+  // False when the binding cannot see inside the block
+  virtual bool probe_locate(LocateProbe* probe) {
+    (void)probe;
+    return false;
+  }
 };
 
 std::unique_ptr<Dut> make_dut(int argc, char** argv);

@@ -6,6 +6,7 @@
 #include <memory>
 
 #include "Vtk_irs_top.h"
+#include "Vtk_irs_top___024root.h"
 #include "verilated.h"
 
 namespace tb {
@@ -34,6 +35,52 @@ Lanes unpack_lanes(const Wide& bus) {
   return lanes;
 }
 
+// -----------------------------------------------------------------------------
+// locate_job_t layout
+// -----------------------------------------------------------------------------
+// Widths follow tk_pkg. A packed struct places its last field at bit 0, so
+// every offset below is the sum of the fields declared after it.
+constexpr int kSymW     = 8;
+constexpr int kMaxRows  = kProbeRows;
+constexpr int kTaps     = kProbeTaps;
+constexpr int kRowsW    = 4;
+constexpr int kColW     = 8;
+constexpr int kLenW     = 6;
+constexpr int kSlotW    = 3;
+constexpr int kProfW    = 4;
+constexpr int kSeqW     = 16;
+constexpr int kCnt9W    = 9;
+constexpr int kVerdictW = 2;
+constexpr int kPolicyW  = 2;
+constexpr int kProfileW = kMaxRows * kColW + kPolicyW + 1 + kLenW + kColW + kRowsW;
+
+// frame_desc_t
+constexpr int kDescSeq = kSlotW + kVerdictW;
+constexpr int kDescW   = kDescSeq + kSeqW + kProfW + kProfileW;
+
+// syn_desc_t, fast and overflow sit between desc and erased
+constexpr int kSdErased = kDescW + 2;
+constexpr int kSdW      = kSdErased + kMaxRows * kLenW + kCnt9W;
+
+// locate_job_t
+constexpr int kLocLambda   = kSdW;
+constexpr int kLocLen      = kLocLambda + kTaps * kSymW;
+constexpr int kLocCapacity = kLocLen + kLenW;
+constexpr int kLocDecode   = kLocCapacity + 1;
+constexpr int kLocW        = kLocDecode + 1;
+constexpr int kLocWords    = (kLocW + 31) / 32;
+
+template <typename Wide>
+uint32_t field(const Wide& bus, int lsb, int width) {
+  const int word = lsb / 32;
+  uint64_t pair = bus[word];
+  if (word + 1 < kLocWords) pair |= uint64_t(bus[word + 1]) << 32;
+  return uint32_t(pair >> (lsb % 32)) & ((1u << width) - 1u);
+}
+
+// -----------------------------------------------------------------------------
+// Binding
+// -----------------------------------------------------------------------------
 class VerilatorDut : public Dut {
  public:
   VerilatorDut(int argc, char** argv) : context_(new VerilatedContext) {
@@ -114,6 +161,27 @@ class VerilatorDut : public Dut {
 
   void finish() override {
     top_->final();
+  }
+
+  // Signals made readable by tb_probe.vlt
+  bool probe_locate(LocateProbe* probe) override {
+    const Vtk_irs_top___024root& root = *top_->rootp;
+    const auto& bus = root.tk_irs_top__DOT__locate;
+    static_assert(sizeof(bus) == kLocWords * sizeof(bus[0]), "locate_job_t width");
+
+    probe->valid = root.tk_irs_top__DOT__locate_valid;
+    probe->ready = root.tk_irs_top__DOT__locate_ready;
+    probe->decode = field(bus, kLocDecode, 1) != 0;
+    probe->capacity = field(bus, kLocCapacity, 1) != 0;
+    probe->len = int(field(bus, kLocLen, kLenW));
+    probe->seq = uint16_t(field(bus, kDescSeq, kSeqW));
+    for (int i = 0; i < kTaps; ++i) {
+      probe->lambda[i] = uint8_t(field(bus, kLocLambda + i * kSymW, kSymW));
+    }
+    for (int r = 0; r < kMaxRows; ++r) {
+      probe->erased[r] = uint8_t(field(bus, kSdErased + r * kLenW, kLenW));
+    }
+    return true;
   }
 
  private:

@@ -377,6 +377,8 @@ void Env::observe() {
     }
   }
 
+  check_locate();
+
   // Encoder streams
   if (in_.enc_in_tvalid && out_.enc_in_tready) {
     last_progress_ = cycles;
@@ -484,6 +486,7 @@ void Env::complete(Pending& pending) {
   // Counters mirrored for the statistics registers
   ++tally.frames;
   ++tally.outcome[st.outcome & 7];
+  if (st.outcome == tkm::kOutCorrected) ++corrected_frames_;
   if (st.outcome == tkm::kOutFailed) ++tally.cause[st.cause & 15];
   if (st.outcome == tkm::kOutCorrected && st.t <= 32) ++tally.hist_t[st.t];
   tally.symbols_corrected += uint64_t(st.corrected);
@@ -596,6 +599,62 @@ void Env::complete(Pending& pending) {
   if (frame.must_fail && st.outcome != tkm::kOutFailed) fail("frame declared success, " + where);
 
   if (on_frame_done) on_frame_done(pending);
+}
+
+// -----------------------------------------------------------------------------
+// Locator
+// -----------------------------------------------------------------------------
+void Env::check_locate() {
+  LocateProbe job;
+  if (!dut_->probe_locate(&job)) return;
+  if (!job.valid || !job.ready || !job.decode || job.capacity) return;
+
+  const std::string where = "Lambda of seq " + std::to_string(job.seq);
+  std::shared_ptr<Pending> pending;
+  for (const auto& open : pending_) {
+    if (open->seq == job.seq) pending = open;
+  }
+  if (!pending) fail(where + " has no open frame");
+  if (!pending->committed) fail(where + " belongs to a frame without a profile");
+  const tkm::Profile& prof = pending->prof;
+  if (int(pending->frame.beats.size()) < tkm::frame_beats(prof.rows, prof.length)) {
+    fail(where + " belongs to a short frame");
+  }
+
+  // Erased symbols turn the sequences into modified syndromes, which the
+  // model does not form, so those jobs are only counted.
+  for (int r = 0; r < prof.rows; ++r) {
+    if (job.erased[r] != 0) {
+      ++lambda_skipped;
+      return;
+    }
+  }
+
+  const std::vector<uint8_t> lambda(job.lambda.begin(), job.lambda.end());
+  if (lambda[0] != 1) fail(where + " has Lambda_0 = " + std::to_string(lambda[0]));
+  for (int j = job.len + 1; j < kProbeTaps; ++j) {
+    if (lambda[j] != 0) {
+      fail(where + " has coefficient " + std::to_string(j) + " above L = " +
+           std::to_string(job.len));
+    }
+  }
+
+  Rows rows;
+  tkm::from_beats(pending->frame.beats, prof.rows, prof.length, &rows, nullptr);
+  for (int r = 0; r < prof.rows; ++r) {
+    const Rows sequence = {tkm::syndromes(rows[r], prof.dim[r])};
+    if (!tkm::generates(lambda, job.len, sequence)) {
+      fail(where + " (L " + std::to_string(job.len) + ") does not generate row " +
+           std::to_string(r));
+    }
+  }
+  ++lambda_checks;
+}
+
+void Env::check_lambda_coverage() {
+  if (corrected_frames_ > 0 && lambda_checks + lambda_skipped == 0) {
+    fail("no Lambda checked on " + std::to_string(corrected_frames_) + " corrected frames");
+  }
 }
 
 // -----------------------------------------------------------------------------

@@ -115,6 +115,11 @@ class Env {
   Tally    tally;
   uint64_t cycles = 0;
 
+  // Locator checks on the root search handshake, kept across resets
+  uint64_t lambda_checks = 0;
+  uint64_t lambda_skipped = 0;
+  void     check_lambda_coverage();
+
   // Clock
   void cycle();
   void run(uint64_t count);
@@ -185,6 +190,7 @@ class Env {
   std::deque<std::shared_ptr<Pending>> data_order_;
   uint16_t tb_seq_ = 0;
   bool     sts_ever_low_ = false;
+  uint64_t corrected_frames_ = 0;
   bool     committed_[16] = {};
 
   // APB driver
@@ -204,6 +210,7 @@ class Env {
   void observe();
   void check_quiet();
   void check_holds();
+  void check_locate();
   void frame_started(Frame& frame);
   void status_seen(uint64_t record);
   void data_seen(const tkm::OutBeat& beat);

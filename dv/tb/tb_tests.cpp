@@ -1061,10 +1061,16 @@ int main(int argc, char** argv) {
       found->second(env, options);
       env.drain();
       env.expect_silence(200);
+      env.check_lambda_coverage();
     } catch (const tb::TestFailure& error) {
       failure = error.what();
     }
     env.report_rate(name);
+    std::printf("%s: lambda checks: %llu", name.c_str(), (unsigned long long)env.lambda_checks);
+    if (env.lambda_skipped > 0) {
+      std::printf(", %llu with erasures not checked", (unsigned long long)env.lambda_skipped);
+    }
+    std::printf("\n");
   } catch (const std::exception& error) {
     if (failure.empty()) failure = error.what();
   }
