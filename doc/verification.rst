@@ -44,7 +44,10 @@ rows below t_g equal to galois          harness, with the generator's single-row
 declared success is near the input      harness: each row, re-encoded from its output
                                         information, differs from the received row in
                                         at most cap columns
-Lambda generates every sequence         engine unit testbench, model self-test
+Lambda generates every sequence         engine unit testbench, model self-test, and
+                                        the harness on every decoded frame, through
+                                        a read-only probe of the tracker's hand-over
+                                        to the root search
 engine finishes within 2 steps + 8      engine assertion, engine unit testbench
 handshake stability, FIFO bounds        concurrent assertions in every module
 ======================================  =================================================
