@@ -16,7 +16,7 @@ module tk_irs_top
 #(
   parameter bit          ENCODER_EN  = `TK_ENCODER_EN,
   parameter bit          ERASURE_EN  = `TK_ERASURE_EN,
-  parameter int unsigned NUM_ENGINES = 1
+  parameter int unsigned NUM_ENGINES = 3
 ) (
   input  logic         clk_i,
   input  logic         rst_ni,
