@@ -133,13 +133,7 @@ measure-latency: $(TB_BIN)
 	@$(TB_RUN) measure_latency $(TB_TIMEOUT) $(TB_LOGS)/measure_latency.log \
 	  $(TB_BIN) --test measure_latency --seed 1 $(call TB_PLUSARGS,1)
 
-measure-rate: $(TB_BIN)
-	@$(TB_RUN) measure_rate_l8 $(TB_TIMEOUT) $(TB_LOGS)/measure_rate_l8.log \
-	  $(TB_BIN) --test measure_rate --name measure_rate_l8 --rows 8 --t 28 --seed 1 \
-	  --count 2000 $(call TB_PLUSARGS,1); \
-	 $(TB_RUN) measure_rate_l1 $(TB_TIMEOUT) $(TB_LOGS)/measure_rate_l1.log \
-	  $(TB_BIN) --test measure_rate --name measure_rate_l1 --rows 1 --t 28 --seed 1 \
-	  --count 2000 $(call TB_PLUSARGS,1)
+measure-rate: $(foreach r,$(TB_RATES),test-measure-rate-$(r))
 
 # Decode rate (t 17 to 25) and miscorrections (t 26 to 32) at l = 4, RS(255,223),
 # cap 25. Shards are split by t and seed. The reduced set runs 2 x 250 frames
@@ -185,22 +179,26 @@ tb-clean:
 # -----------------------------------------------------------------------------
 # Measurements in the shared test list
 # -----------------------------------------------------------------------------
-# The rate runs take 300 frames at l = 8 and 2,000 at l = 1 here, against the
-# 2,000 of the target at both depths (measure-rate runs the full count).
-TEST_TARGETS += test-measure-latency test-measure-rate-l8 test-measure-rate-l1 test-measure-decode
-.PHONY: test-measure-latency test-measure-rate-l8 test-measure-rate-l1 test-measure-decode
+# The ingress stall runs take the 2,000 frames of the target at l = 8 and
+# l = 1 with 28 column errors, then the design budgets of the review: l = 1
+# with decodable frames (1 to 16 errors), and l = 8 and l = 3 at N = 250.
+TB_RATE_l8      := --rows 8 --t 28 --count 2000
+TB_RATE_l1      := --rows 1 --t 28 --count 2000
+TB_RATE_l1_dec  := --rows 1 --t-min 1 --t 16 --count 2000
+TB_RATE_l8_n250 := --rows 8 --length 250 --t 28 --count 500
+TB_RATE_l3_n250 := --rows 3 --length 250 --t 24 --count 1000
+TB_RATES        := l8 l1 l1_dec l8_n250 l3_n250
+
+TEST_TARGETS += test-measure-latency test-measure-decode $(foreach r,$(TB_RATES),test-measure-rate-$(r))
+.PHONY: test-measure-latency test-measure-decode $(foreach r,$(TB_RATES),test-measure-rate-$(r))
 
 test-measure-latency: $(TB_BIN)
 	@$(RUN_TEST) $@ $(TB_TIMEOUT) $(TB_BIN) --test measure_latency --name $@ --seed 1 \
 	  $(call TB_PLUSARGS,1)
 
-test-measure-rate-l8: $(TB_BIN)
-	@$(RUN_TEST) $@ $(TB_TIMEOUT) $(TB_BIN) --test measure_rate --name $@ --rows 8 --t 28 \
-	  --count 300 --seed 1 $(call TB_PLUSARGS,1)
-
-test-measure-rate-l1: $(TB_BIN)
-	@$(RUN_TEST) $@ $(TB_TIMEOUT) $(TB_BIN) --test measure_rate --name $@ --rows 1 --t 28 \
-	  --count 2000 --seed 1 $(call TB_PLUSARGS,1)
+$(foreach r,$(TB_RATES),test-measure-rate-$(r)): test-measure-rate-%: $(TB_BIN)
+	@$(RUN_TEST) $@ $(TB_TIMEOUT) $(TB_BIN) --test measure_rate --name $@ $(TB_RATE_$*) \
+	  --seed 1 $(call TB_PLUSARGS,1)
 
 test-measure-decode: $(TB_CI_SHARDS)
 	@$(RUN_TEST) $@ 60 sh -c 'sh $(TB_ROOT)/dv/tb/decode_summary.sh $^ \

@@ -28,6 +28,8 @@ struct Options {
   int         t = -1;
   int         count = 0;
   int         rows = 8;
+  int         length = 255;
+  int         t_min = -1;
   std::vector<std::string> gen_files;
 
   // Flow control defaults, tests may set their own
@@ -915,11 +917,17 @@ void measure_latency(Env& env, const Options&) {
 // clock in which a beat is offered inside the run and not taken.
 void measure_rate(Env& env, const Options& options) {
   const int rows = options.rows;
+  const int length = options.length;
   const int t = options.t >= 0 ? options.t : 28;
-  const tkm::Profile prof = make_profile(rows, 255, {223}, rows == 1 ? 16 : 28, 0);
+  const int t_min = options.t_min >= 0 ? options.t_min : t;
+  const int dim = length - 32;
+  const int cap = std::min(32, (32 * rows) / (rows + 1));
+  const tkm::Profile prof = make_profile(rows, length, {dim}, cap, 0);
   commit_ok(env, 1, prof);
   const int frames = options.count > 0 ? options.count : 40;
-  for (int i = 0; i < frames; ++i) env.send(error_frame(env.rng, 1, prof, t));
+  for (int i = 0; i < frames; ++i) {
+    env.send(error_frame(env.rng, 1, prof, uniform(env.rng, t_min, t)));
+  }
   uint64_t beats = 0;
   uint64_t stalls = 0;
   uint64_t first = 0;
@@ -938,9 +946,10 @@ void measure_rate(Env& env, const Options& options) {
   env.sample_hook = nullptr;
   const uint64_t span = last - first + 1;
   const double rate = double(beats) / double(span);
-  std::printf("RATE l %d N 255 K 223 t %d: %d frames, %llu beats in %llu cycles, %.3f beats per "
-              "cycle, %llu stall cycles, %d engines\n",
-              rows, t, frames, (unsigned long long)beats, (unsigned long long)span, rate,
+  std::printf("RATE l %d N %d K %d t %d to %d: %d frames, %llu beats in %llu cycles, %.3f beats "
+              "per cycle, %llu stall cycles, %d engines\n",
+              rows, length, dim, t_min, t, frames, (unsigned long long)beats,
+              (unsigned long long)span, rate,
               (unsigned long long)stalls, env.engines);
   require(env, stalls == 0, "ingress stalled " + std::to_string(stalls) + " cycles");
 }
@@ -1016,6 +1025,10 @@ int main(int argc, char** argv) {
       options.count = std::atoi(value().c_str());
     } else if (arg == "--rows") {
       options.rows = std::atoi(value().c_str());
+    } else if (arg == "--length") {
+      options.length = std::atoi(value().c_str());
+    } else if (arg == "--t-min") {
+      options.t_min = std::atoi(value().c_str());
     } else if (arg == "--in-gap") {
       options.in_gaps.gap = std::atof(value().c_str());
       options.in_gaps.gap_max = 8;
