@@ -187,7 +187,13 @@ TB_RATE_l1      := --rows 1 --t 28 --count 2000
 TB_RATE_l1_dec  := --rows 1 --t-min 1 --t 16 --count 2000
 TB_RATE_l8_n250 := --rows 8 --length 250 --t 28 --count 500
 TB_RATE_l3_n250 := --rows 3 --length 250 --t 24 --count 1000
-TB_RATES        := l8 l1 l1_dec l8_n250 l3_n250
+# Shorter frames run slower than the ingress, bound by the engines or the
+# slots, and their frame period is checked against the specified formula.
+TB_RATE_l8_n128 := --rows 8 --length 128 --t 28 --count 200 --formula
+TB_RATE_l4_n128 := --rows 4 --length 128 --t 25 --count 200 --formula
+TB_RATE_l1_n64  := --rows 1 --length 64 --t 16 --count 400 --formula
+TB_RATE_l2_n64  := --rows 2 --length 64 --t 21 --count 400 --formula
+TB_RATES        := l8 l1 l1_dec l8_n250 l3_n250 l8_n128 l4_n128 l1_n64 l2_n64
 
 TEST_TARGETS += test-measure-latency test-measure-decode $(foreach r,$(TB_RATES),test-measure-rate-$(r))
 .PHONY: test-measure-latency test-measure-decode $(foreach r,$(TB_RATES),test-measure-rate-$(r))

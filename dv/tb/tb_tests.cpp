@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <cmath>
 #include <functional>
 #include <map>
 #include <sstream>
@@ -30,6 +31,7 @@ struct Options {
   int         rows = 8;
   int         length = 255;
   int         t_min = -1;
+  bool        formula = false;
   std::vector<std::string> gen_files;
 
   // Flow control defaults, tests may set their own
@@ -951,7 +953,23 @@ void measure_rate(Env& env, const Options& options) {
               rows, length, dim, t_min, t, frames, (unsigned long long)beats,
               (unsigned long long)span, rate,
               (unsigned long long)stalls, env.engines);
-  require(env, stalls == 0, "ingress stalled " + std::to_string(stalls) + " cycles");
+  if (!options.formula) {
+    require(env, stalls == 0, "ingress stalled " + std::to_string(stalls) + " cycles");
+    return;
+  }
+
+  // Sustained frame period of the architecture specification, section 6
+  const double frame_beats = std::ceil(rows * length / 16.0);
+  const double steps = double(rows) * (length - dim);
+  const double engine_bound = (2.0 * steps + 20.0) / (2.0 * env.engines);
+  const double slot_bound = (frame_beats + 2.0 * steps + 60.0) / 8.0;
+  const double expected = std::max(frame_beats, std::max(engine_bound, slot_bound));
+  const double period = double(span) / frames;
+  std::printf("PERIOD l %d N %d K %d: %.1f cycles per frame, formula %.1f\n", rows, length, dim,
+              period, expected);
+  require(env, period <= 1.1 * expected && period >= 0.9 * expected,
+          "frame period " + std::to_string(period) + " outside 10 % of " +
+          std::to_string(expected));
 }
 
 void measure_decode(Env& env, const Options& options) {
@@ -1027,6 +1045,8 @@ int main(int argc, char** argv) {
       options.rows = std::atoi(value().c_str());
     } else if (arg == "--length") {
       options.length = std::atoi(value().c_str());
+    } else if (arg == "--formula") {
+      options.formula = true;
     } else if (arg == "--t-min") {
       options.t_min = std::atoi(value().c_str());
     } else if (arg == "--in-gap") {
