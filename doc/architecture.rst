@@ -38,7 +38,7 @@ shared error locator and the t-valid test.
 ---------
 
 The modules of the decode path are listed in the next table. The top level
-has one synthesis engine today (``NUM_ENGINES = 1``), and the encoder and the
+has three synthesis engines (``NUM_ENGINES = 3``), and the encoder and the
 erasure arithmetic are not built yet.
 
 =====================  ==========================================================
@@ -299,6 +299,21 @@ error evaluator                               <= 100           <= 16
 egress start and data beats                   <= 8 + 112       14
 slot busy time, ingress included             about 910        below 128
 ============================================  ===============  ===============
+
+The decoder takes a frame every ``P`` clocks on average, with
+
+``P = max(B, (2S + 20) / (2E), (B + 2S + 60) / 8)``
+
+where ``B = ceil(l*N/16)`` is the frame's beat count, ``S`` is the sum over
+rows of ``N - K_r`` (the engine steps) and ``E`` is the number of engines
+(3). The first term is the ingress itself. The second is the ``2E`` engine
+contexts, each busy for about ``2S + 20`` clocks per frame with its load. The
+third is the 8 slots, each busy from the first beat to the verdict, for about
+``B + 2S + 60`` clocks. At N = 255 and 32 parity columns the ingress term
+wins at every l, so frames arrive without stall. Shorter frames with the same
+redundancy are bound by the engines (l = 8, N = 128: 89 clocks for 64 beats)
+or by the slots (l = 1, N = 64: 16 clocks for 4 beats). The formula holds
+within 10% for frames that decode, and failing frames leave the slots earlier.
 
 Timing follows one stage rule: a pipeline stage holds no more than one
 general GF(2^8) multiply and one 33-input XOR tree, or two multiplies in
