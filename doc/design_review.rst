@@ -63,17 +63,18 @@ exist yet says so.
      - high
      - The egress reads frames ahead of their verdict and releases each slot
        once its beats are read and its verdict is taken.
-     - test-egress checks the release rule. The l = 1 rate with 1 to 16
-       errors per frame does not exist yet, because it needs the three
-       engines. test-measure-rate-l1 (28 errors) is a known issue with one.
+     - test-egress checks the release rule. test-measure-rate-l1_dec (l = 1,
+       1 to 16 errors, 2,000 frames, no stall) and the frame period of
+       shorter frames against the formula (test-measure-rate-l1_n64 and
+       others).
    * - DR-6
      - A syndrome datapath that takes one row's group of 16 columns per clock
        needs 128 clocks for 125 beats at l = 8, N = 250.
      - medium
      - The syndrome unit takes one beat per clock for every profile.
-     - test-syndrome takes one beat per clock at l = 1 to 8 with N = 250 and
-       255. The top-level rate test at N = 250 does not exist yet, because it
-       needs the three engines.
+     - test-syndrome at l = 1 to 8 with N = 250 and 255, and
+       test-measure-rate-l8_n250 and test-measure-rate-l3_n250 at the top
+       level (no stall).
    * - DR-7
      - The erasure path, built as a chain of factor steps, fills a whole frame
        time with 32 erasures at l = 1.

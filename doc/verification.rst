@@ -132,24 +132,27 @@ Target                                                      Make target
 ==========================================================  ==========================
 last ingress beat to last egress beat, l = 8, RS(255,223),  measure-latency
 no backpressure, at most 1,000 cycles
-no ingress stall at l = 8 and l = 1, RS(255,223), 28        measure-rate
-column errors, egress always ready
+no ingress stall at l = 8 and l = 1, RS(255,223), 28        test-measure-rate-l8,
+column errors, 2,000 frames, egress always ready            test-measure-rate-l1
 l = 4, RS(255,223), cap 25: at least 99% decoded for t      measure-decode (reduced),
 from 17 to 25, 1,000 frames per t                           measure-decode-full
 same profile: fewer than one miscorrection in 20,000        measure-decode (reduced),
 frames for t from 26 to 32                                  measure-decode-full
 ==========================================================  ==========================
 
-``make test`` runs the latency measurement in full, the rate measurements
-with 300 frames at l = 8 and 2,000 at l = 1, and the decode measurement with
-500 frames per t (``test-measure-decode``, two shards of 250). At that count
-the miscorrection target cannot be shown, so the summary says so for every t.
-``measure-rate`` runs 2,000 frames at both depths and ``measure-decode-full``
-runs 1,000 frames per t from 17 to 25 and 20,000 per t from 26 to 32, as the
-targets require. Both run outside CI. The measured figures are in the README.
+``make test`` runs the latency and ingress stall measurements in full, and
+the decode measurement with 500 frames per t (``test-measure-decode``, two
+shards of 250). At that count the miscorrection target cannot be shown, so
+the summary says so for every t. ``measure-decode-full`` runs 1,000 frames
+per t from 17 to 25 and 20,000 per t from 26 to 32, as the targets require,
+outside CI. The measured figures are in the README.
 
-The ingress stall targets are not met with one synthesis engine, and their
-tests are listed in ``dv/known_issues.txt``.
+The rate tests also cover the budgets of the design review: l = 1 with 1 to
+16 errors per frame (``test-measure-rate-l1_dec``), l = 8 and l = 3 at
+N = 250 (``test-measure-rate-l8_n250``, ``test-measure-rate-l3_n250``), and
+the frame period of shorter frames against the formula of the architecture
+specification, within 10%, at four profiles (``test-measure-rate-l8_n128``,
+``-l4_n128``, ``-l1_n64``, ``-l2_n64``).
 
 5. Cover Points
 ===============

@@ -29,8 +29,7 @@ eight rows of RS(255,223)).
 | Short, long and uncommitted-profile frames closed and reported | built |
 | APB4 registers, profile staging and commit with validation, interrupt | built |
 | Statistics counters and histogram of t | built |
-| One synthesis engine (two frame contexts) | built |
-| Three synthesis engines for full rate | not yet |
+| Three synthesis engines of two frame contexts each, full rate at N = 255 | built |
 | Erasure decoding | not yet |
 | Systematic encoder | not yet |
 
@@ -55,21 +54,29 @@ The tool-specific commands and versions are kept in `tools/`
 
 ## Measured results
 
-Figures are from the default build with one synthesis engine.
+Figures are from the default build (three synthesis engines).
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| last ingress beat to last egress beat, l = 8, RS(255,223), no backpressure | ≤ 1,000 cycles | 736 cycles worst (t = 28) | measure-latency |
-| ingress stall, l = 8, RS(255,223), 28 column errors, egress ready | none | 39,259 stall cycles in 300 frames, 0.494 beats per cycle | test-measure-rate-l8 |
-| ingress stall, l = 1, RS(255,223), 28 column errors, egress ready | none | 39,782 stall cycles in 2,000 frames, 0.446 beats per cycle | test-measure-rate-l1 |
+| last ingress beat to last egress beat, l = 8, RS(255,223), no backpressure | ≤ 1,000 cycles | 736 cycles worst (t = 28) | test-measure-latency |
+| ingress stall, 2,000 frames of l = 8, RS(255,223), 28 column errors, egress ready | none | none (256,000 beats in 256,000 cycles) | test-measure-rate-l8 |
+| the same at l = 1 | none | none (32,000 beats in 32,000 cycles) | test-measure-rate-l1 |
 | l = 4, RS(255,223), cap 25, decoded at each t from 17 to 25, 1,000 frames per t | ≥ 99% | 1,000 of 1,000 at every t | measure-decode-full |
 | same profile, miscorrections at each t from 26 to 32, 20,000 frames per t | < 1 in 20,000 | 0 at every t (every frame failed) | measure-decode-full |
 | mutants killed | 30, at most 2 waived | 28 killed, 2 waived | mutants |
 
+The design budgets of the review are measured too. There is no ingress stall
+at l = 1 with 1 to 16 errors per frame (test-measure-rate-l1_dec), nor at
+N = 250 with l = 8 and l = 3 (test-measure-rate-l8_n250, test-measure-rate-l3_n250).
+Shorter frames are bound by the engines or the slots, and their frame period
+is within 10% of the formula in `doc/architecture.rst` (section 6) at four
+profiles (test-measure-rate-l8_n128 and others).
+
 `make test` runs the decode measurement with 500 frames per t
 (`test-measure-decode`), which shows no miss at that count but is too short
-for the miscorrection target. The full count took 12 minutes on 7 cores.
-The top-level simulation runs at about 3,000 to 5,000 cycles per second.
+for the miscorrection target. The full count (149,000 frames) took 12 minutes
+on 7 cores with one engine built. The top-level simulation runs at about
+3,000 to 5,000 cycles per second.
 
 ## Known issues
 
@@ -77,10 +84,10 @@ Failing tests listed in `dv/known_issues.txt` stay in the suite and do not fail 
 
 | Item | Reason |
 |---|---|
-| Ingress stalls at l = 8 and l = 1 (test-measure-rate-l8, test-measure-rate-l1) | one synthesis engine is built, three are needed for full rate |
 | Erasure decoding (test-top-erasures) | not built; flags are stored and forwarded for failed frames, and ERASURES reads 0 |
 | Encoder (test-top-encoder) | not built; its ports hold tready and tvalid low, and the generator table is not built |
 | Timing | no synthesis or timing run yet; several stages were judged against the stage rule on paper only |
 | Coverage and formal proofs | not run yet |
 | Mixed depths back to back | a frame following a deeper one can wait for its syndrome writes, so `dec_in_tready_o` can drop briefly between frames of different l |
 | Simulation speed | about 4,000 cycles per second at the top level, which keeps the full decode measurement out of CI |
+| Full decode measurement | last run with one engine built, before the change to three; the decode arithmetic is the same |
