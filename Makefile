@@ -53,6 +53,7 @@ test: $(TEST_TARGETS)
 # -----------------------------------------------------------------------------
 include dv/mutants/mutants.mk
 include tools/tools.mk
+include tools/synth.mk
 
 summary:
 	@results=$$(cat $(RESULTS_DIR)/*.result 2>/dev/null); \
