@@ -74,9 +74,9 @@ profiles (test-measure-rate-l8_n128 and others).
 
 `make test` runs the decode measurement with 500 frames per t
 (`test-measure-decode`), which shows no miss at that count but is too short
-for the miscorrection target. The full count (149,000 frames) took 12 minutes
-on 7 cores with one engine built. The top-level simulation runs at about
-3,000 to 5,000 cycles per second.
+for the miscorrection target. The full count (149,000 frames) took 10 minutes
+on 5 cores. The top-level simulation runs at about 3,000 to 5,000 cycles per
+second.
 
 ## Known issues
 
@@ -90,4 +90,3 @@ Failing tests listed in `dv/known_issues.txt` stay in the suite and do not fail 
 | Coverage and formal proofs | not run yet |
 | Mixed depths back to back | a frame following a deeper one can wait for its syndrome writes, so `dec_in_tready_o` can drop briefly between frames of different l |
 | Simulation speed | about 4,000 cycles per second at the top level, which keeps the full decode measurement out of CI |
-| Full decode measurement | last run with one engine built, before the change to three; the decode arithmetic is the same |
