@@ -96,5 +96,5 @@ exist yet says so.
      - Parallel shards by t and seed on one build, outside the coverage and
        mutant runs. Every run prints its simulated cycles per second.
      - test-measure-decode in CI (500 frames per t) and measure-decode-full
-       outside it (149,000 frames in 12 minutes on 7 cores at about 3,600
+       outside it (149,000 frames in 10 minutes on 5 cores at about 3,700
        cycles per second, slower than the estimate).
