@@ -178,54 +178,49 @@ module tk_regs
   // ---------------------------------------------------------------------------
   // Commit pipeline
   // ---------------------------------------------------------------------------
-  logic                             commit_start;
-  logic                             check_valid_q;
-  logic                             sum_valid_q;
-  logic                             decide_valid_q;
+  localparam int unsigned PAIRS  = MAX_ROWS / 2;
+  localparam int unsigned QUADS  = MAX_ROWS / 4;
+  localparam int unsigned PAIR_W = COL_W + 1;
+  localparam int unsigned QUAD_W = COL_W + 2;
 
-  // Captured entry
-  profile_t                         check_prof_q;
-  logic     [         PROF_W-1:0]   check_id_q;
+  function automatic logic [COL_W-1:0] max_col(input logic [COL_W-1:0] a,
+                                               input logic [COL_W-1:0] b);
+    return (a > b) ? a : b;
+  endfunction
 
-  // Row checks
-  profile_t                         sum_prof_q;
-  logic     [         PROF_W-1:0]   sum_id_q;
-  logic                             rows_bad_q;
-  logic                             length_bad_q;
-  logic                             dim_bad_q;
-  logic                             parity_bad_q;
-  logic     [MAX_ROWS-1:0][COL_W-1:0] parity_q;
-  logic     [          COL_W-1:0]   max_dim_q;
-
-  // Totals
-  profile_t                         decide_prof_q;
-  logic     [         PROF_W-1:0]   decide_id_q;
-  logic     [       REASON_W-1:0]   early_reason_q;
-  logic     [          SUM_W-1:0]   parity_sum_q;
-  logic     [          SUM_W-1:0]   cap_product_q;
-  logic                             headroom_bad_q;
-  logic                             policy_bad_q;
-
-  reason_e                          reason;
-  logic                             refuse;
-  logic                             accept;
+  logic commit_start;
+  logic check_valid_q;
+  logic row_valid_q;
+  logic pair_valid_q;
+  logic total_valid_q;
+  logic decide_valid_q;
 
   assign commit_start = write_fire && (word_addr == ADDR_COMMIT);
-  assign commit_busy  = check_valid_q || sum_valid_q || decide_valid_q;
+  assign commit_busy  = check_valid_q || row_valid_q || pair_valid_q || total_valid_q ||
+                        decide_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       check_valid_q  <= 1'b0;
-      sum_valid_q    <= 1'b0;
+      row_valid_q    <= 1'b0;
+      pair_valid_q   <= 1'b0;
+      total_valid_q  <= 1'b0;
       decide_valid_q <= 1'b0;
     end else begin
       check_valid_q  <= commit_start;
-      sum_valid_q    <= check_valid_q;
-      decide_valid_q <= sum_valid_q;
+      row_valid_q    <= check_valid_q;
+      pair_valid_q   <= row_valid_q;
+      total_valid_q  <= pair_valid_q;
+      decide_valid_q <= total_valid_q;
     end
   end
 
   // Capture
+  // The captured entry is read by every stage and written to the table at the
+  // end. It holds for the whole commit because a COMMIT write waits while busy.
+  profile_t          check_prof_q;
+  logic [PROF_W-1:0] check_id_q;
+
   always_ff @(posedge clk_i) begin
     if (commit_start) begin
       check_prof_q <= stage_q;
@@ -237,86 +232,134 @@ module tk_regs
   logic                           rows_bad;
   logic                           length_bad;
   logic                           dim_bad;
-  logic                           parity_bad;
   logic [MAX_ROWS-1:0][COL_W-1:0] parity;
-  logic [COL_W-1:0]               max_dim;
+  logic [MAX_ROWS-1:0][COL_W-1:0] active_dim;
+
+  logic                           rows_bad_q;
+  logic                           length_bad_q;
+  logic                           dim_bad_q;
+  logic [MAX_ROWS-1:0][COL_W-1:0] parity_q;
+  logic [MAX_ROWS-1:0][COL_W-1:0] active_dim_q;
+  logic [SUM_W-1:0]               cap_product_q;
 
   always_comb begin
     logic row_active;
     rows_bad   = (check_prof_q.rows == '0) || (check_prof_q.rows > ROWS_W'(MAX_ROWS));
     length_bad = check_prof_q.length < COL_W'(MIN_LENGTH);
     dim_bad    = 1'b0;
-    parity_bad = 1'b0;
-    max_dim    = '0;
     parity     = '0;
+    active_dim = '0;
     for (int r = 0; r < MAX_ROWS; r++) begin
       row_active = ROWS_W'(r) < check_prof_q.rows;
       if (row_active) begin
-        parity[r]  = check_prof_q.length - check_prof_q.dim[r];
-        dim_bad    = dim_bad || (check_prof_q.dim[r] == '0) ||
-                     (check_prof_q.dim[r] >= check_prof_q.length);
-        parity_bad = parity_bad || (parity[r] > COL_W'(MAX_PARITY));
-        if (check_prof_q.dim[r] > max_dim) begin
-          max_dim = check_prof_q.dim[r];
-        end
+        parity[r]     = check_prof_q.length - check_prof_q.dim[r];
+        active_dim[r] = check_prof_q.dim[r];
+        dim_bad       = dim_bad || (check_prof_q.dim[r] == '0) ||
+                        (check_prof_q.dim[r] >= check_prof_q.length);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (check_valid_q) begin
-      sum_prof_q   <= check_prof_q;
-      sum_id_q     <= check_id_q;
-      rows_bad_q   <= rows_bad;
-      length_bad_q <= length_bad;
-      dim_bad_q    <= dim_bad;
-      parity_bad_q <= parity_bad;
-      parity_q     <= parity;
-      max_dim_q    <= max_dim;
+      rows_bad_q    <= rows_bad;
+      length_bad_q  <= length_bad;
+      dim_bad_q     <= dim_bad;
+      parity_q      <= parity;
+      active_dim_q  <= active_dim;
+      cap_product_q <= SUM_W'(check_prof_q.cap) * SUM_W'({1'b0, check_prof_q.rows} + 5'd1);
     end
   end
 
-  // Totals
-  logic [SUM_W-1:0]    parity_sum;
-  logic [COL_W-1:0]    headroom;
-  logic [REASON_W-1:0] early_reason;
+  // Pair sums and maxima
+  logic                         parity_bad;
+  logic [PAIRS-1:0][PAIR_W-1:0] parity_pair;
+  logic [QUADS-1:0][COL_W-1:0]  max_quad;
+
+  logic                         parity_bad_q;
+  logic [PAIRS-1:0][PAIR_W-1:0] parity_pair_q;
+  logic [QUADS-1:0][COL_W-1:0]  max_quad_q;
 
   always_comb begin
-    parity_sum = '0;
+    parity_bad = 1'b0;
     for (int r = 0; r < MAX_ROWS; r++) begin
-      parity_sum = parity_sum + SUM_W'(parity_q[r]);
+      parity_bad = parity_bad || (parity_q[r] > COL_W'(MAX_PARITY));
     end
-    headroom = sum_prof_q.length - max_dim_q;
-    if (rows_bad_q) begin
-      early_reason = REASON_ROWS;
-    end else if (length_bad_q) begin
-      early_reason = REASON_LENGTH;
-    end else if (dim_bad_q) begin
-      early_reason = REASON_DIM;
-    end else if (parity_bad_q) begin
-      early_reason = REASON_PARITY;
-    end else begin
-      early_reason = REASON_NONE;
+    for (int p = 0; p < PAIRS; p++) begin
+      parity_pair[p] = PAIR_W'(parity_q[2*p]) + PAIR_W'(parity_q[2*p+1]);
+    end
+    for (int q = 0; q < QUADS; q++) begin
+      max_quad[q] = max_col(max_col(active_dim_q[4*q], active_dim_q[4*q+1]),
+                            max_col(active_dim_q[4*q+2], active_dim_q[4*q+3]));
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (sum_valid_q) begin
-      decide_prof_q  <= sum_prof_q;
-      decide_id_q    <= sum_id_q;
-      early_reason_q <= early_reason;
-      parity_sum_q   <= parity_sum;
-      cap_product_q  <= SUM_W'(sum_prof_q.cap) * SUM_W'({1'b0, sum_prof_q.rows} + 5'd1);
-      headroom_bad_q <= COL_W'(sum_prof_q.cap) > headroom;
-      policy_bad_q   <= sum_prof_q.policy == POLICY_BAD;
+    if (row_valid_q) begin
+      parity_bad_q  <= parity_bad;
+      parity_pair_q <= parity_pair;
+      max_quad_q    <= max_quad;
+    end
+  end
+
+  // Totals
+  logic [QUADS-1:0][QUAD_W-1:0] parity_quad;
+  logic [SUM_W-1:0]             parity_sum;
+  logic [COL_W-1:0]             max_dim;
+
+  logic [SUM_W-1:0]             parity_sum_q;
+  logic [COL_W-1:0]             max_dim_q;
+
+  always_comb begin
+    parity_sum = '0;
+    for (int q = 0; q < QUADS; q++) begin
+      parity_quad[q] = QUAD_W'(parity_pair_q[2*q]) + QUAD_W'(parity_pair_q[2*q+1]);
+      parity_sum     = parity_sum + SUM_W'(parity_quad[q]);
+    end
+    max_dim = '0;
+    for (int q = 0; q < QUADS; q++) begin
+      max_dim = max_col(max_dim, max_quad_q[q]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pair_valid_q) begin
+      parity_sum_q <= parity_sum;
+      max_dim_q    <= max_dim;
+    end
+  end
+
+  // Rate and headroom
+  logic [COL_W-1:0] headroom;
+  logic             rate_bad_q;
+  logic             headroom_bad_q;
+  logic             policy_bad_q;
+
+  assign headroom = check_prof_q.length - max_dim_q;
+
+  always_ff @(posedge clk_i) begin
+    if (total_valid_q) begin
+      rate_bad_q     <= cap_product_q > parity_sum_q;
+      headroom_bad_q <= COL_W'(check_prof_q.cap) > headroom;
+      policy_bad_q   <= check_prof_q.policy == POLICY_BAD;
     end
   end
 
   // Decide
+  reason_e reason;
+  logic    refuse;
+  logic    accept;
+
   always_comb begin
-    if (early_reason_q != REASON_NONE) begin
-      reason = reason_e'(early_reason_q);
-    end else if (cap_product_q > parity_sum_q) begin
+    if (rows_bad_q) begin
+      reason = REASON_ROWS;
+    end else if (length_bad_q) begin
+      reason = REASON_LENGTH;
+    end else if (dim_bad_q) begin
+      reason = REASON_DIM;
+    end else if (parity_bad_q) begin
+      reason = REASON_PARITY;
+    end else if (rate_bad_q) begin
       reason = REASON_RATE;
     end else if (headroom_bad_q) begin
       reason = REASON_HEADROOM;
@@ -346,9 +389,9 @@ module tk_regs
       reason_q        <= '0;
     end else begin
       if (accept) begin
-        profiles_q[decide_id_q]      <= decide_prof_q;
-        profile_valid_q[decide_id_q] <= 1'b1;
-        refused_q                    <= 1'b0;
+        profiles_q[check_id_q]      <= check_prof_q;
+        profile_valid_q[check_id_q] <= 1'b1;
+        refused_q                   <= 1'b0;
       end
       if (refuse) begin
         refused_q <= 1'b1;
@@ -468,7 +511,9 @@ module tk_regs
   `TK_ASSERT_HANDSHAKE(ApbHold_A, access, apb_pready_o, {apb_paddr_i, apb_pwrite_i, apb_pwdata_i})
   `TK_ASSERT(ApbEnable_A, apb_penable_i |-> apb_psel_i)
   `TK_ASSERT(CommitSerial_A, commit_start |-> !commit_busy)
-  `TK_ASSERT(CommitStages_A, $onehot0({check_valid_q, sum_valid_q, decide_valid_q}))
+  `TK_ASSERT(CommitStages_A, $onehot0({check_valid_q, row_valid_q, pair_valid_q, total_valid_q,
+                                       decide_valid_q}))
+  `TK_ASSERT(CommitHeld_A, commit_busy |=> $stable({check_prof_q, check_id_q}))
   `TK_ASSERT(ReadyInReset_A, !rst_ni |-> !apb_pready_o, clk_i, 1'b1)
   `TK_ASSERT_KNOWN(ReadyKnown_A, apb_pready_o)
   `TK_ASSERT_KNOWN(IrqKnown_A, irq_o)
