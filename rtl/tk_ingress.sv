@@ -40,6 +40,7 @@ module tk_ingress
   // ---------------------------------------------------------------------------
   // Constants
   // ---------------------------------------------------------------------------
+  localparam int unsigned TUSER_W = 20;
   localparam int unsigned FLAGS_LSB = 0;
   localparam int unsigned PROFILE_LSB = 16;
   localparam int unsigned POS_COL_W = COL_W + 1;
@@ -79,7 +80,6 @@ module tk_ingress
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  logic active_q;
   logic started_q;
   logic in_frame_d, in_frame_q;
   logic discard_d, discard_q;
@@ -87,6 +87,59 @@ module tk_ingress
   logic [BEAT_W-1:0] beat_index_q;
   pos_t [LANES-1:0] pos_d, pos_q;
   frame_desc_t desc_d, desc_q;
+
+  // ---------------------------------------------------------------------------
+  // Ingress stage
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [DATA_W-1:0]  data;
+    logic [TUSER_W-1:0] user;
+    logic               last;
+  } in_beat_t;
+
+  logic     active_q;
+  logic     src_frame_q;
+  logic     stage_valid_q;
+  logic     stage_start_q;
+  in_beat_t stage_q;
+  in_beat_t in_beat;
+  logic     in_fire;
+  logic     in_start;
+
+  assign in_beat.data = dec_in_tdata_i;
+  assign in_beat.user = dec_in_tuser_i;
+  assign in_beat.last = dec_in_tlast_i;
+
+  // The beat outputs are registered, so the syndrome unit sees a start two
+  // clocks after it is accepted here. Starts are refused for two clocks after
+  // another, because start_ready_i does not count those still in flight. Only
+  // frames of one or two beats can meet this bubble.
+  assign dec_in_tready_o = active_q && (src_frame_q || (alloc_valid_i && start_ready_i
+                                                        && !stage_start_q && !started_q));
+  assign in_fire         = dec_in_tvalid_i && dec_in_tready_o;
+  assign in_start        = in_fire && !src_frame_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q      <= 1'b0;
+      src_frame_q   <= 1'b0;
+      stage_valid_q <= 1'b0;
+      stage_start_q <= 1'b0;
+    end else begin
+      active_q      <= 1'b1;
+      stage_valid_q <= in_fire;
+      stage_start_q <= in_start;
+      if (in_fire) begin
+        src_frame_q <= !dec_in_tlast_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_fire) begin
+      stage_q <= in_beat;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Handshake
@@ -97,19 +150,15 @@ module tk_ingress
   profile_t              entry;
   logic                  entry_valid;
 
-  // The beat outputs are registered, so the syndrome unit sees a start one
-  // clock after it is taken here. A start is refused in the clock right after
-  // another, because start_ready_i does not count the one still in flight.
-  // Only a one-beat (short or profile-error) frame can meet this bubble.
-  assign dec_in_tready_o = active_q
-                           && (in_frame_q || (alloc_valid_i && start_ready_i && !started_q));
-  assign fire            = dec_in_tvalid_i && dec_in_tready_o;
-  assign start           = fire && !in_frame_q;
-  assign alloc_take_o    = start;
+  // The slot is taken with the staged beat. No other start can fall in
+  // between, so alloc_valid_i still holds.
+  assign fire         = stage_valid_q;
+  assign start        = stage_start_q;
+  assign alloc_take_o = start;
 
-  assign profile_id      = dec_in_tuser_i[PROFILE_LSB+:PROF_W];
-  assign entry           = profiles_i[profile_id];
-  assign entry_valid     = profile_valid_i[profile_id];
+  assign profile_id   = stage_q.user[PROFILE_LSB+:PROF_W];
+  assign entry        = profiles_i[profile_id];
+  assign entry_valid  = profile_valid_i[profile_id];
 
   // ---------------------------------------------------------------------------
   // Lane positions
@@ -183,16 +232,16 @@ module tk_ingress
     if (fire) begin
       if (start && !entry_valid) begin
         desc_d.verdict = ING_PROFILE;
-        close          = dec_in_tlast_i;
-        in_frame_d     = !dec_in_tlast_i;
-        discard_d      = !dec_in_tlast_i;
+        close          = stage_q.last;
+        in_frame_d     = !stage_q.last;
+        discard_d      = !stage_q.last;
       end else if (in_frame_q && discard_q) begin
-        close      = dec_in_tlast_i;
-        in_frame_d = !dec_in_tlast_i;
-        discard_d  = !dec_in_tlast_i;
+        close      = stage_q.last;
+        in_frame_d = !stage_q.last;
+        discard_d  = !stage_q.last;
       end else begin
         send = 1'b1;
-        if (dec_in_tlast_i) begin
+        if (stage_q.last) begin
           desc_d.verdict = end_verdict;
           close          = 1'b1;
           in_frame_d     = 1'b0;
@@ -209,7 +258,6 @@ module tk_ingress
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q     <= 1'b0;
       started_q    <= 1'b0;
       in_frame_q   <= 1'b0;
       discard_q    <= 1'b0;
@@ -218,7 +266,6 @@ module tk_ingress
       pos_q        <= '0;
       desc_q       <= '0;
     end else begin
-      active_q   <= 1'b1;
       started_q  <= start;
       in_frame_q <= in_frame_d;
       discard_q  <= discard_d;
@@ -247,11 +294,11 @@ module tk_ingress
   lane_t [ LANES-1:0] lanes;
 
   if (ERASURE_EN) begin : g_flags
-    assign flags = dec_in_tuser_i[FLAGS_LSB+:LANES] & lane_valid;
+    assign flags = stage_q.user[FLAGS_LSB+:LANES] & lane_valid;
   end else begin : g_no_flags
     logic unused_flags;
 
-    assign unused_flags = ^dec_in_tuser_i[FLAGS_LSB+:LANES];
+    assign unused_flags = ^stage_q.user[FLAGS_LSB+:LANES];
     assign flags        = '0;
   end
 
@@ -283,7 +330,7 @@ module tk_ingress
 
   always_ff @(posedge clk_i) begin
     if (send) begin
-      data_q <= dec_in_tdata_i;
+      data_q <= stage_q.data;
     end
   end
 
@@ -305,7 +352,8 @@ module tk_ingress
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `TK_ASSERT(ReadyInsideFrame, active_q && in_frame_q |-> dec_in_tready_o)
+  `TK_ASSERT(ReadyInsideFrame, active_q && src_frame_q |-> dec_in_tready_o)
+  `TK_ASSERT(StageFrameAgrees, fire |-> (start == !in_frame_q))
   `TK_ASSERT(TakeNeedsSlot, alloc_take_o |-> alloc_valid_i)
   `TK_ASSERT(
       CommittedProfileSane,
