@@ -46,6 +46,8 @@ module tk_syndrome
   localparam int unsigned OFFSET_W = 4;
   localparam int unsigned DELTA_W = 5;
   localparam int unsigned DELTAS = 1 << DELTA_W;
+  localparam int unsigned EXPONENT_W = SYM_W + 1;
+  localparam int unsigned POWERS = 1 << EXPONENT_W;
 
   // Largest column offset + 1 that row r can take inside one beat, over every
   // profile. Offsets are taken from the last valid column of the beat.
@@ -53,6 +55,7 @@ module tk_syndrome
 
   typedef sym_t weight_table_t[MAX_PARITY*SPAN_MAX];
   typedef sym_t step_table_t[DELTAS*MAX_PARITY];
+  typedef sym_t power_table_t[POWERS];
 
   // alpha^(i*j): weight of offset j in syndrome i
   function automatic weight_table_t build_weights();
@@ -88,8 +91,21 @@ module tk_syndrome
     return table_out;
   endfunction
 
+  // alpha^e for e up to 2 * 255, so a half-folded exponent needs no end-around carry
+  function automatic power_table_t build_powers();
+    power_table_t table_out;
+    sym_t         value;
+    value = 8'h01;
+    for (int e = 0; e < POWERS; e++) begin
+      table_out[e] = value;
+      value        = gf_xtime(value);
+    end
+    return table_out;
+  endfunction
+
   localparam weight_table_t WEIGHT = build_weights();
   localparam step_table_t STEP = build_steps();
+  localparam power_table_t POWER = build_powers();
 
   typedef logic [MAX_ROWS-1:0][COL_W-1:0] dims_t;
 
@@ -103,75 +119,77 @@ module tk_syndrome
   // Declarations
   // ---------------------------------------------------------------------------
   // Frame tracking
-  logic                        open_q;
-  logic         [   SET_W-1:0] frame_set_q;
-  dims_t                       frame_dims_q;
-  col_t                        last_ref_q;
-  logic         [   SET_W-1:0] next_set_q;
-  logic         [    SETS-1:0] set_free_q;
-  logic         [    SETS-1:0] set_done_q;
-  logic         [   QUEUE_W:0] inflight_q;
+  logic                          open_q;
+  logic         [     SET_W-1:0] frame_set_q;
+  dims_t                         frame_dims_q;
+  col_t                          last_ref_q;
+  logic         [     SET_W-1:0] next_set_q;
+  logic         [      SETS-1:0] set_free_q;
+  logic         [      SETS-1:0] set_done_q;
+  logic         [     QUEUE_W:0] inflight_q;
 
-  logic                        frame_start;
-  logic                        has_beats;
-  logic                        close_only;
-  logic                        close_keep;
-  logic                        close_drop;
-  logic         [   SET_W-1:0] beat_set;
-  dims_t                       beat_dims;
-  col_t                        ref_col;
+  logic                          frame_start;
+  logic                          has_beats;
+  logic                          close_only;
+  logic                          close_keep;
+  logic                          close_drop;
+  logic         [     SET_W-1:0] beat_set;
+  dims_t                         beat_dims;
+  col_t                          ref_col;
 
-  // Stage 1: twiddle factors and lane placement
-  logic                        s1_valid_q;
-  logic                        s1_first_q;
-  logic         [   SET_W-1:0] s1_set_q;
-  logic                        s1_keep_q;
-  logic                        s1_drop_q;
-  logic         [ DELTA_W-1:0] s1_delta_q;
-  sym_t                        s1_sym_q        [      LANES];
-  sym_t                        s1_twiddle_q    [      LANES];
-  logic         [   LANES-1:0] s1_lane_valid_q;
-  logic         [   ROW_W-1:0] s1_row_q        [      LANES];
-  logic         [OFFSET_W-1:0] s1_offset_q     [      LANES];
+  // Stage 1: twiddle exponents and lane placement
+  logic                          s1_valid_q;
+  logic                          s1_first_q;
+  logic         [     SET_W-1:0] s1_set_q;
+  logic                          s1_keep_q;
+  logic                          s1_drop_q;
+  logic         [   DELTA_W-1:0] s1_delta_q;
+  sym_t                          s1_sym_q         [      LANES];
+  logic         [EXPONENT_W-1:0] s1_exponent_q    [      LANES];
+  logic         [     LANES-1:0] s1_lane_valid_q;
+  logic         [     ROW_W-1:0] s1_row_q         [      LANES];
+  logic         [  OFFSET_W-1:0] s1_offset_q      [      LANES];
 
-  sym_t                        twiddle_d       [      LANES];
-  logic         [OFFSET_W-1:0] offset_d        [      LANES];
-  logic         [ DELTA_W-1:0] delta;
+  logic         [EXPONENT_W-1:0] exponent_d       [      LANES];
+  logic         [   2*SYM_W-1:0] product_exponent;
+  logic         [  OFFSET_W-1:0] offset_d         [      LANES];
+  logic         [   DELTA_W-1:0] delta;
 
   // Stage 2: twiddled symbols sorted by row and offset
-  logic                        s2_valid_q;
-  logic                        s2_first_q;
-  logic         [   SET_W-1:0] s2_set_q;
-  logic                        s2_keep_q;
-  logic                        s2_drop_q;
-  sym_t                        s2_step_q       [ MAX_PARITY];
-  sym_t                        s2_slot_q       [   MAX_ROWS] [SPAN_MAX];
+  logic                          s2_valid_q;
+  logic                          s2_first_q;
+  logic         [     SET_W-1:0] s2_set_q;
+  logic                          s2_keep_q;
+  logic                          s2_drop_q;
+  sym_t                          s2_step_q        [ MAX_PARITY];
+  sym_t                          s2_slot_q        [   MAX_ROWS] [SPAN_MAX];
 
-  sym_t                        product_d       [      LANES];
-  sym_t                        slot_d          [   MAX_ROWS] [SPAN_MAX];
+  sym_t                          twiddle_d        [      LANES];
+  sym_t                          product_d        [      LANES];
+  sym_t                          slot_d           [   MAX_ROWS] [SPAN_MAX];
 
   // Stage 3: accumulators, one set per frame in flight
-  syn_word_t                   acc_q           [       SETS] [MAX_ROWS];
-  syn_word_t                   partial_d       [   MAX_ROWS];
-  syn_word_t                   acc_d           [   MAX_ROWS];
+  syn_word_t                     acc_q            [       SETS] [MAX_ROWS];
+  syn_word_t                     partial_d        [   MAX_ROWS];
+  syn_word_t                     acc_d            [   MAX_ROWS];
 
   // Completed frames and writer
-  queue_entry_t                queue_q         [QUEUE_DEPTH];
-  logic         [ QUEUE_W-1:0] queue_head_q;
-  logic         [ QUEUE_W-1:0] queue_tail_q;
-  logic         [   QUEUE_W:0] queue_count_q;
-  logic         [   ROW_W-1:0] write_row_q;
-  logic                        rows_written_q;
-  logic                        fast_q;
+  queue_entry_t                  queue_q          [QUEUE_DEPTH];
+  logic         [   QUEUE_W-1:0] queue_head_q;
+  logic         [   QUEUE_W-1:0] queue_tail_q;
+  logic         [     QUEUE_W:0] queue_count_q;
+  logic         [     ROW_W-1:0] write_row_q;
+  logic                          rows_written_q;
+  logic                          fast_q;
 
-  queue_entry_t                head;
-  logic                        head_valid;
-  logic                        last_row;
-  logic         [   COL_W-1:0] parity;
-  syn_word_t                   write_word;
-  logic                        write_fire;
-  logic                        set_release;
-  logic                        desc_fire;
+  queue_entry_t                  head;
+  logic                          head_valid;
+  logic                          last_row;
+  logic         [     COL_W-1:0] parity;
+  syn_word_t                     write_word;
+  logic                          write_fire;
+  logic                          set_release;
+  logic                          desc_fire;
 
   // ---------------------------------------------------------------------------
   // Frame tracking
@@ -182,7 +200,9 @@ module tk_syndrome
   assign close_keep = close_valid_i && has_beats && (close_desc_i.verdict == ING_OK);
   assign close_drop = close_valid_i && has_beats && (close_desc_i.verdict != ING_OK);
   assign beat_set = frame_start ? next_set_q : frame_set_q;
-  assign beat_dims = frame_start ? beat_desc_i.prof.dim : frame_dims_q;
+  // Only the stage 1 registers use the dimensions, and they load on valid
+  // beats alone, so the select leaves beat_valid_i out of the timing path.
+  assign beat_dims = beat_first_i ? beat_desc_i.prof.dim : frame_dims_q;
 
   // A new frame needs a queue entry and the next accumulator set. The set may
   // be the one whose last row is being written in this clock.
@@ -246,19 +266,25 @@ module tk_syndrome
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1: twiddle factors and lane placement
+  // Stage 1: twiddle exponents and lane placement
   // ---------------------------------------------------------------------------
   // Columns fall along the beat, so the last lane holds the lowest column. A
   // beat with padding is the last of its frame and always ends at column 0.
   assign ref_col = beat_lane_i[LANES-1].valid ? beat_lane_i[LANES-1].col : '0;
   assign delta   = DELTA_W'(last_ref_q - ref_col);
 
-  // The integer exponent product and the antilog table count as two
-  // multiplies in series.
+  // Only K_r * c folded once (256 = 1 mod 255) is formed here, and the power
+  // table in stage 2 absorbs the rest of the modulo. The row select, the full
+  // modulo and the table in series miss the clock, and a stage of its own
+  // would exceed the l = 1 latency budget.
   always_comb begin
+    product_exponent = '0;
     for (int k = 0; k < LANES; k++) begin
-      twiddle_d[k] = gf_alpha_pow(exp_mul(beat_dims[beat_lane_i[k].row], beat_lane_i[k].col));
-      offset_d[k]  = OFFSET_W'(beat_lane_i[k].col - ref_col);
+      product_exponent = (2 * SYM_W)'(beat_dims[beat_lane_i[k].row])
+                         * (2 * SYM_W)'(beat_lane_i[k].col);
+      exponent_d[k] = EXPONENT_W'(product_exponent[2*SYM_W-1:SYM_W])
+                      + EXPONENT_W'(product_exponent[SYM_W-1:0]);
+      offset_d[k] = OFFSET_W'(beat_lane_i[k].col - ref_col);
     end
   end
 
@@ -283,7 +309,7 @@ module tk_syndrome
       s1_delta_q <= delta;
       for (int k = 0; k < LANES; k++) begin
         s1_sym_q[k]        <= beat_data_i[k*SYM_W+:SYM_W];
-        s1_twiddle_q[k]    <= twiddle_d[k];
+        s1_exponent_q[k]   <= exponent_d[k];
         s1_lane_valid_q[k] <= beat_lane_i[k].valid;
         s1_row_q[k]        <= beat_lane_i[k].row;
         s1_offset_q[k]     <= offset_d[k];
@@ -292,11 +318,12 @@ module tk_syndrome
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: twiddle multiply and row sort
+  // Stage 2: twiddle factors, multiply and row sort
   // ---------------------------------------------------------------------------
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
-      product_d[k] = gf_mul(s1_sym_q[k], s1_twiddle_q[k]);
+      twiddle_d[k] = POWER[s1_exponent_q[k]];
+      product_d[k] = gf_mul(s1_sym_q[k], twiddle_d[k]);
     end
   end
 
