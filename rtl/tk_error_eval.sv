@@ -38,8 +38,10 @@ module tk_error_eval
   localparam int unsigned CREDIT_W = 2;
   localparam int unsigned SLACK_W = 10;
   localparam int unsigned COLS_W = 5;
+  localparam int unsigned PRODUCT_W = 2 * COL_W;
 
   typedef logic signed [SLACK_W-1:0] slack_t;
+  typedef logic [PRODUCT_W-1:0] product_t;
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -82,6 +84,13 @@ module tk_error_eval
     return (dim == COL_W'(1)) ? '0 : COL_W'(9'd256 - 9'(dim));
   endfunction
 
+  // Product modulo 255, where 255 stands for 0 and ANTILOG[255] = 1 covers it
+  function automatic col_t exponent_fold(input product_t product);
+    logic [COL_W:0] sum;
+    sum = (COL_W + 1)'(product[PRODUCT_W-1:COL_W]) + (COL_W + 1)'(product[COL_W-1:0]);
+    return sum[COL_W-1:0] + COL_W'(sum[COL_W]);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
@@ -100,6 +109,8 @@ module tk_error_eval
   logic                                    pre_y_valid_q;
   logic        [   GROUP_W-1:0]            pre_y_group_q;
   sym_t        [      SPAN-1:0]            pre_y_q;
+  sym_t        [      SPAN-1:0]            pre_square_q;
+  sym_t        [      SPAN-1:0]            pre_fourth_q;
   logic                                    pre_part_valid_q;
   logic        [   GROUP_W-1:0]            pre_part_group_q;
   sym_t        [      SPAN-1:0]            pre_part_y_q;
@@ -109,6 +120,8 @@ module tk_error_eval
   sym_t        [      SPAN-1:0]            pre_derivative_q;
   logic        [  GROUPS_W-1:0]            col_ready_q;
   sym_t        [MAX_PARITY-1:0]            point_q;
+  sym_t        [MAX_PARITY-1:0]            point_fourth_q;
+  sym_t        [MAX_PARITY-1:0]            point_eighth_q;
   sym_t        [MAX_PARITY-1:0]            inverse_q;
 
   // Row fetch
@@ -146,8 +159,10 @@ module tk_error_eval
   logic        [   GROUP_W-1:0]            a_group_q;
   logic        [     ROW_W-1:0]            a_row_q;
   sym_t        [      SPAN-1:0]            a_y_q;
+  sym_t        [      SPAN-1:0]            a_fourth_q;
+  sym_t        [      SPAN-1:0]            a_eighth_q;
   sym_t        [      SPAN-1:0][      7:0] a_part_q;
-  logic        [      SPAN-1:0][COL_W-1:0] a_exponent_q;
+  product_t    [      SPAN-1:0]            a_product_q;
   logic        [      SPAN-1:0]            b_valid_q;
   logic        [   GROUP_W-1:0]            b_group_q;
   logic        [     ROW_W-1:0]            b_row_q;
@@ -180,11 +195,16 @@ module tk_error_eval
   logic pre_fire;
   assign pre_fire = (state_q == ST_RUN) && (pre_group_q < groups_q);
 
-  // X^-1 = alpha^(255 - c)
+  // X^-1 = alpha^(255 - c), with its square and fourth power registered
+  // here because the next stage is two multiplies deep.
   sym_t [SPAN-1:0] pre_y_d;
+  sym_t [SPAN-1:0] pre_square_d;
+  sym_t [SPAN-1:0] pre_fourth_d;
   always_comb begin
     for (int p = 0; p < SPAN; p++) begin
-      pre_y_d[p] = ANTILOG[COL_W'(MAX_LENGTH)-cols_q[{pre_group_q[GROUP_W-1:0], SPAN_W'(p)}]];
+      pre_y_d[p]      = ANTILOG[COL_W'(MAX_LENGTH)-cols_q[{pre_group_q[GROUP_W-1:0], SPAN_W'(p)}]];
+      pre_square_d[p] = gf_square(pre_y_d[p]);
+      pre_fourth_d[p] = gf_square(pre_square_d[p]);
     end
   end
 
@@ -195,8 +215,8 @@ module tk_error_eval
     sym_t       z2;
     sym_t [7:0] pairs;
     for (int p = 0; p < SPAN; p++) begin
-      z  = gf_square(pre_y_q[p]);
-      z2 = gf_square(z);
+      z  = pre_square_q[p];
+      z2 = pre_fourth_q[p];
       for (int i = 0; i < 8; i++) begin
         pairs[i] = lambda_q[4*i+1] ^ gf_mul(lambda_q[4*i+3], z);
       end
@@ -249,6 +269,8 @@ module tk_error_eval
   always_ff @(posedge clk_i) begin
     pre_y_group_q          <= pre_group_q[GROUP_W-1:0];
     pre_y_q                <= pre_y_d;
+    pre_square_q           <= pre_square_d;
+    pre_fourth_q           <= pre_fourth_d;
     pre_part_group_q       <= pre_y_group_q;
     pre_part_y_q           <= pre_y_q;
     pre_part_q             <= pre_part_d;
@@ -256,7 +278,9 @@ module tk_error_eval
     pre_derivative_q       <= pre_derivative_d;
     for (int p = 0; p < SPAN; p++) begin
       if (pre_y_valid_q) begin
-        point_q[{pre_y_group_q, SPAN_W'(p)}] <= pre_y_q[p];
+        point_q[{pre_y_group_q, SPAN_W'(p)}]        <= pre_y_q[p];
+        point_fourth_q[{pre_y_group_q, SPAN_W'(p)}] <= pre_fourth_q[p];
+        point_eighth_q[{pre_y_group_q, SPAN_W'(p)}] <= gf_square(pre_fourth_q[p]);
       end
       if (pre_derivative_valid_q) begin
         inverse_q[{pre_derivative_group_q, SPAN_W'(p)}] <= INVERSE[pre_derivative_q[p]];
@@ -319,28 +343,31 @@ module tk_error_eval
   assign fifo_pop = omega_load;
 
   always_comb begin
-    int   k;
-    sym_t left;
-    sym_t right;
-    sym_t product;
+    logic odd;
+    sym_t middle;
+    odd = omega_phase_q;
     for (int p = 0; p < PAIRS; p++) begin
-      k                    = 2 * p + int'(omega_phase_q);
       omega_half_d.low[p]  = '0;
       omega_half_d.high[p] = '0;
-      for (int m = 0; m < TAPS; m++) begin
-        if (m <= k) begin
-          left  = fifo_head[m];
-          right = lambda_q[k-m];
-        end else begin
-          left  = fifo_head[m-k-1];
-          right = lambda_q[TAPS-1-m];
-        end
-        product = gf_mul(left, right);
-        if (m <= k) begin
-          omega_half_d.low[p] = omega_half_d.low[p] ^ product;
-        end else begin
-          omega_half_d.high[p] = omega_half_d.high[p] ^ product;
-        end
+
+      // Terms of coefficient k
+      for (int m = 0; m <= 2 * p; m++) begin
+        omega_half_d.low[p] = omega_half_d.low[p] ^
+            gf_mul(fifo_head[m], odd ? lambda_q[2*p+1-m] : lambda_q[2*p-m]);
+      end
+
+      // Middle tap, low in the odd phase and high in the even one
+      middle = gf_mul(odd ? fifo_head[2*p+1] : fifo_head[0], odd ? lambda_q[0] : lambda_q[TAPS-2-2*p]);
+      if (odd) begin
+        omega_half_d.low[p] = omega_half_d.low[p] ^ middle;
+      end else begin
+        omega_half_d.high[p] = omega_half_d.high[p] ^ middle;
+      end
+
+      // Terms of coefficient 31 - k
+      for (int m = 2 * p + 2; m < TAPS; m++) begin
+        omega_half_d.high[p] = omega_half_d.high[p] ^
+            gf_mul(odd ? fifo_head[m-2*p-2] : fifo_head[m-2*p-1], lambda_q[TAPS-1-m]);
       end
     end
   end
@@ -428,10 +455,12 @@ module tk_error_eval
   // ---------------------------------------------------------------------------
   // Value lanes: Omega(X^-1), scale, divide by Lambda'(X^-1)
   // ---------------------------------------------------------------------------
-  logic [SPAN-1:0]            a_valid_d;
-  sym_t [SPAN-1:0]            a_y_d;
-  sym_t [SPAN-1:0][      7:0] a_part_d;
-  logic [SPAN-1:0][COL_W-1:0] a_exponent_d;
+  logic     [SPAN-1:0]            a_valid_d;
+  sym_t     [SPAN-1:0]            a_y_d;
+  sym_t     [SPAN-1:0]            a_fourth_d;
+  sym_t     [SPAN-1:0]            a_eighth_d;
+  sym_t     [SPAN-1:0][      7:0] a_part_d;
+  product_t [SPAN-1:0]            a_product_d;
 
   always_comb begin
     logic [COLS_W-1:0] index;
@@ -439,12 +468,14 @@ module tk_error_eval
     sym_t              y2;
     sym_t [      15:0] pairs;
     for (int p = 0; p < SPAN; p++) begin
-      index           = {issue_group_q[GROUP_W-1:0], SPAN_W'(p)};
-      y               = point_q[index];
-      y2              = gf_square(y);
-      a_valid_d[p]    = issue && (LEN_W'(index) < found_q);
-      a_y_d[p]        = y;
-      a_exponent_d[p] = exp_mul(cols_q[index], active_exponent_q);
+      index          = {issue_group_q[GROUP_W-1:0], SPAN_W'(p)};
+      y              = point_q[index];
+      y2             = gf_square(y);
+      a_valid_d[p]   = issue && (LEN_W'(index) < found_q);
+      a_y_d[p]       = y;
+      a_fourth_d[p]  = point_fourth_q[index];
+      a_eighth_d[p]  = point_eighth_q[index];
+      a_product_d[p] = PRODUCT_W'(cols_q[index]) * PRODUCT_W'(active_exponent_q);
       for (int i = 0; i < 16; i++) begin
         pairs[i] = omega_q[2*i] ^ gf_mul(omega_q[2*i+1], y);
       end
@@ -462,15 +493,15 @@ module tk_error_eval
     sym_t       y8;
     sym_t [3:0] quads;
     for (int p = 0; p < SPAN; p++) begin
-      y4 = gf_square(gf_square(a_y_q[p]));
-      y8 = gf_square(y4);
+      y4 = a_fourth_q[p];
+      y8 = a_eighth_q[p];
       for (int i = 0; i < 4; i++) begin
         quads[i] = a_part_q[p][2*i] ^ gf_mul(a_part_q[p][2*i+1], y4);
       end
       for (int i = 0; i < 2; i++) begin
         b_part_d[p][i] = quads[2*i] ^ gf_mul(quads[2*i+1], y8);
       end
-      b_scale_d[p] = ANTILOG[a_exponent_q[p]];
+      b_scale_d[p] = ANTILOG[exponent_fold(a_product_q[p])];
     end
   end
 
@@ -512,8 +543,10 @@ module tk_error_eval
     a_group_q     <= issue_group_q[GROUP_W-1:0];
     a_row_q       <= active_row_q;
     a_y_q         <= a_y_d;
+    a_fourth_q    <= a_fourth_d;
+    a_eighth_q    <= a_eighth_d;
     a_part_q      <= a_part_d;
-    a_exponent_q  <= a_exponent_d;
+    a_product_q   <= a_product_d;
     b_group_q     <= a_group_q;
     b_row_q       <= a_row_q;
     b_y_q         <= a_y_q;
