@@ -45,6 +45,7 @@ make lint      # Verilator -Wall and slang on the four builds
 make test      # unit and top-level tests, the target measurements at reduced counts
 make elab      # elaboration check of the four builds
 make mutants   # the mutant table, each fault applied to a copy of the tree
+make synth     # synthesis and timing of the default build (outside CI)
 ```
 
 CI runs `.ci/run`, which installs what the tests use and runs `make lint test
@@ -64,6 +65,7 @@ Figures are from the default build (three synthesis engines).
 | l = 4, RS(255,223), cap 25, decoded at each t from 17 to 25, 1,000 frames per t | ≥ 99% | 1,000 of 1,000 at every t | measure-decode-full |
 | same profile, miscorrections at each t from 26 to 32, 20,000 frames per t | < 1 in 20,000 | 0 at every t (every frame failed) | measure-decode-full |
 | mutants killed | 30, at most 2 waived | 28 killed, 2 waived | mutants |
+| clock at the slow corner, ASAP7, after synthesis | 425 MHz (2,353 ps) | worst slack -62.0 ps on one engine load path, 6 endpoints | synth |
 
 The design budgets of the review are measured too. There is no ingress stall
 at l = 1 with 1 to 16 errors per frame (test-measure-rate-l1_dec), nor at
@@ -86,7 +88,7 @@ Failing tests listed in `dv/known_issues.txt` stay in the suite and do not fail 
 |---|---|
 | Erasure decoding (test-top-erasures) | not built; flags are stored and forwarded for failed frames, and ERASURES reads 0 |
 | Encoder (test-top-encoder) | not built; its ports hold tready and tvalid low, and the generator table is not built |
-| Timing | no synthesis or timing run yet; several stages were judged against the stage rule on paper only |
+| Timing | after two synthesis runs the engine load path misses 425 MHz by 62 ps (doc/synthesis.rst, section 4); no layout run yet |
 | Coverage and formal proofs | not run yet |
 | Mixed depths back to back | a frame following a deeper one can wait for its syndrome writes, so `dec_in_tready_o` can drop briefly between frames of different l |
 | Simulation speed | about 4,000 cycles per second at the top level, which keeps the full decode measurement out of CI |
