@@ -199,3 +199,8 @@ running takes no wait state. Mutants 3 and 5 change the reset value of a
 register that every frame load writes before it is read, so no input sequence
 can observe them. They are the two waived rows, with the reason in the table.
 No equivalence proof was run for them.
+
+Later RTL changes moved some of the drawn lines. The run follows a row's old
+text to its nearest occurrence in the file. The line of mutant 15 (the
+ingress accept) is gone since the ingress registers its inputs, so the row
+left the table, and mutant 31 was drawn in its place from the same unit.

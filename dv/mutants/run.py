@@ -44,7 +44,12 @@ def apply(copy, row):
         lines = handle.readlines()
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return False
+        # Edits above the line move it; the row follows its text, taking the
+        # occurrence nearest the recorded line
+        matches = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
+        if not matches:
+            return False
+        index = min(matches, key=lambda n: abs(n - index))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
