@@ -106,6 +106,10 @@ below_tg             t up to t_g at several profiles
 galois               generator frames, rows compared with galois decodes
 beyond_root          a locator root beyond a shortened N must fail
 beyond_tg            collaborative decoding, t_g < t <= cap (l = 8, 28 columns)
+reorder              l = 8 frames each followed by four l = 1 frames, whose synthesis
+                     ends first, leave in arrival order with their status records
+contention           l = 4 frames back to back with more frames in flight than the six
+                     engine contexts (the test checks that peak)
 above_cap            t above cap must fail
 proportional         proportional error vectors in two rows beyond t_g must fail
 bad_frames           short, long and uncommitted-profile frames among good ones

@@ -42,7 +42,7 @@ TB_PLUSARGS   = +verilator+rand+reset+2 +verilator+seed+$(1)
 # Tests
 # -----------------------------------------------------------------------------
 TB_TESTS     := regs_reset regs_rw regs_commit irq clean below_tg galois beyond_root \
-                beyond_tg above_cap proportional bad_frames bad_back_to_back policy backpressure \
+                beyond_tg reorder contention above_cap proportional bad_frames bad_back_to_back policy backpressure \
                 status_held switch switch_inflight stats erasures reset_mid \
                 reset_first_cycle encoder random_s1 random_s2 random_s3
 

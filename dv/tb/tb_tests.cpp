@@ -436,6 +436,50 @@ void test_beyond_tg(Env& env, const Options&) {
               (unsigned long long)env.tally.with_truth);
 }
 
+// Counts frames between their last ingress beat and their status record
+struct FlightCounter {
+  uint64_t in_flight = 0;
+  uint64_t peak = 0;
+  void sample(Env& env, const PinsOut& out) {
+    const PinsIn& in = env.pins_in();
+    if (in.dec_in_tvalid && in.dec_in_tlast && out.dec_in_tready) ++in_flight;
+    if (out.sts_tvalid && in.sts_tready && in_flight > 0) --in_flight;
+    peak = std::max(peak, in_flight);
+  }
+};
+
+// l = 8 frames take about 520 engine clocks and l = 1 frames about 72, so the
+// l = 1 frames behind an l = 8 frame finish their synthesis first. The
+// scoreboard checks that every frame still leaves in arrival order.
+void test_reorder(Env& env, const Options&) {
+  const tkm::Profile l8 = make_profile(8, 255, {223}, 28, 0);
+  const tkm::Profile l1 = make_profile(1, 255, {223}, 16, 0);
+  commit_ok(env, 8, l8);
+  commit_ok(env, 1, l1);
+  for (int round = 0; round < 12; ++round) {
+    env.send(error_frame(env.rng, 8, l8, uniform(env.rng, 17, 28)));
+    for (int i = 0; i < 4; ++i) env.send(error_frame(env.rng, 1, l1, uniform(env.rng, 1, 16)));
+  }
+  env.drain();
+  require(env, env.tally.miscorrected == 0, "miscorrection inside the cap");
+  print_tally(env, "reorder");
+}
+
+// More decode frames in flight than the six engine contexts
+void test_contention(Env& env, const Options&) {
+  const tkm::Profile l4 = make_profile(4, 128, {96}, 25, 0);
+  commit_ok(env, 4, l4);
+  FlightCounter counter;
+  env.sample_hook = [&](const PinsOut& out) { counter.sample(env, out); };
+  for (int i = 0; i < 60; ++i) env.send(error_frame(env.rng, 4, l4, uniform(env.rng, 1, 25)));
+  env.drain();
+  env.sample_hook = nullptr;
+  std::printf("contention: at most %llu frames in flight\n", (unsigned long long)counter.peak);
+  require(env, counter.peak > 6, "never more frames in flight than engine contexts");
+  require(env, env.tally.miscorrected == 0, "miscorrection inside the cap");
+  print_tally(env, "contention");
+}
+
 void test_above_cap(Env& env, const Options&) {
   const tkm::Profile l8 = make_profile(8, 255, {223}, 28, 1);
   const tkm::Profile l4 = make_profile(4, 255, {223}, 25, 0);
@@ -1003,6 +1047,8 @@ const std::map<std::string, TestFn>& registry() {
       {"galois", test_galois},
       {"beyond_root", test_beyond_root},
       {"beyond_tg", test_beyond_tg},
+      {"reorder", test_reorder},
+      {"contention", test_contention},
       {"above_cap", test_above_cap},
       {"proportional", test_proportional},
       {"bad_frames", test_bad_frames},
