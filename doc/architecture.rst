@@ -119,11 +119,25 @@ row, address slot and row), then offers the ``syn_desc_t`` to the tracker.
 ``fast`` is set when every syndrome of the frame is zero. Short, long and
 profile-error frames write nothing and are offered with their verdict.
 
-``tk_ctx_store`` holds 8 slots of 8 rows of 32 syndromes in one
-``fakeram7_256x256`` behind ``tk_ram_1p``. It has one write port (syndrome
-unit) and two read ports (tracker for engine loads, evaluator), each a
-request handshake with slot and row, and an in-order response with valid and
-no backpressure. Writes take priority, then the evaluator, then the tracker.
+``tk_ctx_store`` holds one ``fakeram7_256x256`` behind ``tk_ram_1p``. A
+word holds 32 symbols, and its address is region, slot and row. The regions
+(``ctx_kind_e``) are listed in the next table.
+
+==========  ====================================================================
+Region      Word of slot ``s``, row ``r``
+==========  ====================================================================
+CTX_SYN     raw syndromes ``S_0`` to ``S_(N-K_r-1)``, 0 above
+CTX_MOD     modified syndromes ``T_0`` to ``T_(len_r-1)``, 0 above (equal to
+            CTX_SYN for a row without erasures)
+CTX_ERASED  erased columns of the row in arrival order (descending column),
+            ``e_r`` entries, 0 above
+==========  ====================================================================
+
+It has one write port (syndrome unit) and two read ports (tracker for
+engine loads, which always reads CTX_MOD, and evaluator, which names the
+region), each a request handshake with slot and row, and an in-order
+response with valid and no backpressure. Writes take priority, then the
+evaluator, then the tracker.
 
 3.3 Tracker and engines
 -----------------------
@@ -239,6 +253,21 @@ inputs, which is the failure of the Feng–Tzeng algorithm for varying lengths
 noted in the reference's Section IV. The reference model checks the statement
 above against an exhaustive solver.
 
+Uniqueness. Let ``L_T`` be the length after every step of the times
+before ``T`` (``L_0 = 0``, ``L_M = L``). A second solution of length ``L``
+exists exactly when some ``x^j * U`` with ``j >= 1`` and ``U`` of length
+``L - j`` generates the sequences with their last ``j`` elements removed,
+and those truncated sequences are the right-aligned input up to time
+``M - j``. The pair is therefore unique exactly when
+
+``T - L_T < M - L`` for every ``T`` from 0 to ``M - 1``,
+
+which the engine checks by keeping the largest ``T - L_T`` seen at the
+start of each time. A frame whose pair is not unique fails with cause
+ambiguous. This also covers the equation count, which a unique pair always
+passes. The reference model checks the rule against the rank of the
+stacked equations.
+
 The engine keeps every auxiliary pre-scaled and pre-shifted,
 ``A_r = x^(n+1-m_r) * B_r / D_r`` for the next element ``n+1`` of row ``r``.
 ``A_r`` is shifted by ``x`` at every step of its row, and the inverse table is
@@ -258,13 +287,22 @@ Cause       Check
 capacity    the engine did not flag capacity
 radius      ``L <= cap``
 equations   sum over rows of ``max(0, len_r - L)`` is at least ``L``
+ambiguous   the pair ``(Lambda, L)`` is the only one of length ``L`` (Section 5.2)
 degree      ``Lambda_L != 0``
 beyond      Lambda has no root ``alpha^(-c)`` for a column ``c`` from ``N`` to 254
 roots       the number of roots ``alpha^(-c)``, ``c`` from 0 to ``N-1``, equals ``L``
 errata      in every row, ``e_r`` plus located columns not erased in row ``r`` is at
             most ``N - K_r``
+consistent  in every row, the coefficients ``deg Gamma_r`` to ``N - K_r - 1`` of
+            ``S_r(x) * Gamma_r(x)`` are zero (Section 5.4)
 zero        no located column has value 0 in every row where it is not erased
 ==========  =====================================================================
+
+The consistency check matters only with erasures. Without them
+``Gamma_r = Lambda`` and the synthesis already makes those coefficients zero.
+With a column erased in row ``r`` and located through another row, the least
+common multiple frees one equation of row ``r`` per such column, and a row
+that is not a codeword after correction would otherwise pass.
 
 The profile's cap never exceeds ``t_max = min(floor(l(N - Kbar)/(l+1)), N - Khat)``,
 which the register unit checks at commit as ``cap * (l + 1) <= sum(N - K_r)``
@@ -278,9 +316,28 @@ A located column ``c`` has ``X = alpha^c``. For row ``r`` with syndromes
 
 ``e = X^(1 - K_r) * Omega_r(X^-1) / Lambda'(X^-1)``
 
-where ``Lambda'`` is the formal derivative. With erasures, the row's errata
-locator is the least common multiple of Lambda and ``Psi_r``, so a column
-erased in one row and located through another is a single root.
+where ``Lambda'`` is the formal derivative.
+
+With erasures, row ``r``'s errata are the located columns and its own erased
+columns. Its errata locator is the least common multiple of Lambda and
+``Psi_r``,
+
+``Gamma_r(x) = Lambda(x) * product of (1 - alpha^c x)`` over the columns ``c``
+erased in row ``r`` that are not located,
+
+so a column erased in one row and located through another is a single root.
+``Omega_r = S_r * Gamma_r mod x^(N - K_r)``, and every errata value of row
+``r`` is ``X^(1 - K_r) * Omega_r(X^-1) / Gamma_r'(X^-1)``. A located column
+erased in row ``r`` takes its row ``r`` value from this formula like any
+erased column.
+
+The verdict carries the values in two parts. The fixes list holds the
+located columns with one value per row, 0 in a row where the column is
+erased. The erasure values hold, per row, the value of each erased symbol
+in the order the symbols arrived. The egress counts the erasure flags of
+each row as it reads the stored frame (flags in padding lanes, and every
+flag of a profile without erasures, are not counted), and adds the value
+of the row's ``k``-th flagged symbol to it.
 
 6. Budgets
 ==========

@@ -66,6 +66,7 @@ enc_in_tlast_i         in     1       last beat of an encoder frame
 enc_out_tvalid_o       out    1       encoder egress valid
 enc_out_tready_i       in     1       encoder egress ready
 enc_out_tdata_o        out    128     16 code symbols in the decoder ingress format
+enc_out_tuser_o        out    20      decoder ingress tuser: flags 0, profile (Section 3.5)
 enc_out_tlast_o        out    1       last beat of an encoded frame
 =====================  =====  ======  ===============================================
 
@@ -142,18 +143,45 @@ is always 0.
 Every frame accepted at the decoder ingress produces exactly one status
 record, in arrival order, whether or not it produces data. The record of a
 frame is offered no later than the first data beat of the same frame. The
-records wait in a FIFO of 16 entries. The egress stops sending data only while
-that FIFO is full, so the data and status streams may be accepted in any
-relative order, and either stream can be held off for any time without loss.
+records wait in a FIFO of 16 entries, and the egress stops sending data
+while that FIFO is full.
+
+A frame that fails under the drop policy, and every short, long or
+profile-error frame, produces a record and no data. A sink must therefore
+accept status records without waiting for data. It may hold the data stream
+until the record of the frame has arrived, and it may hold the status
+stream for any time while it does not wait for data. A sink that takes data
+first and records only after the data of the same frame can wait forever
+once 16 records of frames without data are queued.
 
 3.5 Encoder streams
 -------------------
 
-The encoder takes information symbols in the decoder egress format and
-returns complete frames in the decoder ingress format, with ``tuser`` bits
-3:0 of the first beat naming the profile. In a build without the encoder, and
-until the encoder is built, ``enc_in_tready_o`` and ``enc_out_tvalid_o`` are
-held low.
+The encoder takes information symbols in the decoder egress format, with
+``enc_in_tuser_i`` naming the profile on the first beat of a frame, and
+returns complete frames in the decoder ingress format. A frame of profile
+``p`` takes ``ceil(sum K_r / 16)`` input beats and gives ``ceil(l*N/16)``
+output beats. Row ``r``'s information fills its first ``K_r`` columns, in the
+order the decoder egress gives them, and its parity fills its last
+``N - K_r`` columns, so every row is a codeword of its code. The output
+tuser is laid out like the decoder ingress tuser: ERASE is 0, and PROFILE
+is ``p`` on every beat of the frame. Padding lanes of the last output beat
+are 0. The encoder gives 16 output symbols per clock whenever the source
+and the sink keep up, at every profile.
+
+An input frame is checked against its expected beat count like a decoder
+frame, and every wrong one is counted in ENC_LEN_ERR and raises
+IRQ_STATUS.ENC_LEN_ERR.
+
+* A frame whose ``tlast`` comes early is completed with zero information
+  symbols in place of the missing ones, and is output as a full frame.
+* A frame without ``tlast`` on its expected last beat is output from its
+  expected beats, and its remaining beats up to ``tlast`` are discarded.
+* A frame whose profile is not committed is discarded up to its ``tlast``
+  and gives no output.
+
+ENC_FRAMES counts the frames that are output. In a build without the
+encoder, ``enc_in_tready_o`` and ``enc_out_tvalid_o`` are held low.
 
 4. Outcomes and Failure Policy
 ==============================
@@ -182,8 +210,9 @@ Code    Policy          Egress data of a failed frame
 2       drop            no beats
 ======  ==============  ========================================================
 
-The failure causes are listed in the next table. When more than one check
-fails, the record carries the first in this table.
+The failure causes are listed in the next table in the order the checks are
+applied. When more than one check fails, the record carries the first in
+this table.
 
 =====  ==========  =============================================================
 Code   Cause       Condition
@@ -192,11 +221,14 @@ Code   Cause       Condition
 1      capacity    the locator length would pass 32
 2      radius      ``L`` exceeds the profile's radius cap
 3      equations   the sum over rows of ``max(0, len_r - L)`` is below ``L``
+10     ambiguous   another locator of length ``L`` generates every row's sequence
 4      degree      the degree of the locator is not ``L``
 5      beyond      the locator has a root at a column from ``N`` to 254
 6      roots       the number of roots among columns 0 to ``N-1`` is not ``L``
 7      errata      in some row, erasures plus located columns not erased there
                    exceed ``N - K_r``
+11     consistent  in some row, the errata locator does not generate the raw
+                   syndromes (architecture specification, Section 5.3)
 8      zero        a located column has value zero in every row where it is
                    not erased
 9      overflow    a row has more erasures than ``N - K_r``
@@ -246,9 +278,8 @@ the sequence number starts again from 0.
 ----------
 
 The registers are 32 bits wide at word addresses. An access takes the APB
-setup and access phases, and ``apb_pready_o`` is high in the access phase
-except for a write to COMMIT while a commit is running, which waits for it.
-Reads of unmapped addresses return 0, writes to them and to read-only
+setup and access phases, and ``apb_pready_o`` is high in every access phase,
+so no access has a wait state. Reads of unmapped addresses return 0, writes to them and to read-only
 registers are ignored, and ``apb_pslverr_o`` is always 0.
 
 7.2 Map
@@ -347,15 +378,26 @@ Reason  Check that failed
 5       ``CAP * (l + 1)`` exceeds the sum of ``N - K`` over the rows
 6       CAP exceeds ``N - max K``
 7       POLICY is 3
+8       a commit was still running (STATUS.COMMIT_BUSY) when COMMIT was written
 ======  =========================================================================
 
-A committed profile is taken over by the decoder in one clock. A frame
-captures its profile entry with its first beat, and keeps it to the end. A
-frame whose first beat is accepted in the same clock as a commit to its
-profile takes the old entry, and a frame starting later takes the new one. A
-write to COMMIT while a commit is running waits, so two commits always take
-effect in the order of their writes. Reads and staging writes proceed during
-a commit, which has already copied the staging registers.
+The write to COMMIT copies the staging registers, and the commit validates,
+expands and switches from that copy, so staging writes that follow it never
+reach the profile being committed. STATUS.COMMIT_BUSY is set from the COMMIT
+write until the entry has switched or the commit is refused. A write to
+COMMIT while it is set is refused with reason 8 and leaves the running
+commit alone, so software polls COMMIT_BUSY between commits.
+
+A valid commit expands the generator of every row below ``l`` into the
+idle one of the profile's two generator banks, and then switches the entry
+and its bank in one clock. When an encoder frame still reads the idle bank
+of that profile, the commit waits for it before writing. In a build without
+the encoder nothing is expanded and the entry switches after validation.
+
+A committed profile is taken over by the decoder and the encoder in one
+clock. A frame captures its profile entry with its first beat, and keeps it
+to the end. A frame whose first beat is accepted in the same clock as the
+switch takes the old entry, and a frame starting later takes the new one.
 
 7.6 Statistics
 --------------
@@ -379,7 +421,7 @@ Offset         Name                   Counts
 0x21C          ERASURES               sum of ERASURES over status records
 0x220          ENC_FRAMES             encoder frames completed
 0x224          ENC_LEN_ERR            encoder frames with the wrong length
-0x240+4c       FAIL_CAUSE(c)          failed frames with cause c, c = 1 to 9
+0x240+4c       FAIL_CAUSE(c)          failed frames with cause c, c = 1 to 11
 0x280+4t       HIST_T(t)              corrected frames with T = t, t = 0 to 32
 =============  =====================  =============================================
 
@@ -388,5 +430,19 @@ Offset         Name                   Counts
 
 When the build and the profile enable erasures, a flagged symbol of a row is
 treated as an erasure of its column in that row. Flags in padding lanes are
-ignored. A row with more than ``N - K_r`` erasures fails the frame with cause
-overflow.
+ignored, and so is every flag of a frame whose profile has ERASURE_EN at 0.
+Row ``r`` takes up to ``N - K_r`` erasures. Each one shortens the row's
+sequence for the error locator by one, so erasures and located columns
+share the redundancy of the row (causes 3 and 7).
+
+A row with more than ``N - K_r`` erasures is an erasure overflow. The frame
+fails with cause overflow without being decoded, and is forwarded or dropped
+by its policy like any failed frame.
+
+A frame whose raw syndromes are all zero and that has no overflow is clean,
+whatever its flags. The ERASURES field of the status record is the sum over
+rows of the flags counted above, each row counting at most ``N - K_r``, for
+every frame that reaches the decoder, overflow frames included. A failed frame forwarded
+under the raw or marked policy carries the received flags of its
+information symbols in the egress ERASE bits. In a build without erasure
+support the flags are not stored, ERASURES is 0, and ERASE is 0.

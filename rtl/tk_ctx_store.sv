@@ -13,6 +13,7 @@ module tk_ctx_store
   output logic                   wr_ready_o,
   input  logic      [SLOT_W-1:0] wr_slot_i,
   input  logic      [ ROW_W-1:0] wr_row_i,
+  input  ctx_kind_e              wr_kind_i,
   input  syn_word_t              wr_word_i,
 
   input  logic                   load_req_valid_i,
@@ -26,6 +27,7 @@ module tk_ctx_store
   output logic                   eval_req_ready_o,
   input  logic      [SLOT_W-1:0] eval_req_slot_i,
   input  logic      [ ROW_W-1:0] eval_req_row_i,
+  input  ctx_kind_e              eval_req_kind_i,
   output logic                   eval_rsp_valid_o,
   output syn_word_t              eval_rsp_word_o
 );
@@ -36,7 +38,7 @@ module tk_ctx_store
   localparam int unsigned DEPTH = 256;
   localparam int unsigned WIDTH = MAX_PARITY * SYM_W;
   localparam int unsigned ADDR_W = 8;
-  localparam int unsigned INDEX_W = SLOT_W + ROW_W;
+  localparam int unsigned INDEX_W = $bits(ctx_kind_e) + SLOT_W + ROW_W;
 
   typedef enum logic [1:0] {
     ACCESS_IDLE  = 2'd0,
@@ -63,13 +65,13 @@ module tk_ctx_store
   always_comb begin
     if (wr_valid_i) begin
       access_d = ACCESS_WRITE;
-      index_d  = {wr_slot_i, wr_row_i};
+      index_d  = {wr_kind_i, wr_slot_i, wr_row_i};
     end else if (eval_req_valid_i) begin
       access_d = ACCESS_EVAL;
-      index_d  = {eval_req_slot_i, eval_req_row_i};
+      index_d  = {eval_req_kind_i, eval_req_slot_i, eval_req_row_i};
     end else if (load_req_valid_i) begin
       access_d = ACCESS_LOAD;
-      index_d  = {load_req_slot_i, load_req_row_i};
+      index_d  = {CTX_SYN, load_req_slot_i, load_req_row_i};
     end else begin
       access_d = ACCESS_IDLE;
       index_d  = '0;

@@ -506,6 +506,9 @@ module tk_egress
     .dec_out_tlast_o (dec_out_tlast_o)
   );
 
+  logic unused_erasure_values;
+  assign unused_erasure_values = ^verdict_i.erasure_values;
+
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------

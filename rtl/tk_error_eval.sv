@@ -18,6 +18,7 @@ module tk_error_eval
   input  logic                   ctx_req_ready_i,
   output logic      [SLOT_W-1:0] ctx_req_slot_o,
   output logic      [ ROW_W-1:0] ctx_req_row_o,
+  output ctx_kind_e              ctx_req_kind_o,
   input  logic                   ctx_rsp_valid_i,
   input  syn_word_t              ctx_rsp_word_i,
 
@@ -298,6 +299,7 @@ module tk_error_eval
                         && (inflight_q < CREDIT_W'(CREDITS));
   assign ctx_req_slot_o = sd_q.desc.slot;
   assign ctx_req_row_o = req_row_q[ROW_W-1:0];
+  assign ctx_req_kind_o = CTX_SYN;
   assign req_fire = ctx_req_valid_o && ctx_req_ready_i;
   assign fifo_head = fifo_q[fifo_rd_q];
 
@@ -703,6 +705,7 @@ module tk_error_eval
   // Outputs
   // ---------------------------------------------------------------------------
   assign verdict_valid_o     = (state_q == ST_DONE);
+  assign verdict_o.erasure_values = '0;
   assign verdict_o.fixes     = fixes_q;
   assign verdict_o.count     = count_q;
   assign verdict_o.corrected = corrected_q;

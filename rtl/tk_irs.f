@@ -10,6 +10,7 @@ rtl/tk_gf_pkg.sv
 // Macros and wrappers
 rtl/macros/fakeram7_256x256.sv
 rtl/macros/fakeram7_256x32.sv
+rtl/macros/fakeram_256x128.sv
 rtl/tk_ram_1p.sv
 rtl/tk_fifo.sv
 rtl/tk_reset_sync.sv
@@ -27,6 +28,8 @@ rtl/tk_root_search.sv
 rtl/tk_error_eval.sv
 rtl/tk_egress_pack.sv
 rtl/tk_egress.sv
+rtl/tk_gen_table.sv
+rtl/tk_encoder.sv
 
 // Top
 rtl/tk_irs_top.sv

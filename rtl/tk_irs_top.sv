@@ -52,6 +52,7 @@ module tk_irs_top
   output logic         enc_out_tvalid_o,
   input  logic         enc_out_tready_i,
   output logic [127:0] enc_out_tdata_o,
+  output logic [ 19:0] enc_out_tuser_o,
   output logic         enc_out_tlast_o
 );
 
@@ -113,6 +114,7 @@ module tk_irs_top
   logic                           ctx_wr_ready;
   logic        [      SLOT_W-1:0] ctx_wr_slot;
   logic        [       ROW_W-1:0] ctx_wr_row;
+  ctx_kind_e                      ctx_wr_kind;
   syn_word_t                      ctx_wr_word;
 
   // Syndrome unit to tracker
@@ -138,6 +140,7 @@ module tk_irs_top
   logic                           eval_req_ready;
   logic        [      SLOT_W-1:0] eval_req_slot;
   logic        [       ROW_W-1:0] eval_req_row;
+  ctx_kind_e                      eval_req_kind;
   logic                           eval_rsp_valid;
   syn_word_t                      eval_rsp_word;
 
@@ -174,9 +177,22 @@ module tk_irs_top
   logic        [            31:0] stats_rdata;
   logic                           stats_saturated;
 
-  // Encoder events
+  // Encoder and generator table
   logic                           enc_frame_done;
   logic                           enc_len_err;
+  logic        [NUM_PROFILES-1:0] gen_bank;
+  logic   [NUM_PROFILES-1:0][1:0] gen_busy;
+  logic                           gen_wr_valid;
+  logic                           gen_wr_ready;
+  logic                           gen_wr_bank;
+  logic        [  GEN_ADDR_W-1:0] gen_wr_addr;
+  logic        [       GEN_W-1:0] gen_wr_data;
+  logic                           gen_rd_valid;
+  logic                           gen_rd_ready;
+  logic                           gen_rd_bank;
+  logic        [  GEN_ADDR_W-1:0] gen_rd_addr;
+  logic                           gen_rsp_valid;
+  logic        [       GEN_W-1:0] gen_rsp_data;
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -203,6 +219,13 @@ module tk_irs_top
     .event_valid_i    (event_valid),
     .event_i          (event_status),
     .enc_len_err_i    (enc_len_err),
+    .gen_bank_o       (gen_bank),
+    .gen_busy_i       (gen_busy),
+    .gen_wr_valid_o   (gen_wr_valid),
+    .gen_wr_ready_i   (gen_wr_ready),
+    .gen_wr_bank_o    (gen_wr_bank),
+    .gen_wr_addr_o    (gen_wr_addr),
+    .gen_wr_data_o    (gen_wr_data),
     .stats_clear_o    (stats_clear),
     .stats_read_o     (stats_read),
     .stats_addr_o     (stats_addr),
@@ -305,6 +328,7 @@ module tk_irs_top
     .ctx_wr_ready_i(ctx_wr_ready),
     .ctx_wr_slot_o (ctx_wr_slot),
     .ctx_wr_row_o  (ctx_wr_row),
+    .ctx_wr_kind_o (ctx_wr_kind),
     .ctx_wr_word_o (ctx_wr_word),
     .desc_valid_o  (desc_valid),
     .desc_ready_i  (desc_ready),
@@ -318,6 +342,7 @@ module tk_irs_top
     .wr_ready_o      (ctx_wr_ready),
     .wr_slot_i       (ctx_wr_slot),
     .wr_row_i        (ctx_wr_row),
+    .wr_kind_i       (ctx_wr_kind),
     .wr_word_i       (ctx_wr_word),
     .load_req_valid_i(load_req_valid),
     .load_req_ready_o(load_req_ready),
@@ -329,6 +354,7 @@ module tk_irs_top
     .eval_req_ready_o(eval_req_ready),
     .eval_req_slot_i (eval_req_slot),
     .eval_req_row_i  (eval_req_row),
+    .eval_req_kind_i (eval_req_kind),
     .eval_rsp_valid_o(eval_rsp_valid),
     .eval_rsp_word_o (eval_rsp_word)
   );
@@ -407,6 +433,7 @@ module tk_irs_top
     .ctx_req_ready_i(eval_req_ready),
     .ctx_req_slot_o (eval_req_slot),
     .ctx_req_row_o  (eval_req_row),
+    .ctx_req_kind_o (eval_req_kind),
     .ctx_rsp_valid_i(eval_rsp_valid),
     .ctx_rsp_word_i (eval_rsp_word),
     .verdict_valid_o(verdict_valid),
@@ -450,17 +477,80 @@ module tk_irs_top
   // ---------------------------------------------------------------------------
   // Encoder
   // ---------------------------------------------------------------------------
-  // The encoder is not built yet, so both encoder streams stay idle
-  assign enc_in_tready_o  = 1'b0;
-  assign enc_out_tvalid_o = 1'b0;
-  assign enc_out_tdata_o  = '0;
-  assign enc_out_tlast_o  = 1'b0;
-  assign enc_frame_done   = 1'b0;
-  assign enc_len_err      = 1'b0;
+  if (ENCODER_EN) begin : g_encoder
 
-  logic unused_encoder;
-  assign unused_encoder = ^{enc_in_tvalid_i, enc_in_tdata_i, enc_in_tuser_i, enc_in_tlast_i,
-                            enc_out_tready_i, frame_event};
+    tk_gen_table u_gen_table (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_n),
+      .wr_valid_i(gen_wr_valid),
+      .wr_ready_o(gen_wr_ready),
+      .wr_bank_i (gen_wr_bank),
+      .wr_addr_i (gen_wr_addr),
+      .wr_data_i (gen_wr_data),
+      .rd_valid_i(gen_rd_valid),
+      .rd_ready_o(gen_rd_ready),
+      .rd_bank_i (gen_rd_bank),
+      .rd_addr_i (gen_rd_addr),
+      .rsp_valid_o(gen_rsp_valid),
+      .rsp_data_o(gen_rsp_data)
+    );
+
+    tk_encoder u_encoder (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .profiles_i      (profiles),
+      .profile_valid_i (profile_valid),
+      .gen_bank_i      (gen_bank),
+      .gen_busy_o      (gen_busy),
+      .gen_rd_valid_o  (gen_rd_valid),
+      .gen_rd_ready_i  (gen_rd_ready),
+      .gen_rd_bank_o   (gen_rd_bank),
+      .gen_rd_addr_o   (gen_rd_addr),
+      .gen_rsp_valid_i (gen_rsp_valid),
+      .gen_rsp_data_i  (gen_rsp_data),
+      .enc_in_tvalid_i (enc_in_tvalid_i),
+      .enc_in_tready_o (enc_in_tready_o),
+      .enc_in_tdata_i  (enc_in_tdata_i),
+      .enc_in_tuser_i  (enc_in_tuser_i),
+      .enc_in_tlast_i  (enc_in_tlast_i),
+      .enc_out_tvalid_o(enc_out_tvalid_o),
+      .enc_out_tready_i(enc_out_tready_i),
+      .enc_out_tdata_o (enc_out_tdata_o),
+      .enc_out_tuser_o (enc_out_tuser_o),
+      .enc_out_tlast_o (enc_out_tlast_o),
+      .frame_done_o    (enc_frame_done),
+      .len_err_o       (enc_len_err)
+    );
+
+  end else begin : g_no_encoder
+
+    // Ports held inactive, generator table left out
+    assign enc_in_tready_o  = 1'b0;
+    assign enc_out_tvalid_o = 1'b0;
+    assign enc_out_tdata_o  = '0;
+    assign enc_out_tuser_o  = '0;
+    assign enc_out_tlast_o  = 1'b0;
+    assign enc_frame_done   = 1'b0;
+    assign enc_len_err      = 1'b0;
+    assign gen_busy         = '0;
+    assign gen_wr_ready     = 1'b1;
+    assign gen_rd_valid     = 1'b0;
+    assign gen_rd_ready     = 1'b0;
+    assign gen_rd_bank      = 1'b0;
+    assign gen_rd_addr      = '0;
+    assign gen_rsp_valid    = 1'b0;
+    assign gen_rsp_data     = '0;
+
+    logic unused_encoder;
+    assign unused_encoder = ^{enc_in_tvalid_i, enc_in_tdata_i, enc_in_tuser_i, enc_in_tlast_i,
+                              enc_out_tready_i, gen_bank, gen_wr_valid, gen_wr_bank, gen_wr_addr,
+                              gen_wr_data, gen_rd_valid, gen_rd_bank, gen_rd_addr, gen_rd_ready,
+                              gen_rsp_valid, gen_rsp_data};
+
+  end
+
+  logic unused_frame_event;
+  assign unused_frame_event = frame_event;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -470,7 +560,7 @@ module tk_irs_top
                        {dec_out_tdata_o, dec_out_tuser_o, dec_out_tlast_o}, clk_i, rst_n)
   `TK_ASSERT_HANDSHAKE(StsHold_A, sts_tvalid_o, sts_tready_i, sts_tdata_o, clk_i, rst_n)
   `TK_ASSERT_HANDSHAKE(EncOutHold_A, enc_out_tvalid_o, enc_out_tready_i,
-                       {enc_out_tdata_o, enc_out_tlast_o}, clk_i, rst_n)
+                       {enc_out_tdata_o, enc_out_tuser_o, enc_out_tlast_o}, clk_i, rst_n)
 
   // Quiet in reset, checked with reset itself as the enable
   `TK_ASSERT(QuietInReset_A,
@@ -487,7 +577,8 @@ module tk_irs_top
              dec_out_tvalid_o |-> !$isunknown({dec_out_tdata_o, dec_out_tuser_o, dec_out_tlast_o}),
              clk_i, rst_n)
   `TK_ASSERT(StsKnown_A, sts_tvalid_o |-> !$isunknown(sts_tdata_o), clk_i, rst_n)
-  `TK_ASSERT(EncOutKnown_A, enc_out_tvalid_o |-> !$isunknown({enc_out_tdata_o, enc_out_tlast_o}),
+  `TK_ASSERT(EncOutKnown_A,
+             enc_out_tvalid_o |-> !$isunknown({enc_out_tdata_o, enc_out_tuser_o, enc_out_tlast_o}),
              clk_i, rst_n)
   `TK_ASSERT(PrdataKnown_A,
              apb_psel_i && apb_penable_i && apb_pready_o |-> !$isunknown(apb_prdata_o), clk_i,

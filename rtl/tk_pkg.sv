@@ -31,6 +31,9 @@ package tk_pkg;
   localparam int unsigned SEQ_W   = 16;
   localparam int unsigned CNT9_W  = 9;
 
+  localparam int unsigned GEN_ADDR_W = 8;
+  localparam int unsigned GEN_W      = 128;
+
   // ---------------------------------------------------------------------------
   // Symbols and polynomials
   // ---------------------------------------------------------------------------
@@ -82,6 +85,13 @@ package tk_pkg;
     col_t             col;
   } lane_t;
 
+  // Context store regions, one word of 32 symbols per slot and row
+  typedef enum logic [1:0] {
+    CTX_SYN    = 2'd0,
+    CTX_MOD    = 2'd1,
+    CTX_ERASED = 2'd2
+  } ctx_kind_e;
+
   typedef struct packed {
     logic [CNT9_W-1:0]              erasures;
     logic [MAX_ROWS-1:0][LEN_W-1:0] erased;
@@ -102,6 +112,7 @@ package tk_pkg;
   typedef struct packed {
     poly_t             lambda;
     logic [LEN_W-1:0]  len;
+    logic              ambiguous;
     logic              capacity;
     logic [SLOT_W-1:0] slot;
   } engine_result_t;
@@ -119,23 +130,28 @@ package tk_pkg;
   } outcome_e;
 
   typedef enum logic [3:0] {
-    CAUSE_NONE     = 4'd0,
-    CAUSE_CAPACITY = 4'd1,
-    CAUSE_RADIUS   = 4'd2,
-    CAUSE_EQUATION = 4'd3,
-    CAUSE_DEGREE   = 4'd4,
-    CAUSE_BEYOND   = 4'd5,
-    CAUSE_ROOTS    = 4'd6,
-    CAUSE_ERRATA   = 4'd7,
-    CAUSE_ZERO     = 4'd8,
-    CAUSE_OVERFLOW = 4'd9
+    CAUSE_NONE        = 4'd0,
+    CAUSE_CAPACITY    = 4'd1,
+    CAUSE_RADIUS      = 4'd2,
+    CAUSE_EQUATION    = 4'd3,
+    CAUSE_DEGREE      = 4'd4,
+    CAUSE_BEYOND      = 4'd5,
+    CAUSE_ROOTS       = 4'd6,
+    CAUSE_ERRATA      = 4'd7,
+    CAUSE_ZERO        = 4'd8,
+    CAUSE_OVERFLOW    = 4'd9,
+    CAUSE_AMBIGUOUS   = 4'd10,
+    CAUSE_CONSISTENCY = 4'd11
   } cause_e;
+
+  localparam int unsigned NUM_CAUSES = 11;
 
   // ---------------------------------------------------------------------------
   // Root search and evaluation
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic              decode;
+    logic              ambiguous;
     logic              capacity;
     logic [LEN_W-1:0]  len;
     poly_t             lambda;
@@ -157,7 +173,11 @@ package tk_pkg;
     col_t                col;
   } fix_t;
 
+  // Erasure values of row r in the order of its erased symbols in the stream
+  typedef sym_t [MAX_ROWS-1:0][MAX_PARITY-1:0] erasure_values_t;
+
   typedef struct packed {
+    erasure_values_t       erasure_values;
     fix_t [MAX_PARITY-1:0] fixes;
     logic [LEN_W-1:0]      count;
     logic [CNT9_W-1:0]     corrected;

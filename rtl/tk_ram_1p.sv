@@ -44,6 +44,17 @@ module tk_ram_1p #(
       .rd_out (rdata_o)
     );
 
+  end else if (DEPTH == MACRO_DEPTH && WIDTH == 128) begin : g_macro_256x128
+
+    fakeram_256x128 u_macro (
+      .clk    (clk_i),
+      .ce_in  (ce_i),
+      .we_in  (we_i),
+      .addr_in(addr_i),
+      .wd_in  (wdata_i),
+      .rd_out (rdata_o)
+    );
+
   end else if (DEPTH * WIDTH <= MAX_FLOP_BITS) begin : g_flops
 
     logic [WIDTH-1:0] mem_q   [DEPTH];

@@ -27,6 +27,13 @@ module tk_regs
   input  logic                              event_valid_i,
   input  status_t                           event_i,
   input  logic                              enc_len_err_i,
+  output logic     [      NUM_PROFILES-1:0] gen_bank_o,
+  input  logic     [NUM_PROFILES-1:0][1:0]  gen_busy_i,
+  output logic                              gen_wr_valid_o,
+  input  logic                              gen_wr_ready_i,
+  output logic                              gen_wr_bank_o,
+  output logic     [        GEN_ADDR_W-1:0] gen_wr_addr_o,
+  output logic     [             GEN_W-1:0] gen_wr_data_o,
   output logic                              stats_clear_o,
   output logic                              stats_read_o,
   output logic     [                  11:0] stats_addr_o,
@@ -522,5 +529,17 @@ module tk_regs
   if (!ERASURE_EN) begin : gen_no_erasure
     `TK_ASSERT(ErasureOff_A, !stage_q.erasure_en)
   end
+
+  // ---------------------------------------------------------------------------
+  // Generator expansion (placeholder: no banks written yet)
+  // ---------------------------------------------------------------------------
+  assign gen_bank_o     = '0;
+  assign gen_wr_valid_o = 1'b0;
+  assign gen_wr_bank_o  = 1'b0;
+  assign gen_wr_addr_o  = '0;
+  assign gen_wr_data_o  = '0;
+
+  logic unused_gen;
+  assign unused_gen = ^{gen_busy_i, gen_wr_ready_i};
 
 endmodule

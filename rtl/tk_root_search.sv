@@ -401,6 +401,9 @@ module tk_root_search
   assign eval_o.lambda = job_q.lambda;
   assign eval_o.sd     = job_q.sd;
 
+  logic unused_ambiguous;
+  assign unused_ambiguous = job_q.ambiguous;
+
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------

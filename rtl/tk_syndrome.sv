@@ -28,6 +28,7 @@ module tk_syndrome
   input  logic                   ctx_wr_ready_i,
   output logic      [SLOT_W-1:0] ctx_wr_slot_o,
   output logic      [ ROW_W-1:0] ctx_wr_row_o,
+  output ctx_kind_e              ctx_wr_kind_o,
   output syn_word_t              ctx_wr_word_o,
 
   output logic      desc_valid_o,
@@ -449,6 +450,7 @@ module tk_syndrome
   assign ctx_wr_valid_o = head_valid && head.has_rows && set_done_q[head.set] && !rows_written_q;
   assign ctx_wr_slot_o = head.desc.slot;
   assign ctx_wr_row_o = write_row_q;
+  assign ctx_wr_kind_o = CTX_SYN;
   assign ctx_wr_word_o = write_word;
 
   assign write_fire = ctx_wr_valid_o && ctx_wr_ready_i;

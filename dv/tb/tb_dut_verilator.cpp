@@ -66,7 +66,8 @@ constexpr int kSdW      = kSdErased + kMaxRows * kLenW + kCnt9W;
 constexpr int kLocLambda   = kSdW;
 constexpr int kLocLen      = kLocLambda + kTaps * kSymW;
 constexpr int kLocCapacity = kLocLen + kLenW;
-constexpr int kLocDecode   = kLocCapacity + 1;
+constexpr int kLocAmbig    = kLocCapacity + 1;
+constexpr int kLocDecode   = kLocAmbig + 1;
 constexpr int kLocW        = kLocDecode + 1;
 constexpr int kLocWords    = (kLocW + 31) / 32;
 

@@ -1,0 +1,98 @@
+// =============================================================================
+// tk_gen_table.sv : generator coefficient banks of the encoder
+// =============================================================================
+`include "tk_assert.svh"
+
+module tk_gen_table
+  import tk_pkg::*;
+(
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+  input  logic                  wr_valid_i,
+  output logic                  wr_ready_o,
+  input  logic                  wr_bank_i,
+  input  logic [GEN_ADDR_W-1:0] wr_addr_i,
+  input  logic [     GEN_W-1:0] wr_data_i,
+  input  logic                  rd_valid_i,
+  output logic                  rd_ready_o,
+  input  logic                  rd_bank_i,
+  input  logic [GEN_ADDR_W-1:0] rd_addr_i,
+  output logic                  rsp_valid_o,
+  output logic [     GEN_W-1:0] rsp_data_o
+);
+
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned DEPTH = 1 << GEN_ADDR_W;
+
+  logic [BANKS-1:0]             ce;
+  logic [BANKS-1:0]             we;
+  logic [BANKS-1:0][GEN_W-1:0]  rdata;
+  logic                         rsp_valid_q;
+  logic                         rsp_bank_q;
+  logic                         rd_fire;
+  logic                         wr_fire;
+
+  // ---------------------------------------------------------------------------
+  // Arbitration, reads first
+  // ---------------------------------------------------------------------------
+  assign rd_ready_o = 1'b1;
+  assign wr_ready_o = !rd_valid_i || (rd_bank_i != wr_bank_i);
+  assign rd_fire    = rd_valid_i;
+  assign wr_fire    = wr_valid_i && wr_ready_o;
+
+  always_comb begin
+    ce = '0;
+    we = '0;
+    if (rd_fire) begin
+      ce[rd_bank_i] = 1'b1;
+    end
+    if (wr_fire) begin
+      ce[wr_bank_i] = 1'b1;
+      we[wr_bank_i] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Banks
+  // ---------------------------------------------------------------------------
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    tk_ram_1p #(
+      .DEPTH(DEPTH),
+      .WIDTH(GEN_W)
+    ) u_ram (
+      .clk_i  (clk_i),
+      .ce_i   (ce[b]),
+      .we_i   (we[b]),
+      .addr_i (we[b] ? wr_addr_i : rd_addr_i),
+      .wdata_i(wr_data_i),
+      .rdata_o(rdata[b])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Response
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+      rsp_bank_q  <= 1'b0;
+    end else begin
+      rsp_valid_q <= rd_fire;
+      if (rd_fire) begin
+        rsp_bank_q <= rd_bank_i;
+      end
+    end
+  end
+
+  assign rsp_valid_o = rsp_valid_q;
+  assign rsp_data_o  = rdata[rsp_bank_q];
+
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `TK_ASSERT_KNOWN(GenReqKnown_A, {rd_valid_i, wr_valid_i})
+  `TK_ASSERT(GenReadAddrKnown_A, rd_valid_i |-> !$isunknown({rd_bank_i, rd_addr_i}))
+  `TK_ASSERT(GenWriteKnown_A, wr_valid_i |-> !$isunknown({wr_bank_i, wr_addr_i, wr_data_i}))
+
+endmodule
