@@ -19,6 +19,7 @@ TB_DEFINES   ?=
 TB_TEST_ARGS ?=
 
 TB_CXX_SRCS  := $(TB_ROOT)/dv/tb/tb_tests.cpp \
+                $(TB_ROOT)/dv/tb/tb_tests_enc.cpp \
                 $(TB_ROOT)/dv/tb/tb_env.cpp \
                 $(TB_ROOT)/dv/tb/tb_frames.cpp \
                 $(TB_ROOT)/dv/tb/tb_dut_verilator.cpp \
@@ -44,7 +45,10 @@ TB_PLUSARGS   = +verilator+rand+reset+2 +verilator+seed+$(1)
 TB_TESTS     := regs_reset regs_rw regs_commit irq clean below_tg galois beyond_root \
                 beyond_tg reorder contention above_cap proportional bad_frames bad_back_to_back policy backpressure \
                 status_held switch switch_inflight stats erasures reset_mid \
-                reset_first_cycle encoder random_s1 random_s2 random_s3
+                reset_first_cycle encoder random_s1 random_s2 random_s3 \
+                enc_codeword enc_loopback enc_rate enc_backpressure enc_length enc_reset \
+                regs_fields regs_refuse regs_staging commit_live stats_model irq_all \
+                build_options
 
 # Frame sets from the generator, kept in dv/tests/cases because the generator
 # takes about half a minute per set. tb-cases-refresh writes them again.
@@ -99,6 +103,7 @@ TB_FORCE:
 # control, for example --in-gap 0.1 --out-stall 0.01 --sts-low 0.3.
 TB_ARGS_galois      = $(TB_GALOIS_ARG)
 TB_ARGS_beyond_root = $(TB_BEYOND_ARG)
+TB_ARGS_build_options = --build enc1_era1
 
 $(TB_LOGS)/random_s%.log: $(TB_BIN) TB_FORCE
 	-@$(TB_RUN) random_s$* $(TB_TIMEOUT) $@ $(TB_BIN) --test random --name random_s$* \
@@ -125,6 +130,34 @@ endef
 
 $(foreach test,$(filter-out random_s%,$(TB_TESTS)),$(eval $(call TB_TEST_RULE,$(test),$(test),1)))
 $(foreach seed,1 2 3,$(eval $(call TB_TEST_RULE,random_s$(seed),random,$(seed))))
+
+# -----------------------------------------------------------------------------
+# Build options
+# -----------------------------------------------------------------------------
+# One binary per source list, shared by its runs. Each run is a target
+# test-top-<build>-<test>.
+TB_OPTION_BUILDS  := enc0_era1 enc1_era0 enc0_era0
+TB_OPTION_TESTS   := build_options random
+TB_OPTION_TESTS_enc1_era0 := enc_loopback enc_length
+TB_OPTION_BIN      = $(TB_BUILD)/obj_$(1)/tb_top
+TB_OPTION_VFLAGS   = $(subst --Mdir $(TB_OBJ),--Mdir $(TB_BUILD)/obj_$(1),$(subst \
+                     -f $(TB_FILELIST),-f $(TB_ROOT)/rtl/tk_irs_$(1).f,$(TB_VFLAGS)))
+
+$(TB_BUILD)/obj_%/tb_top: $(TB_CXX_SRCS) $(TB_CXX_HDRS) $(TB_RTL) $(TB_VLT) $(TB_ROOT)/rtl/tk_irs_%.f
+	@mkdir -p $(@D)
+	cd $(TB_ROOT) && $(TB_VERILATOR) $(call TB_OPTION_VFLAGS,$*) $(TB_CXX_SRCS) > $(@D)/verilate.log 2>&1 \
+	  || (tail -n 40 $(@D)/verilate.log; exit 1)
+
+define TB_OPTION_RULE
+.PHONY: test-top-$(1)-$(2)
+TEST_TARGETS += test-top-$(1)-$(2)
+test-top-$(1)-$(2): $(call TB_OPTION_BIN,$(1))
+	@$$(RUN_TEST) test-top-$(1)-$(2) $(TB_TIMEOUT) $(call TB_OPTION_BIN,$(1)) --test $(2) \
+	  --name test-top-$(1)-$(2) --build $(1) --seed 1 $$(call TB_PLUSARGS,1)
+endef
+
+$(foreach build,$(TB_OPTION_BUILDS),$(foreach test,$(TB_OPTION_TESTS) $(TB_OPTION_TESTS_$(build)),\
+  $(eval $(call TB_OPTION_RULE,$(build),$(test)))))
 
 # -----------------------------------------------------------------------------
 # Measurements

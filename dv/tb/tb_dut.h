@@ -60,6 +60,7 @@ struct PinsOut {
   bool     enc_in_tready  = false;
   bool     enc_out_tvalid = false;
   Lanes    enc_out_tdata{};
+  uint32_t enc_out_tuser  = 0;
   bool     enc_out_tlast  = false;
 };
 

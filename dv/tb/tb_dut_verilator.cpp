@@ -142,6 +142,7 @@ class VerilatorDut : public Dut {
     out.enc_in_tready  = top_->enc_in_tready_o;
     out.enc_out_tvalid = top_->enc_out_tvalid_o;
     out.enc_out_tdata  = unpack_lanes(top_->enc_out_tdata_o);
+    out.enc_out_tuser  = top_->enc_out_tuser_o;
     out.enc_out_tlast  = top_->enc_out_tlast_o;
     return out;
   }

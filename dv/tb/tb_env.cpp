@@ -304,6 +304,7 @@ void Env::check_holds() {
   if (prev_out_.enc_out_tvalid && !prev_in_.enc_out_tready) {
     if (!out_.enc_out_tvalid) fail("enc_out_tvalid_o dropped before the transfer");
     if (out_.enc_out_tdata != prev_out_.enc_out_tdata ||
+        out_.enc_out_tuser != prev_out_.enc_out_tuser ||
         out_.enc_out_tlast != prev_out_.enc_out_tlast) {
       fail("enc_out payload changed while waiting for ready");
     }
@@ -326,6 +327,7 @@ void Env::observe() {
       last_progress_ = cycles;
     } else {
       ++apb_wait_;
+      ++apb_wait_cycles;
       if (!(op.write && op.addr == TK_IRS_COMMIT)) {
         fail("apb_pready_o low in the access phase at " + hex32(op.addr));
       }
@@ -386,7 +388,7 @@ void Env::observe() {
   }
   if (out_.enc_out_tvalid && in_.enc_out_tready) {
     last_progress_ = cycles;
-    enc_out.push_back(EncBeat{out_.enc_out_tdata, 0, out_.enc_out_tlast});
+    enc_out.push_back(EncBeat{out_.enc_out_tdata, out_.enc_out_tuser, out_.enc_out_tlast});
   }
 }
 

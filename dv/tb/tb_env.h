@@ -138,6 +138,7 @@ class Env {
   void     write(uint32_t addr, uint32_t data);
   uint32_t last_read() const { return apb_last_read_; }
   int      last_waits() const { return apb_wait_; }
+  uint64_t apb_wait_cycles = 0;
   int      commit(int id, const tkm::Profile& prof);
   void     check_stats();
 

@@ -14,6 +14,7 @@
 
 #include "tb_env.h"
 #include "tb_frames.h"
+#include "tb_tests_enc.h"
 #include "tk_irs_regs.h"
 
 namespace tb {
@@ -1122,6 +1123,7 @@ int main(int argc, char** argv) {
   if (options.t >= 0) name += "_t" + std::to_string(options.t);
   if (!options.name.empty()) name = options.name;
 
+  if (tb::encoder_test_known(options.test)) return tb::run_encoder_test(argc, argv);
   const auto& tests = tb::registry();
   const auto found = tests.find(options.test);
   if (found == tests.end()) {
