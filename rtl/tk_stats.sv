@@ -23,7 +23,7 @@ module tk_stats
   // Counter map
   // ---------------------------------------------------------------------------
   localparam int unsigned COUNT_W    = 32;
-  localparam int unsigned CAUSES     = 9;
+  localparam int unsigned CAUSES     = NUM_CAUSES;
   localparam int unsigned T_BINS     = MAX_PARITY + 1;
 
   localparam int unsigned CNT_CLEAN     = 0;
@@ -198,7 +198,7 @@ module tk_stats
   `TK_ASSERT(EventOutcome_A, event_valid_i |-> event_i.outcome <= OUT_PROFILE)
   `TK_ASSERT(EventCause_A,
              event_valid_i |-> ((event_i.outcome == OUT_FAILED) == (event_i.cause != CAUSE_NONE)))
-  `TK_ASSERT(EventCauseRange_A, event_valid_i |-> event_i.cause <= CAUSE_OVERFLOW)
+  `TK_ASSERT(EventCauseRange_A, event_valid_i |-> event_i.cause <= CAUSE_CONSISTENCY)
   `TK_ASSERT(
       EventCorrectedT_A,
       event_valid_i && (event_i.outcome == OUT_CORRECTED) |-> event_i.t <= LEN_W'(MAX_PARITY))

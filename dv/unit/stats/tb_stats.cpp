@@ -25,7 +25,8 @@ constexpr uint32_t kEncLenErr  = 0x224;
 constexpr uint32_t kFailCause  = 0x240;
 constexpr uint32_t kHistT      = 0x280;
 constexpr uint32_t kCountMax   = 0xFFFFFFFFu;
-constexpr int      kNumCounts  = 52;
+constexpr int      kCauses     = 11;
+constexpr int      kNumCounts  = 10 + kCauses + 33;
 
 constexpr int kOutCorrected = 1;
 constexpr int kOutFailed    = 2;
@@ -34,8 +35,8 @@ constexpr int kOutProfile   = 5;
 // Counter offset of the design's counter index, used only to preset counters
 uint32_t counter_offset(int index) {
   if (index < 10) return kPageBase + 4u * index;
-  if (index < 19) return kFailCause + 4u * (index - 9);
-  return kHistT + 4u * (index - 19);
+  if (index < 10 + kCauses) return kFailCause + 4u * (index - 9);
+  return kHistT + 4u * (index - 10 - kCauses);
 }
 
 struct Event {
@@ -86,7 +87,7 @@ struct Model {
       add(kPageBase + 4u * e.outcome, 1);
       add(kSymbols, e.corrected);
       add(kErasures, e.erasures);
-      if (e.outcome == kOutFailed && e.cause >= 1 && e.cause <= 9) {
+      if (e.outcome == kOutFailed && e.cause >= 1 && e.cause <= kCauses) {
         add(kFailCause + 4u * e.cause, 1);
       }
       if (e.outcome == kOutCorrected && e.t <= 32) add(kHistT + 4u * e.t, 1);
@@ -198,7 +199,7 @@ class Bench {
     e.valid = chance(event_rate);
     e.outcome = pick(0, kOutProfile);
     if (e.outcome == kOutFailed) {
-      e.cause = pick(1, 9);
+      e.cause = pick(1, kCauses);
       e.t = pick(0, 33);
     } else if (e.outcome == kOutCorrected) {
       e.t = pick(0, 32);
