@@ -39,7 +39,7 @@
 #define TK_IRS_ENC_FRAMES               0x220u
 #define TK_IRS_ENC_LEN_ERR              0x224u
 #define TK_IRS_FAIL_CAUSE_FIRST         1u
-#define TK_IRS_FAIL_CAUSE_LAST          9u
+#define TK_IRS_FAIL_CAUSE_LAST          11u
 #define TK_IRS_FAIL_CAUSE(c)            (0x240u + 0x4u * (unsigned)(c))
 #define TK_IRS_HIST_T_LAST              32u
 #define TK_IRS_HIST_T(t)                (0x280u + 0x4u * (unsigned)(t))
@@ -79,6 +79,7 @@
 #define TK_IRS_STATUS_REASON_MASK       0x000000F0u
 
 /* Commit refusal reasons */
+#define TK_IRS_REASON_NONE              0u
 #define TK_IRS_REASON_ROWS              1u
 #define TK_IRS_REASON_LENGTH            2u
 #define TK_IRS_REASON_DIM               3u
@@ -86,6 +87,7 @@
 #define TK_IRS_REASON_CAP_SUM           5u
 #define TK_IRS_REASON_CAP_MAX           6u
 #define TK_IRS_REASON_POLICY            7u
+#define TK_IRS_REASON_BUSY              8u
 
 /* -----------------------------------------------------------------------------
  * IRQ_STATUS and IRQ_ENABLE
@@ -126,6 +128,8 @@
 
 /* K of row r: DIM register r / 4, byte r % 4 */
 #define TK_IRS_DIM_ROWS_PER_REG         4u
+#define TK_IRS_STAGE_DIM(r)             (TK_IRS_STAGE_DIM0 + 0x4u * ((unsigned)(r) / 4u))
+#define TK_IRS_PROF_DIM(p, r)           (TK_IRS_PROF_DIM0(p) + 0x4u * ((unsigned)(r) / 4u))
 #define TK_IRS_DIM_SHIFT(r)             (8u * ((unsigned)(r) % 4u))
 #define TK_IRS_DIM_MASK(r)              (0xFFu << TK_IRS_DIM_SHIFT(r))
 
@@ -170,6 +174,8 @@
 #define TK_IRS_CAUSE_ERRATA             7u
 #define TK_IRS_CAUSE_ZERO               8u
 #define TK_IRS_CAUSE_OVERFLOW           9u
+#define TK_IRS_CAUSE_AMBIGUOUS          10u
+#define TK_IRS_CAUSE_CONSISTENT         11u
 
 /* T of a frame that failed on capacity */
 #define TK_IRS_T_CAPACITY               33u
@@ -184,5 +190,8 @@
 #define TK_IRS_DEC_OUT_MARK_SHIFT       16u
 #define TK_IRS_DEC_OUT_MARK_MASK        0x10000u
 #define TK_IRS_ENC_IN_PROFILE_MASK      0x0000Fu
+#define TK_IRS_ENC_OUT_ERASE_MASK       0x0FFFFu
+#define TK_IRS_ENC_OUT_PROFILE_SHIFT    16u
+#define TK_IRS_ENC_OUT_PROFILE_MASK     0xF0000u
 
 #endif /* TK_IRS_REGS_H */
