@@ -279,8 +279,9 @@ the sequence number starts again from 0.
 
 The registers are 32 bits wide at word addresses. An access takes the APB
 setup and access phases, and ``apb_pready_o`` is high in every access phase,
-so no access has a wait state. Reads of unmapped addresses return 0, writes to them and to read-only
-registers are ignored, and ``apb_pslverr_o`` is always 0.
+so no access has a wait state. Reads of unmapped addresses return 0, writes
+to them and to read-only registers are ignored, and ``apb_pslverr_o`` is
+always 0.
 
 7.2 Map
 -------
@@ -321,7 +322,7 @@ BUILD      15:8    FIELD_POLY     field polynomial bits 7:0 (bit 8 is 1)
 BUILD      31:16   VERSION        0x0100
 CTRL       0       STATS_CLEAR    write 1 to clear every counter, reads 0
 STATUS     0       COMMIT_BUSY    a commit is running
-STATUS     1       REFUSED        the last commit was refused
+STATUS     1       REFUSED        the last COMMIT write was refused
 STATUS     7:4     REASON         reason of the last refusal (Section 7.5)
 =========  ======  =============  ==========================================
 
@@ -366,7 +367,8 @@ Bits    Field        Description
 A commit copies the staging registers and checks them. It is refused, and
 leaves the committed entry unchanged, when any check of the next table fails.
 Only rows below ``l`` are checked, and the K of other rows is stored as
-written. A refusal sets STATUS.REFUSED, STATUS.REASON and IRQ_STATUS.REFUSED.
+written. A refusal sets STATUS.REFUSED, STATUS.REASON and IRQ_STATUS.REFUSED,
+and a commit that switches its entry clears STATUS.REFUSED.
 
 ======  =========================================================================
 Reason  Check that failed
@@ -386,7 +388,10 @@ expands and switches from that copy, so staging writes that follow it never
 reach the profile being committed. STATUS.COMMIT_BUSY is set from the COMMIT
 write until the entry has switched or the commit is refused. A write to
 COMMIT while it is set is refused with reason 8 and leaves the running
-commit alone, so software polls COMMIT_BUSY between commits.
+commit alone, so software polls COMMIT_BUSY between commits. STATUS.REFUSED
+and STATUS.REASON then keep reason 8 until the next accepted COMMIT write.
+The end of the running commit does not change them, but its own refusal
+still sets IRQ_STATUS.REFUSED.
 
 A valid commit expands the generator of every row below ``l`` into the
 idle one of the profile's two generator banks, and then switches the entry

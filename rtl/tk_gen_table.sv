@@ -87,12 +87,17 @@ module tk_gen_table
   assign rsp_valid_o = rsp_valid_q;
   assign rsp_data_o  = rdata[rsp_bank_q];
 
-
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   `TK_ASSERT_KNOWN(GenReqKnown_A, {rd_valid_i, wr_valid_i})
   `TK_ASSERT(GenReadAddrKnown_A, rd_valid_i |-> !$isunknown({rd_bank_i, rd_addr_i}))
   `TK_ASSERT(GenWriteKnown_A, wr_valid_i |-> !$isunknown({wr_bank_i, wr_addr_i, wr_data_i}))
+  `TK_ASSERT_HANDSHAKE(GenWriteHold_A, wr_valid_i, wr_ready_o, {wr_bank_i, wr_addr_i, wr_data_i})
+  `TK_ASSERT(ReadsFirst_A, rd_valid_i && wr_valid_i && (rd_bank_i == wr_bank_i) |-> !wr_ready_o)
+  `TK_ASSERT(ResponseNextClock_A, rd_fire |=> rsp_valid_o)
+  `TK_ASSERT(ResponseOnlyAfterRead_A, rsp_valid_o |-> $past(rd_fire))
+  `TK_COVER(WriteBlocked_C, wr_valid_i && !wr_ready_o)
+  `TK_COVER(ReadBesideWrite_C, rd_fire && wr_fire)
 
 endmodule

@@ -16,6 +16,7 @@ rtl/tk_fifo.sv
 rtl/tk_reset_sync.sv
 
 // Units
+rtl/tk_gen_expand.sv
 rtl/tk_regs.sv
 rtl/tk_stats.sv
 rtl/tk_ingress.sv

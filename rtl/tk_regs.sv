@@ -81,7 +81,8 @@ module tk_regs
     REASON_PARITY   = 4'd4,
     REASON_RATE     = 4'd5,
     REASON_HEADROOM = 4'd6,
-    REASON_POLICY   = 4'd7
+    REASON_POLICY   = 4'd7,
+    REASON_BUSY     = 4'd8
   } reason_e;
 
   localparam logic [31:0] BUILD_WORD = {
@@ -122,15 +123,14 @@ module tk_regs
   logic        access;
   logic        write_fire;
   logic        commit_write;
-  logic        commit_busy;
   logic [11:0] word_addr;
 
   assign word_addr     = {apb_paddr_i[11:2], 2'b00};
   assign setup         = apb_psel_i && !apb_penable_i;
   assign access        = apb_psel_i && apb_penable_i;
-  assign commit_write  = access && apb_pwrite_i && (word_addr == ADDR_COMMIT);
-  assign apb_pready_o  = active_q && !(commit_write && commit_busy);
+  assign apb_pready_o  = active_q;
   assign write_fire    = access && apb_pwrite_i && apb_pready_o;
+  assign commit_write  = write_fire && (word_addr == ADDR_COMMIT);
   assign apb_pslverr_o = 1'b0;
 
   // Ready stays low until the first clock after reset
@@ -195,16 +195,18 @@ module tk_regs
     return (a > b) ? a : b;
   endfunction
 
+  logic commit_busy_q;
   logic commit_start;
+  logic commit_collide;
   logic check_valid_q;
   logic row_valid_q;
   logic pair_valid_q;
   logic total_valid_q;
   logic decide_valid_q;
 
-  assign commit_start = write_fire && (word_addr == ADDR_COMMIT);
-  assign commit_busy  = check_valid_q || row_valid_q || pair_valid_q || total_valid_q ||
-                        decide_valid_q;
+  // A COMMIT write during a commit is refused and leaves that commit running
+  assign commit_start   = commit_write && !commit_busy_q;
+  assign commit_collide = commit_write && commit_busy_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -223,8 +225,6 @@ module tk_regs
   end
 
   // Capture
-  // The captured entry is read by every stage and written to the table at the
-  // end. It holds for the whole commit because a COMMIT write waits while busy.
   profile_t          check_prof_q;
   logic [PROF_W-1:0] check_id_q;
 
@@ -381,6 +381,62 @@ module tk_regs
   assign accept = decide_valid_q && (reason == REASON_NONE);
 
   // ---------------------------------------------------------------------------
+  // Generator expansion
+  // ---------------------------------------------------------------------------
+  logic [NUM_PROFILES-1:0] gen_bank_q;
+  logic                    switch_entry;
+
+  if (ENCODER_EN) begin : g_expand
+
+    logic expand_done;
+    logic expand_busy;
+
+    tk_gen_expand u_gen_expand (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (accept),
+      .prof_i        (check_prof_q),
+      .id_i          (check_id_q),
+      .bank_i        (!gen_bank_q[check_id_q]),
+      .gen_busy_i    (gen_busy_i),
+      .gen_wr_valid_o(gen_wr_valid_o),
+      .gen_wr_ready_i(gen_wr_ready_i),
+      .gen_wr_bank_o (gen_wr_bank_o),
+      .gen_wr_addr_o (gen_wr_addr_o),
+      .gen_wr_data_o (gen_wr_data_o),
+      .busy_o        (expand_busy),
+      .done_o        (expand_done)
+    );
+
+    assign switch_entry = expand_done;
+
+    `TK_ASSERT(ExpandInCommit_A, expand_busy |-> commit_busy_q)
+    `TK_ASSERT(WriteIdleBank_A, gen_wr_valid_o |-> gen_wr_bank_o != gen_bank_q[check_id_q])
+
+  end else begin : g_no_expand
+
+    assign switch_entry   = accept;
+    assign gen_wr_valid_o = 1'b0;
+    assign gen_wr_bank_o  = 1'b0;
+    assign gen_wr_addr_o  = '0;
+    assign gen_wr_data_o  = '0;
+
+    logic unused_gen;
+    assign unused_gen = ^{gen_busy_i, gen_wr_ready_i};
+
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_busy_q <= 1'b0;
+    end else if (commit_start) begin
+      commit_busy_q <= 1'b1;
+    end else if (switch_entry || refuse) begin
+      commit_busy_q <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Committed profiles and status
   // ---------------------------------------------------------------------------
   profile_t [NUM_PROFILES-1:0] profiles_q;
@@ -388,27 +444,50 @@ module tk_regs
   logic                        refused_q;
   logic     [    REASON_W-1:0] reason_q;
 
+  // STATUS follows the last COMMIT write. Once a write has been refused as a
+  // collision, the end of the running commit no longer changes REFUSED and
+  // REASON, although its own refusal still raises the interrupt.
+  logic collided_q;
+  logic own_status;
+
+  assign own_status = !collided_q && !commit_collide;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       profiles_q      <= '0;
       profile_valid_q <= '0;
+      gen_bank_q      <= '0;
       refused_q       <= 1'b0;
       reason_q        <= '0;
+      collided_q      <= 1'b0;
     end else begin
-      if (accept) begin
+      if (switch_entry) begin
         profiles_q[check_id_q]      <= check_prof_q;
         profile_valid_q[check_id_q] <= 1'b1;
-        refused_q                   <= 1'b0;
+        if (ENCODER_EN) begin
+          gen_bank_q[check_id_q] <= !gen_bank_q[check_id_q];
+        end
       end
-      if (refuse) begin
+      if (switch_entry && own_status) begin
+        refused_q <= 1'b0;
+      end
+      if (refuse && own_status) begin
         refused_q <= 1'b1;
         reason_q  <= reason;
+      end
+      if (commit_collide) begin
+        refused_q  <= 1'b1;
+        reason_q   <= REASON_BUSY;
+        collided_q <= 1'b1;
+      end else if (commit_start) begin
+        collided_q <= 1'b0;
       end
     end
   end
 
   assign profiles_o      = profiles_q;
   assign profile_valid_o = profile_valid_q;
+  assign gen_bank_o      = gen_bank_q;
 
   // ---------------------------------------------------------------------------
   // Interrupts
@@ -426,7 +505,7 @@ module tk_regs
       irq_set[IRQ_LEN_ERR]  = (event_i.outcome == OUT_SHORT) || (event_i.outcome == OUT_LONG);
       irq_set[IRQ_PROF_ERR] = event_i.outcome == OUT_PROFILE;
     end
-    irq_set[IRQ_REFUSED]  = refuse;
+    irq_set[IRQ_REFUSED]  = refuse || commit_collide;
     irq_set[IRQ_ENC_LEN]  = enc_len_err_i;
     irq_set[IRQ_SATURATE] = stats_saturated_i;
   end
@@ -477,7 +556,7 @@ module tk_regs
         ADDR_ID:         rdata_d = BLOCK_ID;
         ADDR_BUILD:      rdata_d = BUILD_WORD;
         ADDR_CTRL:       rdata_d = '0;
-        ADDR_STATUS:     rdata_d = {24'd0, reason_q, 2'b00, refused_q, commit_busy};
+        ADDR_STATUS:     rdata_d = {24'd0, reason_q, 2'b00, refused_q, commit_busy_q};
         ADDR_IRQ_STATUS: rdata_d = 32'(irq_status_q);
         ADDR_IRQ_ENABLE: rdata_d = 32'(irq_enable_q);
         ADDR_STAGE_CFG, ADDR_STAGE_DIM0, ADDR_STAGE_DIM1: begin
@@ -517,10 +596,20 @@ module tk_regs
   // ---------------------------------------------------------------------------
   `TK_ASSERT_HANDSHAKE(ApbHold_A, access, apb_pready_o, {apb_paddr_i, apb_pwrite_i, apb_pwdata_i})
   `TK_ASSERT(ApbEnable_A, apb_penable_i |-> apb_psel_i)
-  `TK_ASSERT(CommitSerial_A, commit_start |-> !commit_busy)
+  `TK_ASSERT(NoWaitState_A, access |-> apb_pready_o)
   `TK_ASSERT(CommitStages_A, $onehot0({check_valid_q, row_valid_q, pair_valid_q, total_valid_q,
                                        decide_valid_q}))
-  `TK_ASSERT(CommitHeld_A, commit_busy |=> $stable({check_prof_q, check_id_q}))
+  `TK_ASSERT(StagesInCommit_A, |{check_valid_q, row_valid_q, pair_valid_q, total_valid_q,
+                                 decide_valid_q} |-> commit_busy_q)
+  `TK_ASSERT(CommitHeld_A, commit_busy_q && !commit_start |=> $stable({check_prof_q, check_id_q}))
+  `TK_ASSERT(CommitEnds_A, switch_entry || refuse |-> commit_busy_q && !commit_start)
+  `TK_ASSERT(OneEnding_A, !(switch_entry && refuse))
+  `TK_ASSERT(BankSwitch_A,
+             switch_entry |=> (gen_bank_q ^ $past(gen_bank_q)) ==
+                              (ENCODER_EN ? NUM_PROFILES'(1) << $past(check_id_q) : '0))
+  `TK_ASSERT(BankHeld_A, !switch_entry |=> $stable(gen_bank_q))
+  `TK_COVER(CommitCollide_C, commit_collide)
+  `TK_COVER(CollideAtEnd_C, commit_collide && (switch_entry || refuse))
   `TK_ASSERT(ReadyInReset_A, !rst_ni |-> !apb_pready_o, clk_i, 1'b1)
   `TK_ASSERT_KNOWN(ReadyKnown_A, apb_pready_o)
   `TK_ASSERT_KNOWN(IrqKnown_A, irq_o)
@@ -529,17 +618,5 @@ module tk_regs
   if (!ERASURE_EN) begin : gen_no_erasure
     `TK_ASSERT(ErasureOff_A, !stage_q.erasure_en)
   end
-
-  // ---------------------------------------------------------------------------
-  // Generator expansion (placeholder: no banks written yet)
-  // ---------------------------------------------------------------------------
-  assign gen_bank_o     = '0;
-  assign gen_wr_valid_o = 1'b0;
-  assign gen_wr_bank_o  = 1'b0;
-  assign gen_wr_addr_o  = '0;
-  assign gen_wr_data_o  = '0;
-
-  logic unused_gen;
-  assign unused_gen = ^{gen_busy_i, gen_wr_ready_i};
 
 endmodule

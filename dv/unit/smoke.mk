@@ -20,3 +20,4 @@ $(eval $(call SMOKE_TEST_RULE,eval-smoke,dv/unit/root_search/run.sh,600,error_ev
 $(eval $(call SMOKE_TEST_RULE,egress,dv/unit/egress/run.sh,900,))
 $(eval $(call SMOKE_TEST_RULE,stats,dv/unit/stats/run.sh,600,))
 $(eval $(call SMOKE_TEST_RULE,tracker,dv/unit/tracker/run.sh,900,))
+$(eval $(call SMOKE_TEST_RULE,regs,dv/unit/regs/run.sh,900,))
