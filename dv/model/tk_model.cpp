@@ -178,8 +178,12 @@ SynthResult synthesize_order(const std::vector<std::vector<uint8_t>>& seqs,
   std::vector<int> position(l, -1);
   std::vector<int> excess(l, -1);
   SynthResult result;
+  int widest = -1;
 
   for (int tau = 0; tau < longest; tau++) {
+    // Uniqueness, largest T - L_T at the start of each time
+    widest = std::max(widest, tau - L);
+
     for (int r : row_order) {
       const std::vector<uint8_t>& s = seqs[r];
       const int n = tau - (longest - static_cast<int>(s.size()));
@@ -228,6 +232,7 @@ SynthResult synthesize_order(const std::vector<std::vector<uint8_t>>& seqs,
   lambda.resize(L + 1);
   result.lambda = lambda;
   result.L = L;
+  result.ambiguous = widest >= longest - L;
   return result;
 }
 
@@ -322,6 +327,39 @@ int shortest_lfsr_exhaustive(const std::vector<std::vector<uint8_t>>& seqs,
   }
 }
 
+int stacked_rank(const std::vector<std::vector<uint8_t>>& seqs, int L) {
+  if (L <= 0) return 0;
+  std::vector<std::vector<uint8_t>> m;
+  for (const auto& s : seqs) {
+    for (int n = L; n < static_cast<int>(s.size()); n++) {
+      std::vector<uint8_t> eq(L);
+      for (int j = 1; j <= L; j++) eq[j - 1] = s[n - j];
+      m.push_back(eq);
+    }
+  }
+  const int rows = static_cast<int>(m.size());
+  int rank = 0;
+  for (int col = 0; col < L && rank < rows; col++) {
+    int pick = -1;
+    for (int i = rank; i < rows; i++) {
+      if (m[i][col]) {
+        pick = i;
+        break;
+      }
+    }
+    if (pick < 0) continue;
+    std::swap(m[rank], m[pick]);
+    const uint8_t inv = gf_inv(m[rank][col]);
+    for (int i = rank + 1; i < rows; i++) {
+      if (m[i][col] == 0) continue;
+      const uint8_t f = gf_mul(m[i][col], inv);
+      for (int k = col; k < L; k++) m[i][k] ^= gf_mul(f, m[rank][k]);
+    }
+    rank++;
+  }
+  return rank;
+}
+
 // =============================================================================
 // Code arithmetic
 // =============================================================================
@@ -396,10 +434,89 @@ std::vector<uint8_t> encode(const std::vector<uint8_t>& info, int N, int K) {
 }
 
 // =============================================================================
+// Erasures
+// =============================================================================
+std::vector<uint8_t> poly_mul(const std::vector<uint8_t>& a, const std::vector<uint8_t>& b) {
+  if (a.empty() || b.empty()) return {};
+  std::vector<uint8_t> out(a.size() + b.size() - 1, 0);
+  for (size_t i = 0; i < a.size(); i++) {
+    if (!a[i]) continue;
+    for (size_t j = 0; j < b.size(); j++) out[i + j] ^= gf_mul(a[i], b[j]);
+  }
+  return out;
+}
+
+std::vector<uint8_t> column_locator(const std::vector<int>& cols) {
+  std::vector<uint8_t> psi(1, 1);
+  for (int c : cols) psi = poly_mul(psi, {1, gf_alpha_pow(c)});
+  return psi;
+}
+
+std::vector<uint8_t> modified_syndromes(const std::vector<uint8_t>& syn,
+                                        const std::vector<int>& erased) {
+  const int len = static_cast<int>(syn.size());
+  const int e = static_cast<int>(erased.size());
+  if (e >= len) return {};
+  const std::vector<uint8_t> product = poly_mul(syn, column_locator(erased));
+  return std::vector<uint8_t>(product.begin() + e, product.begin() + len);
+}
+
+Erasures capture_erasures(const Profile& prof, const Rows& flags, bool erasure_build) {
+  Erasures out;
+  out.cols.assign(prof.rows, {});
+  if (!erasure_build || !prof.erasure_en) return out;
+  for (int r = 0; r < prof.rows; r++) {
+    for (int c = prof.length - 1; c >= 0; c--) {
+      if (flags.at(r).at(c)) out.cols[r].push_back(c);
+    }
+    const int parity = prof.length - prof.dim[r];
+    const int taken = static_cast<int>(out.cols[r].size());
+    out.count += std::min(taken, parity);
+    if (taken > parity) out.overflow = true;
+  }
+  return out;
+}
+
+std::vector<uint8_t> errata_locator(const std::vector<uint8_t>& lambda,
+                                    const std::vector<int>& located,
+                                    const std::vector<int>& erased) {
+  std::vector<int> extra;
+  for (int c : erased) {
+    if (std::find(located.begin(), located.end(), c) == located.end()) extra.push_back(c);
+  }
+  return poly_mul(lambda, column_locator(extra));
+}
+
+namespace {
+
+int degree(const std::vector<uint8_t>& p) {
+  for (int i = static_cast<int>(p.size()) - 1; i >= 0; i--) {
+    if (p[i]) return i;
+  }
+  return -1;
+}
+
+bool contains(const std::vector<int>& v, int x) { return std::find(v.begin(), v.end(), x) != v.end(); }
+
+}  // namespace
+
+bool errata_consistent(const std::vector<uint8_t>& syn, const std::vector<uint8_t>& gamma) {
+  const std::vector<uint8_t> product = poly_mul(syn, gamma);
+  for (int i = std::max(0, degree(gamma)); i < static_cast<int>(syn.size()); i++) {
+    if (i < static_cast<int>(product.size()) && product[i]) return false;
+  }
+  return true;
+}
+
+// =============================================================================
 // Validity
 // =============================================================================
-int check_locator(const Profile& prof, const SynthResult& synth, std::vector<int>* located) {
+int check_locator(const Profile& prof, const SynthResult& synth, std::vector<int>* located,
+                  const std::vector<std::vector<int>>* erased) {
   if (located) located->clear();
+  auto erased_count = [&](int r) {
+    return erased && r < static_cast<int>(erased->size()) ? static_cast<int>((*erased)[r].size()) : 0;
+  };
   if (synth.capacity) return kCauseCapacity;
 
   const int L = synth.L;
@@ -407,9 +524,11 @@ int check_locator(const Profile& prof, const SynthResult& synth, std::vector<int
 
   int equations = 0;
   for (int r = 0; r < prof.rows; r++) {
-    equations += std::max(0, prof.length - prof.dim[r] - L);
+    equations += std::max(0, prof.length - prof.dim[r] - erased_count(r) - L);
   }
   if (equations < L) return kCauseEquation;
+
+  if (synth.ambiguous) return kCauseAmbiguous;
 
   if (static_cast<int>(synth.lambda.size()) <= L || synth.lambda[L] == 0) return kCauseDegree;
 
@@ -425,39 +544,72 @@ int check_locator(const Profile& prof, const SynthResult& synth, std::vector<int
   if (located) *located = roots;
 
   for (int r = 0; r < prof.rows; r++) {
-    if (L > prof.length - prof.dim[r]) return kCauseErrata;
+    int errata = erased_count(r);
+    for (int c : roots) {
+      if (!erased || !contains((*erased)[r], c)) errata++;
+    }
+    if (errata > prof.length - prof.dim[r]) return kCauseErrata;
   }
   return kCauseNone;
 }
 
 Decision decide(const Profile& prof, const std::vector<std::vector<uint8_t>>& syn) {
+  Erasures none;
+  none.cols.assign(prof.rows, {});
+  return decide(prof, syn, none);
+}
+
+Decision decide(const Profile& prof, const std::vector<std::vector<uint8_t>>& syn,
+                const Erasures& erasures) {
   Decision out;
+  out.synth.lambda.assign(1, 1);
+  out.erasures = erasures.count;
+  if (erasures.overflow) {
+    out.outcome = kOutFailed;
+    out.cause = kCauseOverflow;
+    return out;
+  }
+
   bool fast = true;
   for (int r = 0; r < prof.rows; r++) {
     for (uint8_t s : syn[r]) fast = fast && s == 0;
   }
-  if (fast) {
-    out.synth.lambda.assign(1, 1);
-    return out;
+  if (fast) return out;
+
+  // Synthesis on the modified syndromes
+  out.erased.assign(prof.rows, {});
+  out.seqs.assign(prof.rows, {});
+  for (int r = 0; r < prof.rows; r++) {
+    if (r < static_cast<int>(erasures.cols.size())) out.erased[r] = erasures.cols[r];
+    out.seqs[r] = modified_syndromes(syn[r], out.erased[r]);
   }
-
-  std::vector<std::vector<uint8_t>> seqs(syn.begin(), syn.begin() + prof.rows);
-  out.synth = synthesize(seqs);
+  out.synth = synthesize(out.seqs);
   out.t = out.synth.L;
-  out.cause = check_locator(prof, out.synth, &out.located);
+  out.cause = check_locator(prof, out.synth, &out.located, &out.erased);
 
+  // Consistency, errata values and the zero check
   if (out.cause == kCauseNone) {
-    out.values.assign(prof.rows, {});
-    for (int r = 0; r < prof.rows; r++) {
-      out.values[r] = error_values(syn[r], prof.dim[r], out.synth.lambda, out.located);
+    out.values.assign(prof.rows, std::vector<uint8_t>(out.located.size(), 0));
+    out.erasure_values.assign(prof.rows, {});
+    std::vector<std::vector<uint8_t>> gammas(prof.rows);
+    for (int r = 0; r < prof.rows && out.cause == kCauseNone; r++) {
+      gammas[r] = errata_locator(out.synth.lambda, out.located, out.erased[r]);
+      if (!errata_consistent(syn[r], gammas[r])) out.cause = kCauseConsistent;
     }
-    for (size_t i = 0; i < out.located.size(); i++) {
+    for (int r = 0; r < prof.rows && out.cause == kCauseNone; r++) {
+      const std::vector<uint8_t> fixes =
+          error_values(syn[r], prof.dim[r], gammas[r], out.located);
+      for (size_t i = 0; i < out.located.size(); i++) {
+        if (!contains(out.erased[r], out.located[i])) out.values[r][i] = fixes[i];
+      }
+      out.erasure_values[r] = error_values(syn[r], prof.dim[r], gammas[r], out.erased[r]);
+      for (uint8_t v : out.values[r]) out.corrected += v != 0;
+      for (uint8_t v : out.erasure_values[r]) out.corrected += v != 0;
+    }
+    for (size_t i = 0; i < out.located.size() && out.cause == kCauseNone; i++) {
       bool all_zero = true;
       for (int r = 0; r < prof.rows; r++) {
-        if (out.values[r][i]) {
-          all_zero = false;
-          out.corrected++;
-        }
+        if (!contains(out.erased[r], out.located[i]) && out.values[r][i]) all_zero = false;
       }
       if (all_zero) out.cause = kCauseZero;
     }
@@ -473,9 +625,58 @@ Decision decide(const Profile& prof, const std::vector<std::vector<uint8_t>>& sy
 }
 
 // =============================================================================
+// Encoder
+// =============================================================================
+std::vector<uint8_t> generator(int N, int K) {
+  std::vector<uint8_t> gen(1, 1);
+  for (int j = K; j < N; j++) gen = poly_mul(gen, {gf_alpha_pow(j), 1});
+  return gen;
+}
+
+int gen_table_address(int profile, int row, int half) {
+  return ((profile & 0xf) << 4) | ((row & 0x7) << 1) | (half & 1);
+}
+
+std::array<uint8_t, 16> gen_table_word(const Profile& prof, int row, int half) {
+  std::array<uint8_t, 16> word{};
+  const int parity = prof.length - prof.dim[row];
+  const std::vector<uint8_t> gen = generator(prof.length, prof.dim[row]);
+  for (int k = 0; k < 16; k++) {
+    const int i = 16 * half + k;
+    if (i < parity) word[k] = gen[i];
+  }
+  return word;
+}
+
+Rows encode_rows(const Profile& prof, const std::vector<uint8_t>& info) {
+  Rows info_rows(prof.rows);
+  size_t next = 0;
+  for (int c = prof.length - 1; c >= 0; c--) {
+    for (int r = 0; r < prof.rows; r++) {
+      if (c < prof.length - prof.dim[r]) continue;
+      info_rows[r].push_back(next < info.size() ? info[next] : 0);
+      next++;
+    }
+  }
+  Rows rows(prof.rows);
+  for (int r = 0; r < prof.rows; r++) rows[r] = encode(info_rows[r], prof.length, prof.dim[r]);
+  return rows;
+}
+
+std::vector<uint8_t> info_stream(const Profile& prof, const Rows& rows) {
+  std::vector<uint8_t> info;
+  for (int c = prof.length - 1; c >= 0; c--) {
+    for (int r = 0; r < prof.rows; r++) {
+      if (c >= prof.length - prof.dim[r]) info.push_back(rows[r][c]);
+    }
+  }
+  return info;
+}
+
+// =============================================================================
 // Decoder model
 // =============================================================================
-Model::Model(unsigned field_poly) {
+Model::Model(unsigned field_poly, Build build) : build_(build) {
   gf_init(field_poly);
   reset();
 }
@@ -484,6 +685,8 @@ void Model::reset() {
   profiles_.fill(Profile{});
   valid_.fill(false);
   seq_ = 0;
+  enc_frames_ = 0;
+  enc_len_err_ = 0;
 }
 
 int Model::commit(int id, const Profile& p) {
@@ -491,6 +694,7 @@ int Model::commit(int id, const Profile& p) {
   const int reason = validate(p);
   if (reason == 0) {
     profiles_[id] = p;
+    if (!build_.erasure) profiles_[id].erasure_en = 0;
     valid_[id] = true;
   }
   return reason;
@@ -534,23 +738,43 @@ FrameOut Model::frame(const std::vector<InBeat>& beats) {
   std::vector<std::vector<uint8_t>> rows;
   std::vector<std::vector<uint8_t>> flags;
   from_beats(beats, prof.rows, prof.length, &rows, &flags);
+  if (!build_.erasure) {
+    for (auto& row : flags) std::fill(row.begin(), row.end(), 0);
+  }
   std::vector<std::vector<uint8_t>> syn(prof.rows);
   for (int r = 0; r < prof.rows; r++) syn[r] = syndromes(rows[r], prof.dim[r]);
-  Decision dec = decide(prof, syn);
+  const Erasures erasures = capture_erasures(prof, flags, build_.erasure);
+  Decision dec = decide(prof, syn, erasures);
 
   st.outcome = dec.outcome;
   st.cause = dec.cause;
   st.t = dec.t;
   st.corrected = dec.corrected;
+  st.erasures = dec.erasures;
   out.status = pack_status(st);
   out.lambda = dec.synth.lambda;
   out.L = dec.synth.L;
   out.capacity = dec.synth.capacity;
+  out.ambiguous = dec.synth.ambiguous;
   out.located = dec.located;
+  out.seqs = dec.seqs;
+  out.erased = dec.erased;
+  out.erasure_values = dec.erasure_values;
 
+  // Fixes, then erasure values by the order of each row's flags
   if (dec.outcome == kOutCorrected) {
     for (int r = 0; r < prof.rows; r++) {
       for (size_t i = 0; i < dec.located.size(); i++) rows[r][dec.located[i]] ^= dec.values[r][i];
+    }
+    std::vector<int> seen(prof.rows, 0);
+    for (int c = prof.length - 1; c >= 0; c--) {
+      for (int r = 0; r < prof.rows; r++) {
+        if (!prof.erasure_en || !flags[r][c]) continue;
+        const int k = seen[r]++;
+        if (k < static_cast<int>(dec.erasure_values[r].size())) {
+          rows[r][c] ^= dec.erasure_values[r][k];
+        }
+      }
     }
   }
   const bool failed = dec.outcome == kOutFailed;
@@ -575,6 +799,47 @@ FrameOut Model::frame(const std::vector<InBeat>& beats) {
   }
   for (OutBeat& beat : out.beats) beat.mark = failed && prof.policy == kPolicyMarked;
   if (!out.beats.empty()) out.beats.back().last = true;
+  return out;
+}
+
+EncOut Model::encode_frame(const std::vector<InBeat>& beats) {
+  EncOut out;
+  if (!build_.encoder || beats.empty()) return out;
+
+  int count = static_cast<int>(beats.size());
+  for (int i = 0; i < static_cast<int>(beats.size()); i++) {
+    if (beats[i].last) {
+      count = i + 1;
+      break;
+    }
+  }
+
+  // Length and profile checks
+  const int id = beats[0].profile & 0xf;
+  if (!committed(id)) {
+    out.profile_error = true;
+    out.length_error = true;
+    enc_len_err_++;
+    return out;
+  }
+  const Profile& prof = profiles_[id];
+  int info_count = 0;
+  for (int r = 0; r < prof.rows; r++) info_count += prof.dim[r];
+  const int expected = (info_count + kLanes - 1) / kLanes;
+  out.short_frame = count < expected;
+  out.long_frame = count > expected;
+  out.length_error = out.short_frame || out.long_frame;
+  if (out.length_error) enc_len_err_++;
+
+  // Missing beats are zero information
+  std::vector<uint8_t> info(info_count, 0);
+  for (int i = 0; i < info_count; i++) {
+    const int beat = i / kLanes;
+    if (beat < count) info[i] = beats[beat].data[i % kLanes];
+  }
+  out.beats = to_beats(encode_rows(prof, info), id);
+  out.output = true;
+  enc_frames_++;
   return out;
 }
 

@@ -31,16 +31,18 @@ enum Outcome {
 };
 
 enum Cause {
-  kCauseNone     = 0,
-  kCauseCapacity = 1,
-  kCauseRadius   = 2,
-  kCauseEquation = 3,
-  kCauseDegree   = 4,
-  kCauseBeyond   = 5,
-  kCauseRoots    = 6,
-  kCauseErrata   = 7,
-  kCauseZero     = 8,
-  kCauseOverflow = 9
+  kCauseNone       = 0,
+  kCauseCapacity   = 1,
+  kCauseRadius     = 2,
+  kCauseEquation   = 3,
+  kCauseDegree     = 4,
+  kCauseBeyond     = 5,
+  kCauseRoots      = 6,
+  kCauseErrata     = 7,
+  kCauseZero       = 8,
+  kCauseOverflow   = 9,
+  kCauseAmbiguous  = 10,
+  kCauseConsistent = 11
 };
 
 enum Policy {
@@ -107,13 +109,19 @@ struct OutBeat {
   bool last = false;
 };
 
+// Decoder result. seqs, erased and erasure_values are those of the
+// decision (empty for frames that are not decoded).
 struct FrameOut {
   uint64_t status = 0;
   std::vector<OutBeat> beats;
   std::vector<uint8_t> lambda;
   int L = 0;
   bool capacity = false;
+  bool ambiguous = false;
   std::vector<int> located;
+  std::vector<std::vector<uint8_t>> seqs;
+  std::vector<std::vector<int>> erased;
+  std::vector<std::vector<uint8_t>> erasure_values;
 };
 
 // rows[r][c] is coefficient c of row r, flags alike (optional)
@@ -129,10 +137,15 @@ void from_beats(const std::vector<InBeat>& beats, int rows, int length,
 // -----------------------------------------------------------------------------
 // Algorithms
 // -----------------------------------------------------------------------------
+using Rows = std::vector<std::vector<uint8_t>>;
+
+// ambiguous: some other pair of length L generates every sequence, by the
+// rule T - L_T < M - L of the architecture specification (not set on capacity)
 struct SynthResult {
   std::vector<uint8_t> lambda;
   int L = 0;
   bool capacity = false;
+  bool ambiguous = false;
 };
 
 // Rows in order within a time step, sequences right-aligned
@@ -144,53 +157,157 @@ SynthResult synthesize_order(const std::vector<std::vector<uint8_t>>& seqs,
 int shortest_lfsr_exhaustive(const std::vector<std::vector<uint8_t>>& seqs,
                              std::vector<uint8_t>* lambda);
 
+// Rank of the stacked equations sum_{j=1..L} Lambda_j s_r[n-j] = s_r[n],
+// L <= n < len_r, in the L unknowns. A solution of length L is unique
+// exactly when the rank is L.
+int stacked_rank(const std::vector<std::vector<uint8_t>>& seqs, int L);
+
 // Lambda_0 = 1, deg Lambda <= L and every equation L <= n < len_r holds
 bool generates(const std::vector<uint8_t>& lambda, int L,
                const std::vector<std::vector<uint8_t>>& seqs);
 
 std::vector<uint8_t> syndromes(const std::vector<uint8_t>& row, int K);
 
+// Forney values X^(1-K) Omega(X^-1) / locator'(X^-1), Omega = syn * locator
+// mod x^len(syn). Takes Lambda or an errata locator Gamma_r.
 std::vector<uint8_t> error_values(const std::vector<uint8_t>& syn, int K,
                                   const std::vector<uint8_t>& lambda,
                                   const std::vector<int>& cols);
 
+// Row of N symbols, info[i] in column N-1-i, parity in columns 0 to N-K-1
 std::vector<uint8_t> encode(const std::vector<uint8_t>& info, int N, int K);
 
-// Checks capacity to errata on a locator, located columns in descending order.
-// Returns the first failing cause or kCauseNone.
-int check_locator(const Profile& prof, const SynthResult& synth,
-                  std::vector<int>* located);
+// -----------------------------------------------------------------------------
+// Erasures
+// -----------------------------------------------------------------------------
+// Product of (1 - alpha^c x) over the columns
+std::vector<uint8_t> column_locator(const std::vector<int>& cols);
 
-// Full decision on the syndromes of a frame (rows below prof.rows)
+// Polynomial product, coefficient i at index i
+std::vector<uint8_t> poly_mul(const std::vector<uint8_t>& a, const std::vector<uint8_t>& b);
+
+// Modified syndromes T_n = (S * Psi)_(n+e), n = 0 .. len(syn)-e-1, where
+// Psi = column_locator(erased) and e = erased.size(). For no erasures T = S.
+std::vector<uint8_t> modified_syndromes(const std::vector<uint8_t>& syn,
+                                        const std::vector<int>& erased);
+
+// Flags of the frame's rows as the decoder takes them. cols[r] lists the
+// flagged columns of row r in arrival order (descending), all of them even
+// past N-K_r. count is the ERASURES field (each row at most N-K_r), and
+// overflow is set when a row has more flags than N-K_r. A profile with
+// erasure_en 0 or a build without erasures takes no flags.
+struct Erasures {
+  std::vector<std::vector<int>> cols;
+  int count = 0;
+  bool overflow = false;
+};
+
+Erasures capture_erasures(const Profile& prof, const Rows& flags, bool erasure_build = true);
+
+// Errata locator Gamma_r = Lambda * product of (1 - alpha^c x) over the
+// erased columns of the row that are not located
+std::vector<uint8_t> errata_locator(const std::vector<uint8_t>& lambda,
+                                    const std::vector<int>& located,
+                                    const std::vector<int>& erased);
+
+// Coefficients deg Gamma .. len(syn)-1 of S * Gamma are zero
+bool errata_consistent(const std::vector<uint8_t>& syn, const std::vector<uint8_t>& gamma);
+
+// -----------------------------------------------------------------------------
+// Validity and decision
+// -----------------------------------------------------------------------------
+// Checks of the root search, capacity to errata (causes 1, 2, 3, 10, 4, 5, 6,
+// 7), on a locator with located columns in descending order. erased[r] holds
+// the erased columns of row r; null means no erasures. Returns the first
+// failing cause or kCauseNone. located is filled from the roots check on.
+int check_locator(const Profile& prof, const SynthResult& synth, std::vector<int>* located,
+                  const std::vector<std::vector<int>>* erased = nullptr);
+
+// Full decision on the raw syndromes of a frame (rows below prof.rows)
 struct Decision {
   int outcome = kOutClean;
   int cause = kCauseNone;
   int t = 0;
   int corrected = 0;
+  int erasures = 0;
   SynthResult synth;
+  Rows seqs;                                 // sequences of the synthesis (CTX_MOD)
   std::vector<int> located;
-  std::vector<std::vector<uint8_t>> values;  // [row][located index]
+  Rows values;                               // [row][located index], 0 where erased
+  std::vector<std::vector<int>> erased;      // [row] erased columns, arrival order
+  Rows erasure_values;                       // [row][erased index]
 };
 
 Decision decide(const Profile& prof, const std::vector<std::vector<uint8_t>>& syn);
 
+// With erasures: overflow fails with cause overflow before the fast path
+Decision decide(const Profile& prof, const std::vector<std::vector<uint8_t>>& syn,
+                const Erasures& erasures);
+
+// -----------------------------------------------------------------------------
+// Encoder
+// -----------------------------------------------------------------------------
+// Generator, product of (x - alpha^j) for j = K .. N-1, coefficient i at
+// index i, monic of degree N-K
+std::vector<uint8_t> generator(int N, int K);
+
+// Generator table: address {profile, row, half}, coefficient i of the
+// generator of row r in half i/16, bits 8*(i mod 16). The monic coefficient
+// N-K is not stored, and coefficients from N-K to 31 are 0.
+int gen_table_address(int profile, int row, int half);
+std::array<uint8_t, 16> gen_table_word(const Profile& prof, int row, int half);
+
+// Rows of a frame from its information symbols in decoder egress order
+Rows encode_rows(const Profile& prof, const std::vector<uint8_t>& info_stream);
+
+// Information symbols of a frame in decoder egress order
+std::vector<uint8_t> info_stream(const Profile& prof, const Rows& rows);
+
+// One encoder frame. beats holds the ingress beats up to and including
+// the one with last (beats after it are ignored). length_error is set for a
+// short or long frame and for an uncommitted profile, the frames counted in
+// ENC_LEN_ERR. output is set for the frames counted in ENC_FRAMES.
+struct EncOut {
+  std::vector<InBeat> beats;  // decoder ingress format, flags 0
+  bool output = false;
+  bool short_frame = false;
+  bool long_frame = false;
+  bool profile_error = false;
+  bool length_error = false;
+};
+
 // -----------------------------------------------------------------------------
 // Decoder model
 // -----------------------------------------------------------------------------
+// Build options of tk_irs_top. Without erasures the ingress flags are
+// ignored, ERASURES and ERASE are 0, and a commit stores erasure_en 0.
+// Without the encoder, encode_frame gives no output and counts nothing.
+struct Build {
+  bool erasure = true;
+  bool encoder = true;
+};
+
 class Model {
  public:
-  explicit Model(unsigned field_poly = 0x11d);
+  explicit Model(unsigned field_poly = 0x11d, Build build = Build{});
   void reset();
   int commit(int id, const Profile&);
   bool committed(int id) const;
   const Profile& profile(int id) const;
+  const Build& build() const { return build_; }
   FrameOut frame(const std::vector<InBeat>& beats);
+  EncOut encode_frame(const std::vector<InBeat>& beats);
   int next_seq() const { return seq_; }
+  uint32_t enc_frames() const { return enc_frames_; }
+  uint32_t enc_len_err() const { return enc_len_err_; }
 
  private:
+  Build build_;
   std::array<Profile, kProfiles> profiles_{};
   std::array<bool, kProfiles> valid_{};
   int seq_ = 0;
+  uint32_t enc_frames_ = 0;
+  uint32_t enc_len_err_ = 0;
 };
 
 }  // namespace tkm

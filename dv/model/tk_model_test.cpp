@@ -77,6 +77,8 @@ void test_field() {
         "gf_alpha_pow");
 }
 
+std::string hex_seqs(const Rows& seqs);
+
 // =============================================================================
 // Synthesis against the exhaustive solver
 // =============================================================================
@@ -93,6 +95,9 @@ void check_synthesis(const Rows& seqs, const std::string& label) {
   if (res.L != exact) {
     fail(label + ": L " + std::to_string(res.L) + " exhaustive " + std::to_string(exact));
   }
+  if (res.ambiguous != (tkm::stacked_rank(seqs, res.L) < res.L)) {
+    fail(label + ": uniqueness rule disagrees with the rank, sequences " + hex_seqs(seqs));
+  }
 
   // Every row order within a time step for up to 5 rows, a sample above
   std::vector<int> order(seqs.size());
@@ -102,6 +107,7 @@ void check_synthesis(const Rows& seqs, const std::string& label) {
       tkm::SynthResult other = tkm::synthesize_order(seqs, order);
       CHECK(other.L == exact && tkm::generates(other.lambda, other.L, seqs),
             label + ": row order changes the result");
+      CHECK(other.ambiguous == res.ambiguous, label + ": row order changes the ambiguous flag");
     }
   } else {
     for (int k = 0; k < 6; k++) {
@@ -180,6 +186,142 @@ void test_synthesis() {
   long_seq[0][39] = 1;
   tkm::SynthResult cap = tkm::synthesize(long_seq);
   CHECK(cap.capacity && cap.L == tkm::kCapacityLen, "capacity flag");
+}
+
+// =============================================================================
+// Uniqueness rule against the rank of the stacked equations
+// =============================================================================
+int g_unique_cases = 0;
+int g_ambiguous_cases = 0;
+
+std::string hex_seqs(const Rows& seqs) {
+  std::string s;
+  char buf[4];
+  for (size_t r = 0; r < seqs.size(); r++) {
+    s += r ? " | " : "";
+    for (uint8_t v : seqs[r]) {
+      std::snprintf(buf, sizeof buf, "%02x", v);
+      s += buf;
+    }
+  }
+  return s;
+}
+
+// Disagreements are reported with the sequences, never resolved here
+void check_uniqueness(const Rows& seqs, const std::string& label, int expect = -1) {
+  tkm::SynthResult res = tkm::synthesize(seqs);
+  if (res.capacity) return;
+  const int rank = tkm::stacked_rank(seqs, res.L);
+  const bool unique = rank == res.L;
+  res.ambiguous ? g_ambiguous_cases++ : g_unique_cases++;
+  if (res.ambiguous == unique) {
+    fail(label + ": uniqueness counterexample, rule says " +
+         (res.ambiguous ? "ambiguous" : "unique") + ", L " + std::to_string(res.L) + ", rank " +
+         std::to_string(rank) + ", sequences " + hex_seqs(seqs));
+  }
+  if (expect >= 0 && res.ambiguous != (expect == 1)) {
+    fail(label + ": ambiguous " + std::to_string(res.ambiguous) + " want " + std::to_string(expect));
+  }
+  if (!tkm::generates(res.lambda, res.L, seqs)) fail(label + ": lambda does not generate");
+
+  // A unique pair always passes the equation count
+  int equations = 0;
+  for (const auto& q : seqs) equations += std::max(0, static_cast<int>(q.size()) - res.L);
+  if (unique && equations < res.L) fail(label + ": unique pair with too few equations");
+}
+
+Rows random_lengths(int l, int max_len) {
+  Rows seqs(l);
+  for (auto& q : seqs) q.resize(uniform(0, max_len));
+  return seqs;
+}
+
+void test_uniqueness() {
+  const int total = 100000;
+  for (int iter = 0; iter < total; iter++) {
+    const int kind = iter % 8;
+    const int l = uniform(1, 8);
+    Rows seqs;
+    if (kind == 0) {
+      // Random symbols
+      seqs = random_lengths(l, 32);
+      for (auto& q : seqs) {
+        for (auto& v : q) v = any_symbol();
+      }
+    } else if (kind == 1) {
+      // Small lengths
+      seqs = random_lengths(l, 4);
+      for (auto& q : seqs) {
+        for (auto& v : q) v = uniform(0, 2) ? any_symbol() : 0;
+      }
+    } else if (kind == 2 || kind == 3) {
+      // Proportional rows, whole or truncated, among other rows
+      std::vector<uint8_t> base(uniform(1, 32));
+      const int t = uniform(1, 16);
+      std::vector<int> cols = distinct_columns(t, 0, 254);
+      std::vector<uint8_t> vals(t);
+      for (auto& v : vals) v = nonzero_symbol();
+      const int K = uniform(1, 200);
+      base = error_syndromes(cols, vals, K, static_cast<int>(base.size()));
+      seqs.resize(l);
+      for (auto& q : seqs) {
+        const uint8_t f = nonzero_symbol();
+        const int len = kind == 2 ? static_cast<int>(base.size())
+                                  : uniform(0, static_cast<int>(base.size()));
+        if (uniform(0, 4) == 0) {
+          q.resize(uniform(0, 32));
+          for (auto& v : q) v = any_symbol();
+          continue;
+        }
+        for (int i = 0; i < len; i++) q.push_back(tkm::gf_mul(f, base[i]));
+      }
+    } else if (kind == 4 || kind == 5) {
+      // Error syndromes, shared columns, rows shorter than L
+      const int t = uniform(1, 20);
+      std::vector<int> cols = distinct_columns(t, 0, 254);
+      const int K = uniform(1, 200);
+      seqs.resize(l);
+      for (auto& q : seqs) {
+        std::vector<uint8_t> vals(t);
+        const int mode = uniform(0, 3);
+        for (auto& v : vals) v = mode == 0 ? 0 : (mode == 1 && uniform(0, 1)) ? 0 : nonzero_symbol();
+        const int len = kind == 4 ? uniform(0, 32) : uniform(0, std::min(32, t + 2));
+        q = error_syndromes(cols, vals, K, len);
+      }
+    } else if (kind == 6) {
+      // Two symbols only
+      seqs = random_lengths(l, 12);
+      const uint8_t a = nonzero_symbol();
+      for (auto& q : seqs) {
+        for (auto& v : q) v = uniform(0, 1) ? a : 0;
+      }
+    } else {
+      // Geometric rows with few ratios
+      seqs = random_lengths(l, 32);
+      const uint8_t x0 = nonzero_symbol();
+      const uint8_t x1 = nonzero_symbol();
+      for (auto& q : seqs) {
+        uint8_t v = nonzero_symbol();
+        const uint8_t x = uniform(0, 1) ? x0 : x1;
+        for (auto& e : q) {
+          e = v;
+          v = tkm::gf_mul(v, x);
+        }
+      }
+    }
+    check_uniqueness(seqs, "uniqueness " + std::to_string(iter));
+  }
+
+  // Design review case: l = 2, N-K = 3, two columns, row 1 a multiple of row 0
+  for (int iter = 0; iter < 50; iter++) {
+    std::vector<int> cols = distinct_columns(2, 0, 254);
+    std::vector<uint8_t> vals = {nonzero_symbol(), nonzero_symbol()};
+    const uint8_t f = nonzero_symbol();
+    Rows seqs(2);
+    seqs[0] = error_syndromes(cols, vals, 252, 3);
+    seqs[1] = error_syndromes(cols, {tkm::gf_mul(f, vals[0]), tkm::gf_mul(f, vals[1])}, 252, 3);
+    check_uniqueness(seqs, "design review proportional " + std::to_string(iter), 1);
+  }
 }
 
 // =============================================================================
@@ -484,6 +626,396 @@ void test_frames() {
 }
 
 // =============================================================================
+// Erasures
+// =============================================================================
+struct ErasureRun {
+  tkm::FrameOut out;
+  tkm::Status st;
+};
+
+ErasureRun run_flagged(tkm::Model& m, int id, const Rows& rx, const Rows& flags) {
+  ErasureRun run;
+  run.out = m.frame(tkm::to_beats(rx, id, &flags));
+  run.st = tkm::unpack_status(run.out.status);
+  return run;
+}
+
+int changed_symbols(const Rows& a, const Rows& b) {
+  int n = 0;
+  for (size_t r = 0; r < a.size(); r++) {
+    for (size_t c = 0; c < a[r].size(); c++) n += a[r][c] != b[r][c];
+  }
+  return n;
+}
+
+// Directed cases of the design review
+void test_erasure_directed() {
+  tkm::Model m;
+
+  // Consistency: row 0 erases c, e, f and has an unflagged error at d, row 1
+  // has one error at c. Lambda locates c alone and every check before
+  // consistency passes.
+  for (int iter = 0; iter < 40; iter++) {
+    tkm::Profile p = make_profile(2, 100, {96}, 2);
+    p.erasure_en = 1;
+    CHECK(m.commit(1, p) == 0, "consistency profile");
+    FrameCase fc = make_frame(p);
+    std::vector<int> cols = distinct_columns(4, 0, 99);
+    const int c = cols[0], d = cols[1], e = cols[2], f = cols[3];
+    Rows flags(2, std::vector<uint8_t>(100, 0));
+    flags[0][c] = flags[0][e] = flags[0][f] = 1;
+    fc.rx[0][c] ^= nonzero_symbol();
+    fc.rx[0][e] ^= any_symbol();
+    fc.rx[0][d] ^= nonzero_symbol();
+    fc.rx[1][c] ^= nonzero_symbol();
+    ErasureRun run = run_flagged(m, 1, fc.rx, flags);
+    CHECK(run.st.outcome == tkm::kOutFailed && run.st.cause == tkm::kCauseConsistent,
+          "consistency case: outcome " + std::to_string(run.st.outcome) + " cause " +
+              std::to_string(run.st.cause));
+    CHECK(run.st.t == 1 && run.out.located == std::vector<int>{c}, "consistency case: locator");
+    CHECK(run.st.erasures == 3, "consistency case: ERASURES");
+    // Every check before consistency passes on this locator
+    tkm::SynthResult synth = tkm::synthesize(run.out.seqs);
+    std::vector<int> located;
+    CHECK(tkm::check_locator(p, synth, &located, &run.out.erased) == tkm::kCauseNone,
+          "consistency case: earlier checks");
+  }
+
+  // Ambiguity: l = 2, N = 255, N-K = 3, two columns in both rows, row 1 a
+  // multiple of row 0
+  for (int iter = 0; iter < 40; iter++) {
+    tkm::Profile p = make_profile(2, 255, {252}, 2);
+    CHECK(m.commit(2, p) == 0, "ambiguous profile");
+    FrameCase fc = make_frame(p);
+    std::vector<int> cols = distinct_columns(2, 0, 254);
+    const uint8_t factor = nonzero_symbol();
+    for (int c : cols) {
+      const uint8_t v = nonzero_symbol();
+      fc.rx[0][c] ^= v;
+      fc.rx[1][c] ^= tkm::gf_mul(factor, v);
+    }
+    ErasureRun run = run_flagged(m, 2, fc.rx, Rows(2, std::vector<uint8_t>(255, 0)));
+    CHECK(run.st.outcome == tkm::kOutFailed && run.st.cause == tkm::kCauseAmbiguous &&
+              run.st.t == 2 && run.out.ambiguous,
+          "ambiguous case: outcome " + std::to_string(run.st.outcome) + " cause " +
+              std::to_string(run.st.cause));
+  }
+
+  // Row 0 flags and corrupts columns 0 to 19, row 1 has unflagged errors at 0 to 13
+  {
+    tkm::Profile p = make_profile(2, 255, {223}, 21);
+    p.erasure_en = 1;
+    CHECK(m.commit(3, p) == 0, "errata profile");
+    FrameCase fc = make_frame(p);
+    Rows flags(2, std::vector<uint8_t>(255, 0));
+    for (int c = 0; c < 20; c++) {
+      flags[0][c] = 1;
+      fc.rx[0][c] ^= nonzero_symbol();
+    }
+    for (int c = 0; c < 14; c++) fc.rx[1][c] ^= nonzero_symbol();
+    ErasureRun run = run_flagged(m, 3, fc.rx, flags);
+    CHECK(run.st.outcome == tkm::kOutCorrected && run.st.t == 14 && run.st.erasures == 20 &&
+              run.st.corrected == 34,
+          "errata case: outcome " + std::to_string(run.st.outcome) + " cause " +
+              std::to_string(run.st.cause));
+    CHECK(unpack_info(run.out, fc.info_stream.size()) == fc.info_stream, "errata case: data");
+  }
+
+  // Row 0 fully erased, row 1 with one error
+  {
+    tkm::Profile p = make_profile(2, 64, {48}, 8);
+    p.erasure_en = 1;
+    CHECK(m.commit(4, p) == 0, "erased row profile");
+    FrameCase fc = make_frame(p);
+    Rows flags(2, std::vector<uint8_t>(64, 0));
+    std::vector<int> cols = distinct_columns(16, 0, 63);
+    for (int c : cols) {
+      flags[0][c] = 1;
+      fc.rx[0][c] ^= any_symbol();
+    }
+    fc.rx[1][uniform(0, 63)] ^= nonzero_symbol();
+    ErasureRun run = run_flagged(m, 4, fc.rx, flags);
+    CHECK(run.st.outcome == tkm::kOutCorrected && run.st.t == 1 && run.st.erasures == 16,
+          "erased row case: outcome " + std::to_string(run.st.outcome) + " cause " +
+              std::to_string(run.st.cause));
+    CHECK(unpack_info(run.out, fc.info_stream.size()) == fc.info_stream, "erased row case: data");
+    CHECK(run.st.corrected == changed_symbols(fc.rx, fc.code), "erased row case: corrected");
+
+    // One more flag overflows row 0
+    int extra;
+    do {
+      extra = uniform(0, 63);
+    } while (flags[0][extra]);
+    flags[0][extra] = 1;
+    for (int policy = 0; policy < 3; policy++) {
+      p.policy = policy;
+      m.commit(4, p);
+      ErasureRun over = run_flagged(m, 4, fc.rx, flags);
+      CHECK(over.st.outcome == tkm::kOutFailed && over.st.cause == tkm::kCauseOverflow &&
+                over.st.t == 0 && over.st.erasures == 16 && over.st.corrected == 0,
+            "overflow: cause " + std::to_string(over.st.cause) + " ERASURES " +
+                std::to_string(over.st.erasures));
+      CHECK(over.out.beats.empty() == (policy == tkm::kPolicyDrop), "overflow: policy");
+      // ERASE carries the received flags of the information symbols
+      int k = 0;
+      bool flags_ok = true;
+      for (int c = 63; c >= 16; c--) {
+        for (int r = 0; r < 2; r++, k++) {
+          if (over.out.beats.empty()) continue;
+          const bool bit = (over.out.beats[k / 16].flags >> (k % 16)) & 1;
+          flags_ok = flags_ok && bit == (flags[r][c] != 0);
+        }
+      }
+      CHECK(flags_ok, "overflow: ERASE bits");
+    }
+  }
+}
+
+// Random frames within the guarantee: shared error columns E, per-row
+// erasures with 2|E| + e_r <= N-K_r and |E| <= cap
+void test_erasure_random() {
+  tkm::Model m;
+  tkm::Model plain(0x11d, tkm::Build{false, true});
+  int corrected = 0, ambiguous = 0;
+  for (int iter = 0; iter < 400; iter++) {
+    tkm::Profile p;
+    p.rows = uniform(1, 8);
+    p.length = uniform(32, 255);
+    p.erasure_en = 1;
+    p.policy = uniform(0, 2);
+    int sum = 0, max_dim = 0, min_parity = 32;
+    for (int r = 0; r < p.rows; r++) {
+      p.dim[r] = p.length - uniform(2, std::min(32, p.length - 1));
+      sum += p.length - p.dim[r];
+      max_dim = std::max(max_dim, p.dim[r]);
+      min_parity = std::min(min_parity, p.length - p.dim[r]);
+    }
+    p.cap = std::min(sum / (p.rows + 1), p.length - max_dim);
+    CHECK(m.commit(5, p) == 0 && plain.commit(5, p) == 0, "random erasure profile");
+    FrameCase fc = make_frame(p);
+    const bool collaborative = iter % 2 == 1 && p.rows > 1;
+
+    // Error columns, then erasures that leave enough for them
+    const int t = collaborative ? uniform(1, std::max(1, p.cap))
+                                : uniform(0, std::min(p.cap, min_parity / 2));
+    std::vector<int> cols = distinct_columns(t, 0, p.length - 1);
+    Rows flags(p.rows, std::vector<uint8_t>(p.length, 0));
+    int flagged = 0;
+    for (int r = 0; r < p.rows; r++) {
+      const int parity = p.length - p.dim[r];
+      const int room = collaborative ? parity - t : parity - 2 * t;
+      const int e = room > 0 ? uniform(0, room) : 0;
+      for (int c : distinct_columns(e, 0, p.length - 1)) {
+        flags[r][c] = 1;
+        fc.rx[r][c] ^= uniform(0, 3) ? any_symbol() : 0;
+      }
+      flagged += e;
+      const bool hit = collaborative || uniform(0, 2) != 0;
+      for (int c : cols) {
+        if (hit) fc.rx[r][c] ^= nonzero_symbol();
+      }
+    }
+    const std::string tag = std::string(collaborative ? "collaborative" : "single") +
+                            " erasure frame " + std::to_string(iter) + " (l " +
+                            std::to_string(p.rows) + ", N " + std::to_string(p.length) + ", t " +
+                            std::to_string(t) + ")";
+    ErasureRun run = run_flagged(m, 5, fc.rx, flags);
+    const bool any_change = changed_symbols(fc.rx, fc.code) != 0;
+    CHECK(run.st.erasures == flagged, tag + ": ERASURES");
+    if (collaborative && run.st.outcome == tkm::kOutFailed) {
+      // Only a stacked rank below L may stop these
+      tkm::SynthResult synth = tkm::synthesize(run.out.seqs);
+      CHECK(run.st.cause == tkm::kCauseAmbiguous || run.st.cause == tkm::kCauseEquation,
+            tag + ": cause " + std::to_string(run.st.cause));
+      CHECK(tkm::stacked_rank(run.out.seqs, synth.L) < synth.L, tag + ": failed with full rank");
+      ambiguous++;
+      continue;
+    }
+    CHECK(run.st.outcome == (any_change ? tkm::kOutCorrected : tkm::kOutClean),
+          tag + ": outcome " + std::to_string(run.st.outcome) + " cause " +
+              std::to_string(run.st.cause));
+    if (run.st.outcome == tkm::kOutCorrected || run.st.outcome == tkm::kOutClean) {
+      corrected++;
+      CHECK(unpack_info(run.out, fc.info_stream.size()) == fc.info_stream, tag + ": data");
+      CHECK(run.st.corrected == changed_symbols(fc.rx, fc.code), tag + ": CORRECTED");
+      for (const auto& b : run.out.beats) CHECK(b.flags == 0 && !b.mark, tag + ": ERASE on success");
+    }
+
+    // Profile without erasures, and a build without them, ignore the flags
+    tkm::Profile off = p;
+    off.erasure_en = 0;
+    m.commit(6, off);
+    ErasureRun ignored = run_flagged(m, 6, fc.rx, flags);
+    CHECK(ignored.st.erasures == 0, tag + ": ERASURES with erasure_en 0");
+    ErasureRun flagless = run_flagged(m, 6, fc.rx, Rows(p.rows, std::vector<uint8_t>(p.length, 0)));
+    CHECK(tkm::unpack_status(ignored.out.status).cause == flagless.st.cause &&
+              ignored.st.outcome == flagless.st.outcome,
+          tag + ": flags change a profile without erasures");
+    ErasureRun built = run_flagged(plain, 5, fc.rx, flags);
+    CHECK(built.st.erasures == 0 && built.st.outcome == flagless.st.outcome &&
+              built.st.cause == flagless.st.cause,
+          tag + ": flags change a build without erasures");
+    for (const auto& b : built.out.beats) CHECK(b.flags == 0, tag + ": ERASE without erasures");
+  }
+  std::printf("erasure frames: %d decoded, %d rank-deficient\n", corrected, ambiguous);
+  CHECK(corrected > 300, "erasure frames: too few decoded");
+}
+
+// =============================================================================
+// Encoder
+// =============================================================================
+tkm::Profile random_encoder_profile() {
+  for (;;) {
+    tkm::Profile p;
+    p.rows = uniform(1, 8);
+    p.length = uniform(32, 255);
+    int sum = 0, max_dim = 0;
+    for (int r = 0; r < p.rows; r++) {
+      p.dim[r] = p.length - uniform(1, std::min(32, p.length - 1));
+      sum += p.length - p.dim[r];
+      max_dim = std::max(max_dim, p.dim[r]);
+    }
+    p.cap = std::min(sum / (p.rows + 1), p.length - max_dim);
+    if (tkm::validate(p) == 0) return p;
+  }
+}
+
+std::vector<tkm::InBeat> info_beats(const std::vector<uint8_t>& info, int id) {
+  std::vector<tkm::InBeat> beats((info.size() + 15) / 16);
+  for (size_t i = 0; i < info.size(); i++) beats[i / 16].data[i % 16] = info[i];
+  for (auto& b : beats) b.profile = static_cast<uint8_t>(id);
+  if (!beats.empty()) beats.back().last = true;
+  return beats;
+}
+
+void test_encoder() {
+  tkm::Model m;
+
+  // Generator and its table words
+  for (int iter = 0; iter < 100; iter++) {
+    tkm::Profile p = random_encoder_profile();
+    for (int r = 0; r < p.rows; r++) {
+      const int parity = p.length - p.dim[r];
+      std::vector<uint8_t> g = tkm::generator(p.length, p.dim[r]);
+      CHECK(static_cast<int>(g.size()) == parity + 1 && g[parity] == 1, "generator degree");
+      for (int j = p.dim[r]; j < p.length; j++) {
+        CHECK(tkm::poly_eval(g, tkm::gf_alpha_pow(j)) == 0, "generator root");
+      }
+      CHECK(tkm::poly_eval(g, tkm::gf_alpha_pow(p.dim[r] - 1)) != 0, "generator extra root");
+      for (int half = 0; half < 2; half++) {
+        const auto word = tkm::gen_table_word(p, r, half);
+        for (int k = 0; k < 16; k++) {
+          const int i = 16 * half + k;
+          CHECK(word[k] == (i < parity ? g[i] : 0), "generator table word");
+        }
+      }
+    }
+  }
+  CHECK(tkm::gen_table_address(5, 3, 1) == 0x57 && tkm::gen_table_address(15, 7, 0) == 0xfe,
+        "generator table address");
+  // RS(255,223) generator, alpha^223 .. alpha^254: check the constant term
+  // against the product of the roots
+  {
+    uint8_t product = 1;
+    for (int j = 223; j < 255; j++) product = tkm::gf_mul(product, tkm::gf_alpha_pow(j));
+    CHECK(tkm::generator(255, 223)[0] == product, "generator constant term");
+  }
+
+  // Frames: encode, add errors, decode
+  for (int iter = 0; iter < 200; iter++) {
+    tkm::Profile p = random_encoder_profile();
+    const int id = iter % 16;
+    CHECK(m.commit(id, p) == 0, "encoder profile");
+    int info_count = 0;
+    for (int r = 0; r < p.rows; r++) info_count += p.dim[r];
+    std::vector<uint8_t> info(info_count);
+    for (auto& v : info) v = any_symbol();
+    const std::string tag = "encoder frame " + std::to_string(iter);
+
+    const uint32_t frames_before = m.enc_frames();
+    tkm::EncOut enc = m.encode_frame(info_beats(info, id));
+    CHECK(enc.output && !enc.length_error && m.enc_frames() == frames_before + 1, tag + ": output");
+    CHECK(static_cast<int>(enc.beats.size()) == tkm::frame_beats(p.rows, p.length), tag + ": beats");
+    bool format = true;
+    for (size_t b = 0; b < enc.beats.size(); b++) {
+      format = format && enc.beats[b].flags == 0 && enc.beats[b].profile == id &&
+               enc.beats[b].last == (b + 1 == enc.beats.size());
+    }
+    for (int k = p.rows * p.length; k < 16 * static_cast<int>(enc.beats.size()); k++) {
+      format = format && enc.beats.back().data[k % 16] == 0;
+    }
+    CHECK(format, tag + ": tuser, tlast or padding");
+
+    Rows rows;
+    tkm::from_beats(enc.beats, p.rows, p.length, &rows, nullptr);
+    for (int r = 0; r < p.rows; r++) {
+      bool zero = true;
+      for (uint8_t v : tkm::syndromes(rows[r], p.dim[r])) zero = zero && v == 0;
+      CHECK(zero, tag + ": row not a codeword");
+    }
+    CHECK(tkm::info_stream(p, rows) == info, tag + ": information not systematic");
+
+    tkm::FrameOut clean = m.frame(enc.beats);
+    CHECK(tkm::unpack_status(clean.status).outcome == tkm::kOutClean &&
+              unpack_info(clean, info.size()) == info,
+          tag + ": decode of the encoded frame");
+
+    FrameCase fc;
+    fc.code = rows;
+    fc.rx = rows;
+    fc.info_stream = info;
+    int tg = 32;
+    for (int r = 0; r < p.rows; r++) tg = std::min(tg, (p.length - p.dim[r]) / 2);
+    if (tg > 0) {
+      add_errors(fc, distinct_columns(uniform(1, tg), 0, p.length - 1), all_rows(p.rows));
+      run_frame(m, id, fc, tag + ": decode with errors", tkm::kOutCorrected);
+    }
+
+    // Wrong lengths
+    std::vector<tkm::InBeat> beats = info_beats(info, id);
+    if (beats.size() > 1) {
+      std::vector<tkm::InBeat> early(beats.begin(), beats.end() - 1);
+      early.back().last = true;
+      std::vector<uint8_t> padded = info;
+      for (size_t i = 16 * early.size(); i < padded.size(); i++) padded[i] = 0;
+      const uint32_t errs = m.enc_len_err();
+      tkm::EncOut e = m.encode_frame(early);
+      CHECK(e.output && e.short_frame && e.length_error && m.enc_len_err() == errs + 1,
+            tag + ": short frame");
+      Rows got;
+      tkm::from_beats(e.beats, p.rows, p.length, &got, nullptr);
+      CHECK(got == tkm::encode_rows(p, padded), tag + ": short frame completed with zeros");
+    }
+    std::vector<tkm::InBeat> late = beats;
+    late.back().last = false;
+    for (int k = uniform(1, 3); k > 0; k--) {
+      tkm::InBeat extra;
+      for (auto& v : extra.data) v = any_symbol();
+      late.push_back(extra);
+    }
+    late.back().last = true;
+    tkm::EncOut lo = m.encode_frame(late);
+    CHECK(lo.output && lo.long_frame && lo.beats.size() == enc.beats.size() &&
+              std::equal(lo.beats.begin(), lo.beats.end(), enc.beats.begin(),
+                         [](const tkm::InBeat& a, const tkm::InBeat& b) {
+                           return a.data == b.data && a.last == b.last;
+                         }),
+          tag + ": long frame");
+  }
+
+  // Uncommitted profile
+  tkm::Model fresh;
+  tkm::EncOut none = fresh.encode_frame(info_beats(std::vector<uint8_t>(40, 1), 3));
+  CHECK(!none.output && none.beats.empty() && none.profile_error && fresh.enc_frames() == 0 &&
+            fresh.enc_len_err() == 1,
+        "encoder: uncommitted profile");
+  tkm::Model no_encoder(0x11d, tkm::Build{true, false});
+  no_encoder.commit(0, make_profile(1, 64, {48}, 8));
+  CHECK(!no_encoder.encode_frame(info_beats(std::vector<uint8_t>(48, 1), 0)).output,
+        "encoder: build without the encoder");
+}
+
+// =============================================================================
 // Generated frames
 // =============================================================================
 // Widest valid radius cap for a generated frame
@@ -589,9 +1121,13 @@ int main(int argc, char** argv) {
   try {
     test_field();
     test_synthesis();
+    test_uniqueness();
     test_code();
     test_validate();
     test_frames();
+    test_erasure_directed();
+    test_erasure_random();
+    test_encoder();
     for (const auto& f : files) {
       if (f.rfind("--beyond=", 0) == 0) {
         // Frames whose syndromes point beyond N must fail with that cause
@@ -620,6 +1156,7 @@ int main(int argc, char** argv) {
     fail(std::string("exception: ") + e.what());
   }
   std::printf("synthesis cases: %d\n", g_synth_cases);
+  std::printf("uniqueness cases: %d unique, %d ambiguous\n", g_unique_cases, g_ambiguous_cases);
   if (g_failures) {
     std::printf("TEST %s: FAIL %d errors, first: %s\n", name.c_str(), g_failures,
                 g_first_failure.c_str());
