@@ -47,8 +47,8 @@ TB_TESTS     := regs_reset regs_rw regs_commit irq clean below_tg galois beyond_
                 status_held switch switch_inflight stats erasures reset_mid \
                 reset_first_cycle encoder random_s1 random_s2 random_s3 \
                 enc_codeword enc_loopback enc_rate enc_backpressure enc_length enc_reset \
-                regs_fields regs_refuse regs_staging commit_live stats_model irq_all \
-                build_options
+                regs_fields regs_refuse regs_staging commit_live stats_model stats_clear \
+                irq_all build_options enc_selfcheck
 
 # Frame sets from the generator, kept in dv/tests/cases because the generator
 # takes about half a minute per set. tb-cases-refresh writes them again.
@@ -137,7 +137,7 @@ $(foreach seed,1 2 3,$(eval $(call TB_TEST_RULE,random_s$(seed),random,$(seed)))
 # One binary per source list, shared by its runs. Each run is a target
 # test-top-<build>-<test>.
 TB_OPTION_BUILDS  := enc0_era1 enc1_era0 enc0_era0
-TB_OPTION_TESTS   := build_options random
+TB_OPTION_TESTS   := build_options commit_live random
 TB_OPTION_TESTS_enc1_era0 := enc_loopback enc_length
 TB_OPTION_BIN      = $(TB_BUILD)/obj_$(1)/tb_top
 TB_OPTION_VFLAGS   = $(subst --Mdir $(TB_OBJ),--Mdir $(TB_BUILD)/obj_$(1),$(subst \
@@ -147,6 +147,9 @@ $(TB_BUILD)/obj_%/tb_top: $(TB_CXX_SRCS) $(TB_CXX_HDRS) $(TB_RTL) $(TB_VLT) $(TB
 	@mkdir -p $(@D)
 	cd $(TB_ROOT) && $(TB_VERILATOR) $(call TB_OPTION_VFLAGS,$*) $(TB_CXX_SRCS) > $(@D)/verilate.log 2>&1 \
 	  || (tail -n 40 $(@D)/verilate.log; exit 1)
+
+tb-build-%: $(TB_BUILD)/obj_%/tb_top
+	@:
 
 define TB_OPTION_RULE
 .PHONY: test-top-$(1)-$(2)

@@ -77,7 +77,7 @@ Env::Env(int argc, char** argv, uint64_t seed)
   engines = int((build & TK_IRS_BUILD_ENGINES_MASK) >> TK_IRS_BUILD_ENGINES_SHIFT);
   encoder_built = (build & TK_IRS_BUILD_ENCODER_EN_MASK) != 0;
   erasure_built = (build & TK_IRS_BUILD_ERASURE_EN_MASK) != 0;
-  model_ = tkm::Model(field_poly);
+  model_ = tkm::Model(field_poly, tkm::Build{erasure_built, encoder_built});
 }
 
 Env::~Env() {
@@ -196,7 +196,7 @@ void Env::flush() {
   tb_seq_ = 0;
   sts_ever_low_ = false;
   for (bool& flag : committed_) flag = false;
-  model_ = tkm::Model(field_poly);
+  model_ = tkm::Model(field_poly, tkm::Build{erasure_built, encoder_built});
   tally = Tally{};
 }
 

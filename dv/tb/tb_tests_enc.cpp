@@ -166,7 +166,7 @@ struct EncFrame {
   std::string          what;
 };
 
-std::vector<uint8_t> info_stream(const tkm::Profile& prof, const Rows& info) {
+std::vector<uint8_t> egress_stream(const tkm::Profile& prof, const Rows& info) {
   std::vector<uint8_t> stream;
   for (int c = prof.length - 1; c >= 0; --c) {
     for (int r = 0; r < prof.rows; ++r) {
@@ -217,7 +217,7 @@ EncFrame enc_frame(Rng& rng, int id, const tkm::Profile& prof, bool random_pad) 
     frame.info[r].resize(prof.dim[r]);
     for (auto& symbol : frame.info[r]) symbol = uint8_t(uniform(rng, 0, 255));
   }
-  const std::vector<uint8_t> stream = info_stream(prof, frame.info);
+  const std::vector<uint8_t> stream = egress_stream(prof, frame.info);
   const size_t beats = (stream.size() + kLanes - 1) / kLanes;
   for (size_t b = 0; b < beats; ++b) {
     EncBeat beat;
@@ -268,7 +268,32 @@ class EncBoard {
   std::deque<std::vector<EncBeat>> completed;
   bool keep_completed = false;
 
-  void expect(const EncFrame& frame) { frames_.push_back(frame); }
+  // Optional second opinion: the model's encoder with the same commits
+  tkm::Model* model = nullptr;
+
+  void expect(Env& env, const EncFrame& frame, bool output) {
+    if (model) {
+      std::vector<tkm::InBeat> beats;
+      for (const EncBeat& beat : frame.in) {
+        tkm::InBeat copy;
+        copy.data = beat.data;
+        copy.profile = uint8_t(beat.user & TK_IRS_ENC_IN_PROFILE_MASK);
+        copy.last = beat.last;
+        beats.push_back(copy);
+      }
+      const tkm::EncOut reference = model->encode_frame(beats);
+      bool same = reference.output == output;
+      if (same && output) {
+        same = reference.beats.size() == frame.out.size();
+        for (size_t b = 0; same && b < frame.out.size(); ++b) {
+          same = reference.beats[b].data == frame.out[b].data &&
+                 reference.beats[b].last == frame.out[b].last && reference.beats[b].flags == 0;
+        }
+      }
+      if (!same) env.fail("the model encoder disagrees with the expected frame, " + frame.what);
+    }
+    if (output) frames_.push_back(frame);
+  }
   bool empty() const { return frames_.empty(); }
   size_t open() const { return frames_.size(); }
 
@@ -424,7 +449,7 @@ struct Traffic {
 
 void push(Env& env, EncBoard& board, const EncFrame& frame, bool output = true) {
   for (const EncBeat& beat : frame.in) env.enc_in.push_back(beat);
-  if (output) board.expect(frame);
+  board.expect(env, frame, output);
 }
 
 void enc_drain(Env& env, EncBoard& board, uint64_t limit = 2000000) {
@@ -476,6 +501,52 @@ bool skip_without_encoder(Env& env, const EncOptions& options) {
 // -----------------------------------------------------------------------------
 // Encoder tests
 // -----------------------------------------------------------------------------
+// Expected frames of every kind against the model encoder, no traffic. This
+// checks the test's own expectations, so it runs in every build.
+void test_enc_selfcheck(Env& env, const EncOptions& options) {
+  tkm::Model model(env.field_poly);
+  tkm::Profile profs[16];
+  for (int id = 0; id < 16; ++id) {
+    profs[id] = mixed_profile(env.rng, uniform(env.rng, 1, 8), uniform(env.rng, 32, 255), 0);
+    if (id < 12) model.commit(id, profs[id]);
+  }
+  EncBoard board;
+  board.model = &model;
+  const int frames = options.count > 0 ? options.count : 400;
+  int kinds[4] = {};
+  for (int i = 0; i < frames; ++i) {
+    const int id = uniform(env.rng, 0, 15);
+    EncFrame frame = enc_frame(env.rng, id, profs[id], uniform(env.rng, 0, 1) != 0);
+    int kind = id >= 12 ? 3 : uniform(env.rng, 0, 2);
+    if (kind == 1 && frame.in.size() < 2) kind = 0;
+    if (kind == 1) enc_make_short(frame, uniform(env.rng, 1, int(frame.in.size()) - 1));
+    if (kind == 2) enc_make_long(env.rng, frame, uniform(env.rng, 1, 8));
+    ++kinds[kind];
+    board.expect(env, frame, kind != 3);
+
+    // The expected output decodes as a codeword of every row
+    if (kind == 3) continue;
+    Rows rows;
+    std::vector<tkm::InBeat> beats;
+    for (const EncBeat& beat : frame.out) {
+      tkm::InBeat copy;
+      copy.data = beat.data;
+      beats.push_back(copy);
+    }
+    tkm::from_beats(beats, frame.prof.rows, frame.prof.length, &rows, nullptr);
+    for (int r = 0; r < frame.prof.rows; ++r) {
+      for (uint8_t syndrome : tkm::syndromes(rows[r], frame.prof.dim[r])) {
+        require(env, syndrome == 0, "expected row is not a codeword, " + frame.what);
+      }
+    }
+  }
+  require(env, model.enc_len_err() == uint32_t(kinds[1] + kinds[2] + kinds[3]),
+          "model ENC_LEN_ERR " + std::to_string(model.enc_len_err()));
+  require(env, model.enc_frames() == uint32_t(frames - kinds[3]), "model ENC_FRAMES");
+  std::printf("enc_selfcheck: %d good, %d short, %d long, %d uncommitted frames agree with the "
+              "model\n", kinds[0], kinds[1], kinds[2], kinds[3]);
+}
+
 // Heterogeneous profiles, every output row a codeword of its own code
 void test_enc_codeword(Env& env, const EncOptions& options) {
   if (skip_without_encoder(env, options)) return;
@@ -743,6 +814,11 @@ void test_enc_length(Env& env, const EncOptions& options) {
   commit_ok(env, 1, pad);
   commit_ok(env, 2, full);
   commit_ok(env, 3, one);
+  tkm::Model model(env.field_poly);
+  model.commit(1, pad);
+  model.commit(2, full);
+  model.commit(3, one);
+  board.model = &model;
   reg_write(env, TK_IRS_IRQ_ENABLE, TK_IRS_IRQ_ENC_LEN_ERR_MASK);
 
   uint64_t frames = 0;
@@ -785,6 +861,8 @@ void test_enc_length(Env& env, const EncOptions& options) {
     enc_drain(env, board);
     frames += output ? 2 : 1;
     ++errors;
+    require(env, model.enc_frames() == frames && model.enc_len_err() == errors,
+            "the model counts differ from the test, " + what);
     expect_enc_counters(env, frames, errors, "after " + what);
     expect_reg(env, TK_IRS_IRQ_STATUS, TK_IRS_IRQ_ENC_LEN_ERR_MASK, "IRQ_STATUS after " + what);
     require(env, env.pins_out().irq, "irq_o low after " + what);
@@ -1106,6 +1184,7 @@ void test_commit_live(Env& env, const EncOptions& options) {
   int enc_profile = -1;
   int dec_profile = -1;
   int enc_live_started = 0;
+  int dec_live_started = 0;
   traffic.extra = [&](const PinsOut& out) {
     const PinsIn& in = env.pins_in();
     if (in.enc_in_tvalid && out.enc_in_tready) {
@@ -1119,6 +1198,7 @@ void test_commit_live(Env& env, const EncOptions& options) {
       if (dec_frame_beats == 0) {
         dec_profile = int((in.dec_in_tuser & TK_IRS_DEC_IN_PROFILE_MASK) >>
                           TK_IRS_DEC_IN_PROFILE_SHIFT);
+        if (dec_profile == 1) ++dec_live_started;
       }
       dec_frame_beats = in.dec_in_tlast ? 0 : dec_frame_beats + 1;
     }
@@ -1134,11 +1214,11 @@ void test_commit_live(Env& env, const EncOptions& options) {
     env.send(frame);
   };
   const int rounds = options.count > 0 ? options.count : 12;
-  int enc_live_pushed = 0;
   for (int round = 0; round < rounds; ++round) {
+    env.wait_for([&] { return env.queued() == 0 && env.enc_in.empty(); }, 400000,
+                 "both ingress queues to empty");
     if (encoder) {
       push(env, board, enc_frame(env.rng, 1, live, true));
-      ++enc_live_pushed;
       for (int i = 0; i < 3; ++i) push(env, board, enc_frame(env.rng, 2, steady, true));
     }
     decoder_frame(1, live);
@@ -1146,7 +1226,8 @@ void test_commit_live(Env& env, const EncOptions& options) {
 
     env.wait_for(
         [&] {
-          return dec_profile == 1 && dec_frame_beats > 2 && enc_live_started == enc_live_pushed;
+          return dec_live_started == round + 1 && dec_frame_beats > 2 &&
+                 (!encoder || enc_live_started == round + 1);
         },
         400000, "profile 1 frames at both ingresses");
     traffic.hold(env);
@@ -1202,7 +1283,8 @@ void test_commit_live(Env& env, const EncOptions& options) {
     status = reg_read(env, TK_IRS_STATUS);
     require(env, (status & TK_IRS_STATUS_COMMIT_BUSY_MASK) != 0, "the waiting commit ended early");
     require(env, (status & TK_IRS_STATUS_REFUSED_MASK) != 0, "COMMIT while busy not refused");
-    require(env, ((status & TK_IRS_STATUS_REASON_MASK) >> TK_IRS_STATUS_REASON_SHIFT) == 8,
+    require(env, ((status & TK_IRS_STATUS_REASON_MASK) >> TK_IRS_STATUS_REASON_SHIFT) ==
+                     TK_IRS_REASON_BUSY,
             "COMMIT while busy refused with STATUS " + hex32(status));
     expect_reg(env, TK_IRS_IRQ_STATUS, TK_IRS_IRQ_REFUSED_MASK, "IRQ_STATUS after reason 8");
     require(env, read_entry(env, 2) == steady_entry, "reason 8 commit changed PROF(2)");
@@ -1210,7 +1292,11 @@ void test_commit_live(Env& env, const EncOptions& options) {
 
     // Release: the held frame ends as a v1 codeword, then v3 lands
     env.enc_out_ready.release();
-    wait_commit(env, "the release of the held frame");
+    status = wait_commit(env, "the release of the held frame");
+    require(env, (status & TK_IRS_STATUS_REFUSED_MASK) &&
+                     ((status & TK_IRS_STATUS_REASON_MASK) >> TK_IRS_STATUS_REASON_SHIFT) ==
+                         TK_IRS_REASON_BUSY,
+            "STATUS " + hex32(status) + " after the waiting commit, reason 8 not kept");
     enc_drain(env, board);
     require(env, read_entry(env, 1) == entry_of(env, v3), "PROF(1) is not v3 after the wait");
     commit_ok(env, 1, v3);
@@ -1226,7 +1312,8 @@ void test_commit_live(Env& env, const EncOptions& options) {
     const uint32_t between = env.last_read();
     const uint32_t status = wait_commit(env, "two commits");
     if (between & TK_IRS_STATUS_COMMIT_BUSY_MASK) {
-      require(env, ((status & TK_IRS_STATUS_REASON_MASK) >> TK_IRS_STATUS_REASON_SHIFT) == 8,
+      require(env, ((status & TK_IRS_STATUS_REASON_MASK) >> TK_IRS_STATUS_REASON_SHIFT) ==
+                       TK_IRS_REASON_BUSY,
               "COMMIT while busy gave STATUS " + hex32(status));
       require(env, read_entry(env, 2) == steady_entry, "reason 8 commit changed PROF(2)");
     } else {
@@ -1240,13 +1327,6 @@ void test_commit_live(Env& env, const EncOptions& options) {
 // -----------------------------------------------------------------------------
 // Statistics and interrupts
 // -----------------------------------------------------------------------------
-void check_new_causes(Env& env) {
-  for (unsigned cause = 10; cause <= 11; ++cause) {
-    expect_reg(env, TK_IRS_FAIL_CAUSE(cause), uint32_t(env.tally.cause[cause]),
-               "FAIL_CAUSE(" + std::to_string(cause) + ")");
-  }
-}
-
 // One corrected frame against a clear at a swept offset: every counter of the
 // frame must read all or nothing, and never keep the count from before
 void clear_sweep(Env& env, const tkm::Profile& prof) {
@@ -1315,6 +1395,9 @@ void test_stats_model(Env& env, const EncOptions& options) {
     commit_ok(env, id, profs[id]);
   }
   EncBoard board;
+  tkm::Model model(env.field_poly);
+  for (int id = 0; id < 8; ++id) model.commit(id, profs[id]);
+  board.model = &model;
   uint64_t enc_frames = 0;
   uint64_t enc_errors = 0;
   const int frames = options.count > 0 ? options.count : 240;
@@ -1355,9 +1438,11 @@ void test_stats_model(Env& env, const EncOptions& options) {
   env.enc_out_ready.hold(true);
   env.drain(10000000);
   env.wait_for([&] { board.poll(env); return board.empty(); }, 1000000, "encoder frames");
+  env.enc_out_ready.release();
   env.run(4);
   env.check_stats();
-  check_new_causes(env);
+  require(env, model.enc_frames() == enc_frames && model.enc_len_err() == enc_errors,
+          "the model encoder counts differ from the test");
   expect_enc_counters(env, enc_frames, enc_errors, "after the random run");
   std::printf("stats_model: frames %llu, causes", (unsigned long long)env.tally.frames);
   for (int cause = 1; cause <= 11; ++cause) {
@@ -1371,16 +1456,25 @@ void test_stats_model(Env& env, const EncOptions& options) {
   env.tally = Tally{};
   env.run(4);
   env.check_stats();
-  check_new_causes(env);
   expect_enc_counters(env, 0, 0, "after STATS_CLEAR");
+}
 
-  env.dec_in_gaps = GapShape{};
-  env.dec_out_ready.shape = ReadyShape{};
-  env.sts_ready.shape = ReadyShape{};
-  env.enc_out_ready.release();
+// A clear swept across the increment of one frame, with both sinks always ready
+void test_stats_clear(Env& env, const EncOptions&) {
+  const tkm::Profile prof = make_profile(2, 255, {223}, -1, 0);
+  commit_ok(env, 1, prof);
+  if (env.encoder_built) {
+    EncBoard board;
+    for (int i = 0; i < 3; ++i) push(env, board, enc_frame(env.rng, 1, prof, true));
+    env.enc_out_ready.hold(true);
+    env.wait_for([&] { board.poll(env); return board.empty(); }, 100000, "encoder frames");
+    expect_enc_counters(env, 3, 0, "before STATS_CLEAR");
+    env.write(TK_IRS_CTRL, TK_IRS_CTRL_STATS_CLEAR_MASK);
+    expect_enc_counters(env, 0, 0, "after STATS_CLEAR");
+  }
   env.dec_out_ready.hold(true);
   env.sts_ready.hold(true);
-  clear_sweep(env, profs[0]);
+  clear_sweep(env, prof);
   env.dec_out_ready.release();
   env.sts_ready.release();
 }
@@ -1553,6 +1647,7 @@ void test_build_options(Env& env, const EncOptions& options) {
 // -----------------------------------------------------------------------------
 const std::map<std::string, EncTestFn>& enc_registry() {
   static const std::map<std::string, EncTestFn> tests = {
+      {"enc_selfcheck", test_enc_selfcheck},
       {"enc_codeword", test_enc_codeword},
       {"enc_loopback", test_enc_loopback},
       {"enc_rate", test_enc_rate},
@@ -1564,6 +1659,7 @@ const std::map<std::string, EncTestFn>& enc_registry() {
       {"regs_staging", test_regs_staging},
       {"commit_live", test_commit_live},
       {"stats_model", test_stats_model},
+      {"stats_clear", test_stats_clear},
       {"irq_all", test_irq_all},
       {"build_options", test_build_options},
   };
