@@ -1606,17 +1606,17 @@ void test_build_options(Env& env, const EncOptions& options) {
   env.enc_out_ready.release();
 
   // Flags on a profile with ERASURE_EN set. Without erasure support the
-  // harness model decodes them as unflagged, and ERASURES stays 0.
+  // harness model decodes them as unflagged, and ERASURES stays 0. Erasure
+  // decoding itself is the subject of the erasures test.
+  if (env.erasure_built) return;
   tkm::Profile raw = flagged;
   raw.cap = t_guaranteed(raw) + 4;
   commit_ok(env, 3, raw);
   uint64_t flags_sent = 0;
   env.on_frame_done = [&](const Pending& pending) {
     const tkm::Status st = tkm::unpack_status(pending.status);
-    if (!env.erasure_built) {
-      require(env, st.erasures == 0, "ERASURES " + std::to_string(st.erasures) + " without erasures");
-      for (const auto& beat : pending.beats) require(env, beat.flags == 0, "egress ERASE set");
-    }
+    require(env, st.erasures == 0, "ERASURES " + std::to_string(st.erasures) + " without erasures");
+    for (const auto& beat : pending.beats) require(env, beat.flags == 0, "egress ERASE set");
   };
   for (int i = 0; i < 24; ++i) {
     const int id = i & 1 ? 3 : 2;
@@ -1634,7 +1634,7 @@ void test_build_options(Env& env, const EncOptions& options) {
   env.drain();
   env.on_frame_done = nullptr;
   env.run(4);
-  if (!env.erasure_built) expect_reg(env, TK_IRS_ERASURES, 0, "ERASURES counter");
+  expect_reg(env, TK_IRS_ERASURES, 0, "ERASURES counter");
   env.check_stats();
   std::printf("build_options: %llu flags sent, %llu erasures counted, %llu frames failed\n",
               (unsigned long long)flags_sent, (unsigned long long)env.tally.erasures,
