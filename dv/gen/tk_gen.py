@@ -8,6 +8,19 @@ Row r is a codeword of the length-255 code with generator roots alpha^K_r to
 alpha^(N-1), shortened to N columns, with its information in columns N-K_r to
 N-1 (information symbol 0 in column N-1). Lines hold coefficient 0 first.
 
+With --erasures, row r also gets E_r flagged columns (half of them, where
+possible, on error columns), whose symbols are overwritten with random values,
+and --decode then decodes each row alone with reedsolo from its errors and
+erasures. reedsolo and galois take the same code here: field polynomial
+0x11d, generator alpha = 2, first consecutive root fcr = K_r and N - K_r
+check symbols, with the highest column first in reedsolo's byte order. Every
+row code checks that both libraries give the same generator polynomial.
+
+With --batch, each line of the named file (or standard input for "-") holds
+the options of one set, so the library set-up is paid once for every set.
+With --check, every cw and rx row of an existing frame file is tested with
+galois and must be a codeword.
+
 With --beyond, every row gets a received word whose syndromes are those of an
 error at B columns from N to 254 (B is the --errors value, 1 by default). The
 row's real error is the part below N of a minimum-weight codeword of the
@@ -17,10 +30,12 @@ locator must then report a root beyond N. It needs N < 255.
 """
 
 import argparse
+import shlex
 import sys
 
 import galois
 import numpy as np
+import reedsolo
 
 GF = galois.GF(2**8)
 ALPHA = GF.primitive_element
@@ -35,6 +50,13 @@ class RowCode:
         self.dim = dim
         self.parity = length - dim
         self.rs = galois.ReedSolomon(255, 255 - self.parity, c=dim, field=GF)
+        self.rsc = reedsolo.RSCodec(self.parity, nsize=255, fcr=dim, prim=0x11D, generator=2,
+                                    c_exp=8)
+        ours = [int(c) for c in self.rs.generator_poly.coeffs]
+        theirs = [int(c) for c in self.rsc.gen[self.parity]]
+        if ours != theirs:
+            raise SystemExit(f"tk_gen: reedsolo and galois generators differ for N {length}, "
+                             f"K {dim}")
 
     def encode(self, info):
         """Returns the codeword with coefficient 0 first."""
@@ -48,6 +70,19 @@ class RowCode:
         if count < 0:
             return None
         return np.array(decoded[::-1], dtype=np.uint8)
+
+
+    def decode_erasures(self, received, erased):
+        """Single-row errors-and-erasures decode with reedsolo; returns the
+        codeword or None."""
+        message = bytearray(int(v) for v in received[::-1])
+        positions = [self.length - 1 - c for c in erased]
+        try:
+            _, word, _ = self.rsc.decode(message, erase_pos=positions or None)
+        except reedsolo.ReedSolomonError:
+            return None
+        return np.array(list(word)[::-1], dtype=np.uint8)
+
 
 
 def min_weight_word(support, dim, length):
@@ -83,10 +118,18 @@ def parse_args(argv):
                         help="row 1 errors are a constant times row 0 errors")
     parser.add_argument("--beyond", action="store_true",
                         help="errors whose syndromes point beyond N")
+    parser.add_argument("--erasures", type=int, nargs="+", default=None,
+                        help="flagged columns per row, one value or one per row")
     parser.add_argument("--decode", action="store_true",
-                        help="add galois single-row decodes")
+                        help="add single-row decodes (reedsolo with --erasures, else galois)")
     parser.add_argument("--out", default="-")
+    parser.add_argument("--batch", default=None,
+                        help="file of option lines, one set per line")
+    parser.add_argument("--check", default=None,
+                        help="frame file whose rows must all be codewords")
     args = parser.parse_args(argv)
+    if args.batch or args.check:
+        return args
 
     if not 1 <= args.rows <= 8:
         parser.error("--rows must be 1 to 8")
@@ -97,6 +140,15 @@ def parse_args(argv):
     for dim in args.dims:
         if not 0 < dim < args.length or args.length - dim > 32:
             parser.error("every K must be below N with N - K at most 32")
+    if args.erasures is not None:
+        if len(args.erasures) == 1:
+            args.erasures = args.erasures * args.rows
+        if len(args.erasures) != args.rows:
+            parser.error("--erasures takes one value or one per row")
+        if any(not 0 <= e <= args.length for e in args.erasures):
+            parser.error("--erasures must be 0 to N")
+        if args.beyond:
+            parser.error("--erasures and --beyond do not combine")
     if args.rows_hit is None:
         args.rows_hit = list(range(args.rows))
     if args.proportional and args.rows < 2:
@@ -135,8 +187,9 @@ def make_frame(args, codes, rng):
             for c in inside:
                 received[r][c] ^= int(word[c] * scale)
                 columns.add(c)
-        return words, received, columns
+        return words, received, columns, None
 
+    cols = []
     if args.errors:
         cols = [int(c) for c in rng.choice(length, args.errors, replace=False)]
         columns.update(cols)
@@ -149,10 +202,27 @@ def make_frame(args, codes, rng):
         for r, values in patterns.items():
             for c, v in zip(cols, values):
                 received[r][c] ^= v
-    return words, received, columns
+
+    erased = None
+    if args.erasures is not None:
+        erased = []
+        for r in range(rows):
+            count = args.erasures[r]
+            on_errors = [int(c) for c in rng.permutation(cols)][:count // 2]
+            rest = [c for c in range(length) if c not in on_errors]
+            more = [int(c) for c in rng.choice(rest, count - len(on_errors), replace=False)]
+            flagged = sorted(on_errors + more, reverse=True)
+            for c in flagged:
+                received[r][c] = int(rng.integers(0, 256))
+            erased.append(flagged)
+    return words, received, columns, erased
 
 
-def write_frame(out, index, args, codes, words, received, columns):
+def col_list(cols):
+    return ",".join(str(c) for c in cols) if cols else "-"
+
+
+def write_frame(out, index, args, codes, words, received, columns, erased):
     dims = " ".join(str(k) for k in args.dims)
     out.write(f"frame {index} rows {args.rows} length {args.length} dims {dims}\n")
     for r, w in enumerate(words):
@@ -160,10 +230,16 @@ def write_frame(out, index, args, codes, words, received, columns):
     for r, w in enumerate(received):
         out.write(f"rx {r} {hex_row(w)}\n")
     cols = sorted(columns, reverse=True)
-    out.write("err " + (",".join(str(c) for c in cols) if cols else "-") + "\n")
+    out.write("err " + col_list(cols) + "\n")
+    if erased is not None:
+        for r, flagged in enumerate(erased):
+            out.write(f"era {r} {col_list(flagged)}\n")
     if args.decode:
         for r, code in enumerate(codes):
-            decoded = code.decode(received[r])
+            if erased is not None:
+                decoded = code.decode_erasures(received[r], erased[r])
+            else:
+                decoded = code.decode(received[r])
             if decoded is None:
                 out.write(f"dec {r} fail\n")
             else:
@@ -171,18 +247,76 @@ def write_frame(out, index, args, codes, words, received, columns):
     out.write("end\n")
 
 
-def main(argv):
-    args = parse_args(argv)
+def write_set(args):
     rng = np.random.default_rng(args.seed)
     codes = [RowCode(args.length, k) for k in args.dims]
     out = sys.stdout if args.out == "-" else open(args.out, "w", encoding="ascii")
     try:
         for index in range(args.count):
-            words, received, columns = make_frame(args, codes, rng)
-            write_frame(out, index, args, codes, words, received, columns)
+            words, received, columns, erased = make_frame(args, codes, rng)
+            write_frame(out, index, args, codes, words, received, columns, erased)
     finally:
         if out is not sys.stdout:
             out.close()
+
+
+# -----------------------------------------------------------------------------
+# Codeword check
+# -----------------------------------------------------------------------------
+def is_codeword(word, dim):
+    """Syndromes word(alpha^j), j = dim .. N-1, coefficient c in column c."""
+    length = len(word)
+    exponents = np.outer(np.arange(dim, length), np.arange(length)) % 255
+    powers = ALPHA ** exponents
+    return not np.any(powers @ GF(word))
+
+
+def check_file(path):
+    frames = 0
+    rows = 0
+    bad = []
+    length = 0
+    dims = []
+    with open(path, encoding="ascii") as text:
+        for line_no, line in enumerate(text, 1):
+            words = line.split()
+            if not words:
+                continue
+            if words[0] == "frame":
+                length = int(words[5])
+                dims = [int(k) for k in words[7:]]
+                frames += 1
+            elif words[0] in ("cw", "rx"):
+                row = int(words[1])
+                symbols = bytes.fromhex(words[2])
+                if len(symbols) != length:
+                    raise SystemExit(f"tk_gen: {path}:{line_no}: row width")
+                rows += 1
+                if not is_codeword(np.frombuffer(symbols, dtype=np.uint8), dims[row]):
+                    bad.append(line_no)
+    print(f"{path}: {frames} frames, {rows} rows, {len(bad)} not codewords")
+    if bad:
+        print(f"tk_gen: {path}: rows that are not codewords at lines {bad[:10]}")
+    return 0 if frames and not bad else 1
+
+
+def main(argv):
+    args = parse_args(argv)
+    if args.check:
+        return check_file(args.check)
+    if args.batch:
+        text = sys.stdin if args.batch == "-" else open(args.batch, encoding="ascii")
+        with text:
+            lines = [line for line in text if line.strip() and not line.startswith("#")]
+        status = 0
+        for line in lines:
+            set_args = parse_args(shlex.split(line))
+            if set_args.check:
+                status |= check_file(set_args.check)
+            else:
+                write_set(set_args)
+        return status
+    write_set(args)
     return 0
 
 

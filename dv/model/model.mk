@@ -23,6 +23,19 @@ MODEL_SET_L8     := --seed 13 --count 20 --rows 8 --length 255 --dims 223 --erro
 MODEL_SET_L3     := --seed 14 --count 30 --rows 3 --length 45 --dims 30 --errors 9
 MODEL_SET_BEYOND := --seed 15 --count 10 --rows 3 --length 120 --dims 100 104 96 --beyond --errors 2
 
+# Sets with erasure flags: within the rows' radius, heterogeneous K, past the
+# rows' radius, and collaborative with every row flagged
+MODEL_ERA_L1     := --seed 21 --count 40 --rows 1 --length 255 --dims 223 --errors 8 --erasures 8 --decode
+MODEL_ERA_L4     := --seed 22 --count 40 --rows 4 --length 100 --dims 80 70 90 84 --errors 5 \
+                    --erasures 6 10 2 4 --decode
+MODEL_ERA_L2     := --seed 23 --count 40 --rows 2 --length 64 --dims 48 --errors 9 --erasures 6 --decode
+MODEL_ERA_L4C    := --seed 24 --count 30 --rows 4 --length 255 --dims 223 --errors 18 --erasures 8 --decode
+MODEL_ERA_L3     := --seed 25 --count 40 --rows 3 --length 37 --dims 21 25 29 --errors 3 --erasures 4 2 1 \
+                    --decode
+
+MODEL_SETS       := L4 L1 L8 L3 BEYOND
+MODEL_ERA_SETS   := L1 L4 L2 L4C L3
+
 .PHONY: test-model model-lib model-test-bin
 TEST_TARGETS += test-model
 
@@ -40,21 +53,23 @@ $(MODEL_LIB): $(MODEL_OBJS)
 $(MODEL_TEST): $(MODEL_BUILD)/tk_model_test.o $(MODEL_LIB)
 	$(MODEL_CXX) -o $@ $^
 
-# The generator sets run two at a time
-test-model:
+# One generator process writes every set and checks the model's encoded
+# frames, because the library set-up takes most of its time
+$(MODEL_BUILD)/sets.txt: $(MODEL_DIR)/model.mk
 	@mkdir -p $(MODEL_BUILD)
+	@rm -f $@
+	@$(foreach set,$(MODEL_SETS),echo '$(MODEL_SET_$(set)) --out $(MODEL_BUILD)/frames_$(set).txt' >> $@;)
+	@$(foreach set,$(MODEL_ERA_SETS),echo '$(MODEL_ERA_$(set)) --out $(MODEL_BUILD)/erasures_$(set).txt' >> $@;)
+	@echo '--check $(MODEL_BUILD)/encoded.txt' >> $@
+
+test-model: $(MODEL_BUILD)/sets.txt
 	@$(if $(RUN_TEST),$(RUN_TEST) test-model 900) bash -c '\
 	  $(MODEL_MAKE) model-test-bin > $(MODEL_BUILD)/build.log 2>&1 \
 	  || { cat $(MODEL_BUILD)/build.log; echo "TEST model: FAIL build"; exit 1; }; \
-	  ok=1; \
-	  $(MODEL_GEN) $(MODEL_SET_L4) --out $(MODEL_BUILD)/frames_l4.txt & job=$$!; \
-	  $(MODEL_GEN) $(MODEL_SET_L1) --out $(MODEL_BUILD)/frames_l1.txt || ok=0; \
-	  wait $$job || ok=0; \
-	  $(MODEL_GEN) $(MODEL_SET_L8) --out $(MODEL_BUILD)/frames_l8.txt & job=$$!; \
-	  $(MODEL_GEN) $(MODEL_SET_L3) --out $(MODEL_BUILD)/frames_l3.txt || ok=0; \
-	  wait $$job || ok=0; \
-	  $(MODEL_GEN) $(MODEL_SET_BEYOND) --out $(MODEL_BUILD)/frames_beyond.txt || ok=0; \
-	  if [ $$ok = 0 ]; then echo "TEST model: FAIL frame generator"; exit 1; fi; \
-	  $(MODEL_TEST) $(MODEL_BUILD)/frames_l4.txt $(MODEL_BUILD)/frames_l1.txt \
-	    $(MODEL_BUILD)/frames_l8.txt $(MODEL_BUILD)/frames_l3.txt \
-	    --beyond=$(MODEL_BUILD)/frames_beyond.txt'
+	  $(MODEL_TEST) --write-encoded=$(MODEL_BUILD)/encoded.txt \
+	  || { echo "TEST model: FAIL encoded frames"; exit 1; }; \
+	  $(MODEL_GEN) --batch $(MODEL_BUILD)/sets.txt \
+	  || { echo "TEST model: FAIL frame generator"; exit 1; }; \
+	  $(MODEL_TEST) $(foreach set,L4 L1 L8 L3,$(MODEL_BUILD)/frames_$(set).txt) \
+	    $(foreach set,$(MODEL_ERA_SETS),$(MODEL_BUILD)/erasures_$(set).txt) \
+	    --beyond=$(MODEL_BUILD)/frames_BEYOND.txt'

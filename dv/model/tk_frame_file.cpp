@@ -47,6 +47,7 @@ std::vector<FileFrame> read_frame_file(const std::string& path) {
         cur->rx.assign(cur->rows, {});
         cur->dec.assign(cur->rows, {});
         cur->dec_ok.assign(cur->rows, -1);
+        cur->erased.assign(cur->rows, {});
         continue;
       }
       if (!cur) throw std::runtime_error("line outside a frame");
@@ -63,6 +64,16 @@ std::vector<FileFrame> read_frame_file(const std::string& path) {
           std::istringstream cols(list);
           std::string item;
           while (std::getline(cols, item, ',')) cur->err.push_back(std::stoi(item));
+        }
+      } else if (key == "era") {
+        int r;
+        std::string list;
+        ss >> r >> list;
+        cur->has_erasures = true;
+        if (list != "-") {
+          std::istringstream cols(list);
+          std::string item;
+          while (std::getline(cols, item, ',')) cur->erased.at(r).push_back(std::stoi(item));
         }
       } else if (key == "dec") {
         int r;
@@ -88,6 +99,45 @@ std::vector<FileFrame> read_frame_file(const std::string& path) {
   }
   if (cur) throw std::runtime_error(path + ": frame without end");
   return frames;
+}
+
+namespace {
+
+std::string hex_row(const std::vector<uint8_t>& row) {
+  static const char* digits = "0123456789abcdef";
+  std::string s;
+  for (uint8_t v : row) {
+    s += digits[v >> 4];
+    s += digits[v & 15];
+  }
+  return s;
+}
+
+std::string column_list(const std::vector<int>& cols) {
+  if (cols.empty()) return "-";
+  std::string s;
+  for (size_t i = 0; i < cols.size(); i++) s += (i ? "," : "") + std::to_string(cols[i]);
+  return s;
+}
+
+}  // namespace
+
+void write_frame_file(const std::string& path, const std::vector<FileFrame>& frames) {
+  std::ofstream out(path);
+  if (!out) throw std::runtime_error("cannot write " + path);
+  for (const FileFrame& f : frames) {
+    out << "frame " << f.index << " rows " << f.rows << " length " << f.length << " dims";
+    for (int k : f.dims) out << " " << k;
+    out << "\n";
+    for (int r = 0; r < f.rows; r++) out << "cw " << r << " " << hex_row(f.cw[r]) << "\n";
+    for (int r = 0; r < f.rows; r++) out << "rx " << r << " " << hex_row(f.rx[r]) << "\n";
+    out << "err " << column_list(f.err) << "\n";
+    if (f.has_erasures) {
+      for (int r = 0; r < f.rows; r++) out << "era " << r << " " << column_list(f.erased[r]) << "\n";
+    }
+    out << "end\n";
+  }
+  if (!out) throw std::runtime_error("write failed on " + path);
 }
 
 }  // namespace tkm

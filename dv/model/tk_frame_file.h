@@ -19,7 +19,12 @@ struct FileFrame {
   std::vector<int> err;                  // descending
   std::vector<int> dec_ok;               // per row: 1 ok, 0 fail, -1 absent
   std::vector<std::vector<uint8_t>> dec;
+  bool has_erasures = false;             // era lines present
+  std::vector<std::vector<int>> erased;  // [row] flagged columns, descending
 };
+
+// Writes frames in the same text format (cw, rx, err, era, end lines)
+void write_frame_file(const std::string& path, const std::vector<FileFrame>& frames);
 
 // Throws std::runtime_error on a missing file or a malformed block
 std::vector<FileFrame> read_frame_file(const std::string& path);

@@ -1034,6 +1034,132 @@ tkm::Profile file_profile(const tkm::FileFrame& f) {
   return p;
 }
 
+int g_rows_in_radius = 0;
+int g_rows_outside_agree = 0;
+int g_rows_outside_differ = 0;
+int g_frames_collaborative = 0;
+int g_frames_beyond = 0;
+int g_frames_beyond_rank = 0;
+
+// A frame with flags: every row alone against reedsolo, then the frame
+void test_generated_erasures(const tkm::FileFrame& f, const std::string& path) {
+  const std::string tag = path + " frame " + std::to_string(f.index);
+  Rows flags(f.rows, std::vector<uint8_t>(f.length, 0));
+  for (int r = 0; r < f.rows; r++) {
+    for (int c : f.erased[r]) flags[r].at(c) = 1;
+  }
+
+  // Located columns of the frame: an unflagged error in some row
+  std::vector<int> located;
+  for (int c = f.length - 1; c >= 0; c--) {
+    for (int r = 0; r < f.rows; r++) {
+      if (f.rx[r][c] != f.cw[r][c] && !flags[r][c]) {
+        located.push_back(c);
+        break;
+      }
+    }
+  }
+
+  bool frame_in_radius = true;
+  for (int r = 0; r < f.rows; r++) {
+    const int parity = f.length - f.dims[r];
+    const int erased = static_cast<int>(f.erased[r].size());
+    int errors = 0;
+    for (int c = 0; c < f.length; c++) {
+      if (f.rx[r][c] != f.cw[r][c] && !flags[r][c]) errors++;
+      if (f.rx[r][c] != f.cw[r][c]) {
+        CHECK(flags[r][c] || std::find(f.err.begin(), f.err.end(), c) != f.err.end(),
+              tag + ": err list");
+      }
+    }
+    if (parity - erased < 2 * static_cast<int>(located.size())) frame_in_radius = false;
+
+    // The row alone, l = 1 with erasures on
+    tkm::Model single;
+    tkm::Profile p;
+    p.rows = 1;
+    p.length = f.length;
+    p.dim[0] = f.dims[r];
+    p.cap = parity / 2;
+    p.erasure_en = 1;
+    CHECK(single.commit(0, p) == 0, tag + ": row profile");
+    const Rows row_flags = {flags[r]};
+    tkm::FrameOut out = single.frame(tkm::to_beats({f.rx[r]}, 0, &row_flags));
+    tkm::Status st = tkm::unpack_status(out.status);
+    const bool model_ok = st.outcome == tkm::kOutCorrected || st.outcome == tkm::kOutClean;
+    std::vector<uint8_t> model_info = unpack_info(out, f.dims[r]);
+    const std::string row_tag = tag + " row " + std::to_string(r) + " (errors " +
+                                std::to_string(errors) + ", erasures " + std::to_string(erased) +
+                                ", N-K " + std::to_string(parity) + ")";
+    CHECK(f.dec_ok[r] >= 0, row_tag + ": no reedsolo decode in the file");
+    std::vector<uint8_t> rs_info;
+    if (f.dec_ok[r] == 1) {
+      for (int c = f.length - 1; c >= parity; c--) rs_info.push_back(f.dec[r][c]);
+    }
+
+    if (2 * errors + erased <= parity) {
+      g_rows_in_radius++;
+      CHECK(f.dec_ok[r] == 1 && f.dec[r] == f.cw[r], row_tag + ": reedsolo decode");
+      std::vector<uint8_t> info;
+      for (int c = f.length - 1; c >= parity; c--) info.push_back(f.cw[r][c]);
+      CHECK(model_ok && model_info == info,
+            row_tag + ": model row decode, outcome " + std::to_string(st.outcome) + " cause " +
+                std::to_string(st.cause));
+      CHECK(st.erasures == erased, row_tag + ": ERASURES");
+    } else if (model_ok && f.dec_ok[r] == 1) {
+      CHECK(model_info == rs_info, row_tag + ": model and reedsolo decode differently");
+      g_rows_outside_agree++;
+    } else if (model_ok != (f.dec_ok[r] == 1)) {
+      g_rows_outside_differ++;
+    } else {
+      g_rows_outside_agree++;
+    }
+  }
+
+  // The frame, when its located columns fit every row twice
+  tkm::Model m;
+  tkm::Profile p = file_profile(f);
+  p.erasure_en = 1;
+  CHECK(m.commit(0, p) == 0, tag + ": profile");
+  tkm::FrameOut out = m.frame(tkm::to_beats(f.rx, 0, &flags));
+  tkm::Status st = tkm::unpack_status(out.status);
+  const int t = static_cast<int>(located.size());
+  int equations = 0;
+  bool errata = true;
+  for (int r = 0; r < f.rows; r++) {
+    const int parity = f.length - f.dims[r];
+    const int erased = static_cast<int>(f.erased[r].size());
+    equations += std::max(0, parity - erased - t);
+    int unflagged = 0;
+    for (int c : located) unflagged += !flags[r][c];
+    errata = errata && erased + unflagged <= parity;
+  }
+  std::vector<uint8_t> info;
+  for (int c = f.length - 1; c >= 0; c--) {
+    for (int r = 0; r < f.rows; r++) {
+      if (c >= f.length - f.dims[r]) info.push_back(f.cw[r][c]);
+    }
+  }
+  const bool decoded = (st.outcome == tkm::kOutCorrected || st.outcome == tkm::kOutClean) &&
+                       unpack_info(out, info.size()) == info;
+  const std::string seen = ", outcome " + std::to_string(st.outcome) + " cause " +
+                           std::to_string(st.cause);
+  if (frame_in_radius && t <= p.cap) {
+    // Every row spans the located columns, so the locator is unique
+    g_frames_collaborative++;
+    CHECK(decoded, tag + ": frame decode" + seen);
+    CHECK(st.t == (st.outcome == tkm::kOutClean ? 0 : t), tag + ": T");
+  } else if (t <= p.cap && equations >= t && errata) {
+    // Beyond the rows' own radius only a rank below t may stop the frame
+    g_frames_beyond++;
+    if (!decoded) {
+      CHECK(st.outcome == tkm::kOutFailed && tkm::stacked_rank(out.seqs, t) < t,
+            tag + ": collaborative frame decode" + seen);
+      g_frames_beyond_rank++;
+    }
+  }
+}
+
 void test_generated(const std::string& path) {
   std::vector<tkm::FileFrame> frames;
   try {
@@ -1046,6 +1172,10 @@ void test_generated(const std::string& path) {
   std::printf("%s: %zu frames\n", path.c_str(), frames.size());
   tkm::Model m;
   for (const auto& f : frames) {
+    if (f.has_erasures) {
+      test_generated_erasures(f, path);
+      continue;
+    }
     const std::string tag = path + " frame " + std::to_string(f.index);
     tkm::Profile p = file_profile(f);
     int tg = 32;
@@ -1109,6 +1239,37 @@ void test_generated(const std::string& path) {
   }
 }
 
+// Frames encoded by the model at random profiles, for the galois check
+int write_encoded(const std::string& path) {
+  tkm::Model m;
+  std::vector<tkm::FileFrame> frames;
+  for (int i = 0; i < 60; i++) {
+    tkm::Profile p = random_encoder_profile();
+    m.commit(0, p);
+    int info_count = 0;
+    for (int r = 0; r < p.rows; r++) info_count += p.dim[r];
+    std::vector<uint8_t> info(info_count);
+    for (auto& v : info) v = any_symbol();
+    tkm::EncOut enc = m.encode_frame(info_beats(info, 0));
+    tkm::FileFrame f;
+    f.index = i;
+    f.rows = p.rows;
+    f.length = p.length;
+    for (int r = 0; r < p.rows; r++) f.dims.push_back(p.dim[r]);
+    tkm::from_beats(enc.beats, p.rows, p.length, &f.cw, nullptr);
+    f.rx = f.cw;
+    frames.push_back(f);
+  }
+  try {
+    tkm::write_frame_file(path, frames);
+  } catch (const std::exception& e) {
+    std::printf("TEST model: FAIL %s\n", e.what());
+    return 1;
+  }
+  std::printf("wrote %zu encoded frames to %s\n", frames.size(), path.c_str());
+  return 0;
+}
+
 }  // namespace
 
 // =============================================================================
@@ -1117,7 +1278,11 @@ void test_generated(const std::string& path) {
 int main(int argc, char** argv) {
   std::string name = "model";
   std::vector<std::string> files;
-  for (int i = 1; i < argc; i++) files.push_back(argv[i]);
+  for (int i = 1; i < argc; i++) {
+    const std::string arg = argv[i];
+    if (arg.rfind("--write-encoded=", 0) == 0) return write_encoded(arg.substr(16));
+    files.push_back(arg);
+  }
   try {
     test_field();
     test_synthesis();
@@ -1157,6 +1322,12 @@ int main(int argc, char** argv) {
   }
   std::printf("synthesis cases: %d\n", g_synth_cases);
   std::printf("uniqueness cases: %d unique, %d ambiguous\n", g_unique_cases, g_ambiguous_cases);
+  std::printf("erasure rows: %d within the radius, %d outside where model and reedsolo agree, "
+              "%d outside where only one decodes\n",
+              g_rows_in_radius, g_rows_outside_agree, g_rows_outside_differ);
+  std::printf("erasure frames: %d where every row spans the locator, %d beyond the rows' "
+              "radius (%d of them rank-deficient)\n",
+              g_frames_collaborative, g_frames_beyond, g_frames_beyond_rank);
   if (g_failures) {
     std::printf("TEST %s: FAIL %d errors, first: %s\n", name.c_str(), g_failures,
                 g_first_failure.c_str());
