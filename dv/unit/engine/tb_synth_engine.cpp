@@ -28,10 +28,11 @@ constexpr int kJobRows   = 3;
 constexpr int kJobSeqLen = 7;
 constexpr int kLenW      = 6;
 
-constexpr int kResSlot     = 0;
-constexpr int kResCapacity = 3;
-constexpr int kResLen      = 4;
-constexpr int kResLambda   = 10;
+constexpr int kResSlot      = 0;
+constexpr int kResCapacity  = 3;
+constexpr int kResAmbiguous = 4;
+constexpr int kResLen       = 5;
+constexpr int kResLambda    = 11;
 
 using Rows = std::vector<std::vector<uint8_t>>;
 
@@ -55,6 +56,7 @@ struct Options {
   int ready_pct = 70;
   int gap_pct = 30;
   bool stalls = true;
+  bool ambiguous = true;
   long watchdog = 5000;
 };
 
@@ -85,14 +87,39 @@ void error_pattern_job(Job& job, bool full_parity) {
   }
 }
 
+// Rows that are multiples of one error pattern, whole or cut short, so the
+// shortest register is often not unique
+void proportional_job(Job& job) {
+  const int n = uniform(32, 255);
+  const int parity = uniform(1, 32);
+  const int t = uniform(1, std::min(16, parity));
+  std::vector<uint8_t> row(n, 0);
+  int placed = 0;
+  while (placed < t) {
+    const int c = uniform(0, n - 1);
+    if (row[c]) continue;
+    row[c] = nonzero_symbol();
+    placed++;
+  }
+  const std::vector<uint8_t> base = tkm::syndromes(row, n - parity);
+  for (auto& s : job.seqs) {
+    const uint8_t factor = nonzero_symbol();
+    const int len = chance(50) ? parity : uniform(0, parity);
+    s.clear();
+    for (int i = 0; i < len; i++) s.push_back(tkm::gf_mul(factor, base[i]));
+  }
+}
+
 Job make_job(int id) {
   Job job;
   job.id = id;
   job.rows = uniform(1, 8);
   job.seqs.resize(job.rows);
-  const int kind = id < 40 ? id % 5 : uniform(0, 5);
+  const int kind = id < 42 ? id % 7 : uniform(0, 6);
 
-  if (kind == 0 || kind == 5) {
+  if (kind == 6) {
+    proportional_job(job);
+  } else if (kind == 0 || kind == 5) {
     error_pattern_job(job, kind == 5);
   } else if (kind == 1) {
     // Random symbols, unequal lengths
@@ -192,6 +219,8 @@ class Bench {
   int checked_exhaustive_ = 0;
   int overlapped_ = 0;
   int reordered_ = 0;
+  int ambiguous_jobs_ = 0;
+  int unique_jobs_ = 0;
 };
 
 void Bench::check_result(Job& job, const uint32_t* words) {
@@ -205,7 +234,15 @@ void Bench::check_result(Job& job, const uint32_t* words) {
   std::vector<uint8_t> want = job.want.lambda;
   want.resize(tkm::kTaps, 0);
 
+  const bool ambiguous = tkm::get_bits(words, kResAmbiguous, 1);
   if (capacity != job.want.capacity) error(tag + ": capacity flag");
+  if (!job.want.capacity && opt_.ambiguous) {
+    job.want.ambiguous ? ambiguous_jobs_++ : unique_jobs_++;
+    if (ambiguous != job.want.ambiguous) {
+      error(tag + ": ambiguous " + std::to_string(ambiguous) + " want " +
+            std::to_string(job.want.ambiguous) + " (L " + std::to_string(job.want.L) + ")");
+    }
+  }
   if (len != job.want.L) {
     error(tag + ": L " + std::to_string(len) + " want " + std::to_string(job.want.L));
   } else {
@@ -385,6 +422,8 @@ int Bench::run() {
               "%d exhaustive checks, %d overlapped loads, %d results out of load order\n",
               done, cycle_, seconds > 0 ? cycle_ / seconds : 0.0, worst_margin_,
               checked_exhaustive_, overlapped_, reordered_);
+  std::printf("ambiguous flag checked on %d unique and %d ambiguous results\n", unique_jobs_,
+              ambiguous_jobs_);
   if (errors_) {
     std::printf("TEST engine: FAIL %d errors, first: %s\n", errors_, first_error_.c_str());
     return 1;
@@ -406,7 +445,9 @@ int main(int argc, char** argv) {
     if (arg.rfind("+ready=", 0) == 0) opt.ready_pct = std::stoi(arg.substr(7));
     if (arg.rfind("+gap=", 0) == 0) opt.gap_pct = std::stoi(arg.substr(5));
     if (arg == "+nostall") opt.stalls = false;
+    if (arg == "+noambiguous") opt.ambiguous = false;
   }
+  if (!opt.ambiguous) std::printf("ambiguous flag not compared (+noambiguous)\n");
   rng.seed(opt.seed);
   std::printf("seed %u\n", opt.seed);
   Bench bench(ctx.get(), opt);

@@ -61,11 +61,15 @@ constexpr int kVerCorrected = 182;
 constexpr int kVerCount     = 191;
 constexpr int kVerFixes     = 197;
 constexpr int kFixW         = 72;
-constexpr int kVerW         = 2501;
+constexpr int kVerErasure   = 2501;
+constexpr int kVerW         = 4549;
 
 constexpr int kLenW = 6;
 
 enum Ingress { kIngOk = 0, kIngShort = 1, kIngLong = 2, kIngProfile = 3 };
+
+// Context store regions
+enum CtxKind { kCtxSyn = 0, kCtxMod = 1, kCtxErased = 2, kCtxKinds = 3 };
 
 using Rows = std::vector<std::vector<uint8_t>>;
 using Word = std::array<uint8_t, 32>;
@@ -76,7 +80,10 @@ struct Case {
   tkm::Profile prof;
   int slot = 0;
   std::vector<uint32_t> job;  // eval_job_t
-  std::vector<Word> store;    // context store rows of the slot
+  std::vector<Word> store;    // CTX_SYN rows of the slot
+  std::vector<Word> modified; // CTX_MOD rows
+  std::vector<Word> erased;   // CTX_ERASED rows
+  tkm::Erasures erasures;
   // Expected verdict
   int outcome = 0;
   int cause = 0;
@@ -84,7 +91,8 @@ struct Case {
   int corrected = 0;
   bool check_fixes = false;
   std::vector<int> cols;
-  Rows values;  // [row][fix]
+  Rows values;          // [row][fix]
+  Rows erasure_values;  // [row][erased symbol]
   long accept_cycle = -1;
   long first_valid_cycle = -1;
 };
@@ -93,7 +101,10 @@ struct Options {
   unsigned seed = 1;
   int jobs = 3000;
   long watchdog = 5000;
+  bool erasures = true;
 };
+
+bool g_erasure_kinds = true;
 
 std::mt19937_64 rng;
 
@@ -156,7 +167,7 @@ tkm::Profile budget_profile(int rows) {
   return p;
 }
 
-void write_sd(Case& c, int verdict, bool fast, bool overflow) {
+void write_sd(Case& c, int verdict, bool fast, bool overflow, int erasure_en = 0) {
   uint32_t* w = c.job.data();
   const tkm::Profile& p = c.prof;
   tkm::set_bits(w, kDescSlot, 3, c.slot);
@@ -167,15 +178,21 @@ void write_sd(Case& c, int verdict, bool fast, bool overflow) {
   tkm::set_bits(w, prof + kProfRows, 4, p.rows);
   tkm::set_bits(w, prof + kProfLength, 8, p.length);
   tkm::set_bits(w, prof + kProfCap, 6, p.cap);
-  tkm::set_bits(w, prof + kProfErasure, 1, 0);
+  tkm::set_bits(w, prof + kProfErasure, 1, erasure_en);
   tkm::set_bits(w, prof + kProfPolicy, 2, p.policy);
   for (int r = 0; r < tkm::kMaxRows; r++) {
     tkm::set_bits(w, prof + kProfDim + 8 * r, 8, r < p.rows ? p.dim[r] : uniform(0, 255));
   }
   tkm::set_bits(w, kSdFast, 1, fast);
   tkm::set_bits(w, kSdOverflow, 1, overflow);
-  for (int r = 0; r < tkm::kMaxRows; r++) tkm::set_bits(w, kSdErased + kLenW * r, kLenW, 0);
-  tkm::set_bits(w, kSdErasures, 9, 0);
+  for (int r = 0; r < tkm::kMaxRows; r++) {
+    int taken = 0;
+    if (r < static_cast<int>(c.erasures.cols.size())) {
+      taken = std::min(static_cast<int>(c.erasures.cols[r].size()), p.length - p.dim[r]);
+    }
+    tkm::set_bits(w, kSdErased + kLenW * r, kLenW, taken);
+  }
+  tkm::set_bits(w, kSdErasures, 9, c.erasures.count);
 }
 
 void write_locator(Case& c, const std::vector<uint8_t>& lambda, int len, int cause,
@@ -249,6 +266,102 @@ void expect_decode(Case& c, const Rows& syn, const std::vector<uint8_t>& lambda,
   c.check_fixes = true;
 }
 
+// Context store words of a frame with erasures, and its expected verdict
+// from the model's decision
+void erasure_store(Case& c, const Rows& syn, bool filler) {
+  const tkm::Profile& p = c.prof;
+  c.store.assign(tkm::kMaxRows, Word{});
+  c.modified.assign(tkm::kMaxRows, Word{});
+  c.erased.assign(tkm::kMaxRows, Word{});
+  for (int r = 0; r < tkm::kMaxRows; r++) {
+    for (auto& v : c.store[r]) v = filler ? any_symbol() : 0;
+    if (r >= p.rows) continue;
+    for (size_t i = 0; i < syn[r].size(); i++) c.store[r][i] = syn[r][i];
+    const std::vector<uint8_t> mod = tkm::modified_syndromes(syn[r], c.erasures.cols[r]);
+    for (size_t i = 0; i < mod.size(); i++) c.modified[r][i] = mod[i];
+    for (size_t i = 0; i < c.erasures.cols[r].size() && i < 32; i++) {
+      c.erased[r][i] = static_cast<uint8_t>(c.erasures.cols[r][i]);
+    }
+  }
+}
+
+void expect_erasure_decode(Case& c, const Rows& syn) {
+  const tkm::Profile& p = c.prof;
+  const tkm::Decision dec = tkm::decide(p, syn, c.erasures);
+  std::vector<int> located;
+  const int cause = tkm::check_locator(p, dec.synth, &located, &dec.erased);
+  std::vector<int> found;
+  if (cause == tkm::kCauseNone || cause == tkm::kCauseErrata) found = located;
+  write_locator(c, dec.synth.lambda, dec.synth.L, cause, found);
+  c.t = dec.t;
+  c.outcome = dec.outcome;
+  c.cause = dec.cause;
+  if (dec.outcome != tkm::kOutCorrected) return;
+  c.corrected = dec.corrected;
+  c.cols = dec.located;
+  c.values = dec.values;
+  c.erasure_values = dec.erasure_values;
+  c.check_fixes = true;
+}
+
+// Errors at shared columns and flagged symbols in every row. "erasure" keeps
+// 2t + e_r within every row's redundancy, "erasure_only" has no errors, and
+// "consistent" is the design review frame: l = 2, N-K = 4, row 0 erases
+// c, e, f and has an unflagged error at d, row 1 has one error at c.
+void make_erasure_case(Case& c) {
+  tkm::Profile& p = c.prof;
+  p.erasure_en = 1;
+  Rows rows;
+  std::vector<std::vector<int>> flagged;
+  if (c.kind == "consistent") {
+    p.rows = 2;
+    p.length = uniform(32, 255);
+    p.dim[0] = p.dim[1] = p.length - 4;
+    p.cap = 2;
+    const std::vector<int> cols = distinct_columns(4, p.length);
+    std::vector<int> pick = cols;
+    std::shuffle(pick.begin(), pick.end(), rng);
+    const int col_c = pick[0], col_d = pick[1], col_e = pick[2], col_f = pick[3];
+    rows.assign(2, std::vector<uint8_t>(p.length, 0));
+    rows[0][col_c] = nonzero_symbol();
+    rows[0][col_e] = any_symbol();
+    rows[0][col_d] = nonzero_symbol();
+    rows[1][col_c] = nonzero_symbol();
+    std::vector<int> erased = {col_c, col_e, col_f};
+    std::sort(erased.rbegin(), erased.rend());
+    flagged = {erased, {}};
+  } else {
+    const bool only = c.kind == "erasure_only";
+    int min_parity = 32;
+    for (int r = 0; r < p.rows; r++) min_parity = std::min(min_parity, p.length - p.dim[r]);
+    const int t = only ? 0 : uniform(0, std::min(p.cap, min_parity / 2));
+    const std::vector<int> cols = distinct_columns(t, p.length);
+    rows.assign(p.rows, std::vector<uint8_t>(p.length, 0));
+    flagged.assign(p.rows, {});
+    for (int r = 0; r < p.rows; r++) {
+      const bool hit = chance(70);
+      for (int col : cols) rows[r][col] = hit ? nonzero_symbol() : 0;
+      const int room = p.length - p.dim[r] - 2 * t;
+      const int e = room > 0 ? uniform(0, room) : 0;
+      flagged[r] = distinct_columns(e, p.length);
+      for (int col : flagged[r]) rows[r][col] = chance(80) ? any_symbol() : 0;
+    }
+  }
+
+  // Flags as the syndrome unit counts them
+  Rows flags(p.rows, std::vector<uint8_t>(p.length, 0));
+  for (int r = 0; r < p.rows; r++) {
+    for (int col : flagged[r]) flags[r][col] = 1;
+  }
+  c.erasures = tkm::capture_erasures(p, flags);
+  write_sd(c, kIngOk, false, false, 1);
+
+  Rows syn(p.rows);
+  for (int r = 0; r < p.rows; r++) syn[r] = tkm::syndromes(rows[r], p.dim[r]);
+  erasure_store(c, syn, chance(50));
+  expect_erasure_decode(c, syn);
+}
+
 Case make_case(int id, int slot, const std::string& forced = "") {
   Case c;
   c.id = id;
@@ -257,7 +370,11 @@ Case make_case(int id, int slot, const std::string& forced = "") {
   const int pick = uniform(0, 99);
   std::string kind = forced;
   if (kind.empty()) {
-    kind = pick < 55   ? "decode"
+    // Without erasure jobs their share goes to plain decode jobs
+    kind = pick < 38 || (!g_erasure_kinds && pick < 56) ? "decode"
+           : pick < 50 ? "erasure"
+           : pick < 53 ? "erasure_only"
+           : pick < 56 ? "consistent"
            : pick < 63 ? "zero"
            : pick < 70 ? "cause"
            : pick < 78 ? "fast"
@@ -270,14 +387,35 @@ Case make_case(int id, int slot, const std::string& forced = "") {
   c.prof = kind == "budget8" ? budget_profile(8) : kind == "budget1" ? budget_profile(1)
                                                                     : random_profile();
   const tkm::Profile& p = c.prof;
+  c.erasures.cols.assign(p.rows, {});
+
+  if (kind == "erasure" || kind == "erasure_only" || kind == "consistent") {
+    make_erasure_case(c);
+    return c;
+  }
+
+  if (kind == "overflow") {
+    // Flags past N-K in one row, ERASURES counts at most N-K per row
+    c.prof.erasure_en = 1;
+    const int r = uniform(0, p.rows - 1);
+    c.erasures.cols[r] = distinct_columns(p.length - p.dim[r] + 1, p.length);
+    c.erasures.overflow = true;
+    for (int q = 0; q < p.rows; q++) {
+      if (q != r) c.erasures.cols[q] = distinct_columns(uniform(0, p.length - p.dim[q]), p.length);
+      c.erasures.count += std::min(static_cast<int>(c.erasures.cols[q].size()),
+                                   p.length - p.dim[q]);
+    }
+  }
 
   if (kind == "fast" || kind == "overflow" || kind == "short" || kind == "long" ||
       kind == "profile") {
     const int verdict = kind == "short" ? kIngShort : kind == "long" ? kIngLong
                         : kind == "profile"                          ? kIngProfile
                                                                      : kIngOk;
-    write_sd(c, verdict, kind == "fast", kind == "overflow");
+    write_sd(c, verdict, kind == "fast", kind == "overflow", c.prof.erasure_en);
     c.store.assign(tkm::kMaxRows, Word{});
+    c.modified.assign(tkm::kMaxRows, Word{});
+    c.erased.assign(tkm::kMaxRows, Word{});
     c.outcome = kind == "fast"       ? tkm::kOutClean
                 : kind == "overflow" ? tkm::kOutFailed
                 : kind == "short"    ? tkm::kOutShort
@@ -314,6 +452,8 @@ Case make_case(int id, int slot, const std::string& forced = "") {
     if (!any) vals[uniform(0, p.rows - 1)][j] = nonzero_symbol();
   }
   Rows syn = fill_store(c, cols, vals, filler);
+  c.modified = c.store;
+  c.erased.assign(tkm::kMaxRows, Word{});
 
   if (kind == "decode") {
     // As the root search forms it
@@ -373,6 +513,7 @@ class Bench {
   long cycles() const { return cycle_; }
   std::map<std::string, long> worst_latency;
   std::map<std::string, int> checked;
+  std::array<long, kCtxKinds> region_reads{};
 
  private:
   void tick() {
@@ -413,7 +554,8 @@ void Bench::reset() {
 void Bench::check_verdict(const Case& c, const uint32_t* v) {
   const std::string tag = "case " + std::to_string(c.id) + " " + c.kind + " (l " +
                           std::to_string(c.prof.rows) + ", N " + std::to_string(c.prof.length) +
-                          ", t " + std::to_string(c.cols.size()) + ")";
+                          ", t " + std::to_string(c.cols.size()) + ", erasures " +
+                          std::to_string(c.erasures.count) + ")";
   for (int b = 0; b < kSdW; b++) {
     if (tkm::get_bits(v, b, 1) != tkm::get_bits(c.job.data(), b, 1)) {
       error(tag + ": descriptor differs at bit " + std::to_string(b));
@@ -439,6 +581,18 @@ void Bench::check_verdict(const Case& c, const uint32_t* v) {
   if (bypass) field("count", count, 0);
   if (!c.check_fixes) return;
 
+  for (int r = 0; r < c.prof.rows && r < static_cast<int>(c.erasure_values.size()); r++) {
+    for (size_t k = 0; k < c.erasure_values[r].size(); k++) {
+      const int value =
+          static_cast<int>(tkm::get_bits(v, kVerErasure + 8 * (tkm::kMaxParity * r + k), 8));
+      if (value != c.erasure_values[r][k]) {
+        error(tag + ": erasure value " + std::to_string(k) + " (column " +
+              std::to_string(c.erasures.cols[r][k]) + ") row " + std::to_string(r) + " value " +
+              std::to_string(value) + " want " + std::to_string(c.erasure_values[r][k]));
+        return;
+      }
+    }
+  }
   field("count", count, static_cast<int>(c.cols.size()));
   for (int i = 0; i < tkm::kMaxParity; i++) {
     const int base = kVerFixes + kFixW * i;
@@ -464,7 +618,7 @@ void Bench::check_verdict(const Case& c, const uint32_t* v) {
 
 void Bench::run(std::deque<Case> cases, bool quiet, bool one_at_a_time) {
   std::map<int, Case> in_flight;
-  std::vector<std::array<Word, tkm::kMaxRows>> store(tkm::kMaxRows);
+  std::vector<std::array<std::array<Word, tkm::kMaxRows>, kCtxKinds>> store(tkm::kMaxRows);
   std::deque<Response> responses;
   long last_due = -1;
   bool offering = false;
@@ -483,7 +637,11 @@ void Bench::run(std::deque<Case> cases, bool quiet, bool one_at_a_time) {
         (!one_at_a_time || in_flight.empty()) && (quiet || !chance(30))) {
       offering = true;
       const Case& c = cases.front();
-      for (int r = 0; r < tkm::kMaxRows; r++) store[c.slot][r] = c.store[r];
+      for (int r = 0; r < tkm::kMaxRows; r++) {
+        store[c.slot][kCtxSyn][r] = c.store[r];
+        store[c.slot][kCtxMod][r] = c.modified[r];
+        store[c.slot][kCtxErased][r] = c.erased[r];
+      }
       std::copy(c.job.begin(), c.job.end(), dut_->eval_i.data());
     }
     dut_->eval_valid_i = offering;
@@ -556,12 +714,18 @@ void Bench::run(std::deque<Case> cases, bool quiet, bool one_at_a_time) {
     if (req_fire) {
       const int slot = dut_->ctx_req_slot_o;
       const int row = dut_->ctx_req_row_o;
+      const int region = dut_->ctx_req_kind_o;
       if (!in_flight.count(slot) && !(job_fire && cases.front().slot == slot)) {
         error("context request for slot " + std::to_string(slot) + " without a job");
       }
       const long due = std::max(cycle_ + (quiet ? 1 : uniform(1, 3)), last_due + 1);
       last_due = due;
-      responses.push_back({due, store[slot][row]});
+      if (region >= kCtxKinds) {
+        error("context request for region " + std::to_string(region));
+      } else {
+        responses.push_back({due, store[slot][region][row]});
+        region_reads[region]++;
+      }
     }
     if (job_fire) {
       Case c = cases.front();
@@ -593,8 +757,11 @@ int main(int argc, char** argv) {
     const std::string arg = argv[i];
     if (arg.rfind("+seed=", 0) == 0) opt.seed = std::stoul(arg.substr(6));
     if (arg.rfind("+jobs=", 0) == 0) opt.jobs = std::stoi(arg.substr(6));
+    if (arg == "+noerasure") opt.erasures = false;
   }
   rng.seed(opt.seed);
+  g_erasure_kinds = opt.erasures;
+  if (!opt.erasures) std::printf("erasure jobs left out (+noerasure)\n");
   std::printf("seed %u\n", opt.seed);
 
   Bench bench(ctx.get(), opt);
@@ -621,6 +788,9 @@ int main(int argc, char** argv) {
     std::printf("worst latency %-16s %ld clocks\n", entry.first.c_str(), entry.second);
   }
 
+  std::printf("context reads: CTX_SYN %ld, CTX_MOD %ld, CTX_ERASED %ld\n",
+              bench.region_reads[kCtxSyn], bench.region_reads[kCtxMod],
+              bench.region_reads[kCtxErased]);
   for (const auto& entry : bench.checked) {
     std::printf("checked %-28s %d\n", entry.first.c_str(), entry.second);
   }
