@@ -633,11 +633,30 @@ struct ErasureRun {
   tkm::Status st;
 };
 
+// Flags in the padding lanes of the last beat must be ignored, so every run sets some
 ErasureRun run_flagged(tkm::Model& m, int id, const Rows& rx, const Rows& flags) {
   ErasureRun run;
-  run.out = m.frame(tkm::to_beats(rx, id, &flags));
+  std::vector<tkm::InBeat> beats = tkm::to_beats(rx, id, &flags);
+  const int used = static_cast<int>(rx.size() * rx[0].size()) % tkm::kLanes;
+  if (used) beats.back().flags |= static_cast<uint16_t>(uniform(0, 0xffff) & (0xffff << used));
+  run.out = m.frame(beats);
   run.st = tkm::unpack_status(run.out.status);
   return run;
+}
+
+// ERASE of a forwarded failed frame: the received flags of its information symbols
+bool erase_bits_match(const tkm::FrameOut& out, const tkm::Profile& p, const Rows& flags) {
+  int k = 0;
+  for (int c = p.length - 1; c >= 0; c--) {
+    for (int r = 0; r < p.rows; r++) {
+      if (c < p.length - p.dim[r]) continue;
+      if (k / tkm::kLanes >= static_cast<int>(out.beats.size())) return false;
+      const bool bit = (out.beats[k / tkm::kLanes].flags >> (k % tkm::kLanes)) & 1;
+      if (bit != (flags[r][c] != 0)) return false;
+      k++;
+    }
+  }
+  return true;
 }
 
 int changed_symbols(const Rows& a, const Rows& b) {
@@ -674,6 +693,7 @@ void test_erasure_directed() {
               std::to_string(run.st.cause));
     CHECK(run.st.t == 1 && run.out.located == std::vector<int>{c}, "consistency case: locator");
     CHECK(run.st.erasures == 3, "consistency case: ERASURES");
+    CHECK(erase_bits_match(run.out, p, flags), "consistency case: ERASE bits");
     // Every check before consistency passes on this locator
     tkm::SynthResult synth = tkm::synthesize(run.out.seqs);
     std::vector<int> located;
@@ -721,7 +741,8 @@ void test_erasure_directed() {
     CHECK(unpack_info(run.out, fc.info_stream.size()) == fc.info_stream, "errata case: data");
   }
 
-  // Row 0 fully erased, row 1 with one error
+  // Row 0 fully erased, row 1 with one error at one of row 0's erased
+  // columns. An error elsewhere would be a 17th errata symbol of row 0.
   {
     tkm::Profile p = make_profile(2, 64, {48}, 8);
     p.erasure_en = 1;
@@ -733,13 +754,24 @@ void test_erasure_directed() {
       flags[0][c] = 1;
       fc.rx[0][c] ^= any_symbol();
     }
-    fc.rx[1][uniform(0, 63)] ^= nonzero_symbol();
+    FrameCase outside = fc;
+    fc.rx[1][cols[uniform(0, 15)]] ^= nonzero_symbol();
     ErasureRun run = run_flagged(m, 4, fc.rx, flags);
     CHECK(run.st.outcome == tkm::kOutCorrected && run.st.t == 1 && run.st.erasures == 16,
           "erased row case: outcome " + std::to_string(run.st.outcome) + " cause " +
               std::to_string(run.st.cause));
     CHECK(unpack_info(run.out, fc.info_stream.size()) == fc.info_stream, "erased row case: data");
     CHECK(run.st.corrected == changed_symbols(fc.rx, fc.code), "erased row case: corrected");
+    int free_col;
+    do {
+      free_col = uniform(0, 63);
+    } while (flags[0][free_col]);
+    outside.rx[1][free_col] ^= nonzero_symbol();
+    ErasureRun errata = run_flagged(m, 4, outside.rx, flags);
+    CHECK(errata.st.outcome == tkm::kOutFailed && errata.st.cause == tkm::kCauseErrata &&
+              errata.st.t == 1,
+          "erased row case, error outside the erasures: cause " +
+              std::to_string(errata.st.cause));
 
     // One more flag overflows row 0
     int extra;
@@ -756,17 +788,9 @@ void test_erasure_directed() {
             "overflow: cause " + std::to_string(over.st.cause) + " ERASURES " +
                 std::to_string(over.st.erasures));
       CHECK(over.out.beats.empty() == (policy == tkm::kPolicyDrop), "overflow: policy");
-      // ERASE carries the received flags of the information symbols
-      int k = 0;
-      bool flags_ok = true;
-      for (int c = 63; c >= 16; c--) {
-        for (int r = 0; r < 2; r++, k++) {
-          if (over.out.beats.empty()) continue;
-          const bool bit = (over.out.beats[k / 16].flags >> (k % 16)) & 1;
-          flags_ok = flags_ok && bit == (flags[r][c] != 0);
-        }
+      if (policy != tkm::kPolicyDrop) {
+        CHECK(erase_bits_match(over.out, p, flags), "overflow: ERASE bits");
       }
-      CHECK(flags_ok, "overflow: ERASE bits");
     }
   }
 }
@@ -822,14 +846,34 @@ void test_erasure_random() {
     ErasureRun run = run_flagged(m, 5, fc.rx, flags);
     const bool any_change = changed_symbols(fc.rx, fc.code) != 0;
     CHECK(run.st.erasures == flagged, tag + ": ERASURES");
-    if (collaborative && run.st.outcome == tkm::kOutFailed) {
-      // Only a stacked rank below L may stop these
-      tkm::SynthResult synth = tkm::synthesize(run.out.seqs);
-      CHECK(run.st.cause == tkm::kCauseAmbiguous || run.st.cause == tkm::kCauseEquation,
-            tag + ": cause " + std::to_string(run.st.cause));
-      CHECK(tkm::stacked_rank(run.out.seqs, synth.L) < synth.L, tag + ": failed with full rank");
-      ambiguous++;
-      continue;
+    if (collaborative) {
+      // The true locator is found when the stacked equations at its length
+      // have full rank. Below that no outcome is promised.
+      std::vector<int> located;
+      for (int c : cols) {
+        for (int r = 0; r < p.rows; r++) {
+          if (!flags[r][c]) {
+            located.push_back(c);
+            break;
+          }
+        }
+      }
+      const int true_len = static_cast<int>(located.size());
+      Rows seqs(p.rows);
+      for (int r = 0; r < p.rows; r++) {
+        std::vector<int> erased;
+        for (int c = p.length - 1; c >= 0; c--) {
+          if (flags[r][c]) erased.push_back(c);
+        }
+        seqs[r] = tkm::modified_syndromes(tkm::syndromes(fc.rx[r], p.dim[r]), erased);
+      }
+      if (tkm::stacked_rank(seqs, true_len) < true_len) {
+        ambiguous++;
+        if (run.st.outcome == tkm::kOutFailed && p.policy != tkm::kPolicyDrop) {
+          CHECK(erase_bits_match(run.out, p, flags), tag + ": ERASE bits");
+        }
+        continue;
+      }
     }
     CHECK(run.st.outcome == (any_change ? tkm::kOutCorrected : tkm::kOutClean),
           tag + ": outcome " + std::to_string(run.st.outcome) + " cause " +
@@ -857,7 +901,8 @@ void test_erasure_random() {
           tag + ": flags change a build without erasures");
     for (const auto& b : built.out.beats) CHECK(b.flags == 0, tag + ": ERASE without erasures");
   }
-  std::printf("erasure frames: %d decoded, %d rank-deficient\n", corrected, ambiguous);
+  std::printf("random erasure frames: %d decoded, %d rank-deficient at the true length\n",
+              corrected, ambiguous);
   CHECK(corrected > 300, "erasure frames: too few decoded");
 }
 
