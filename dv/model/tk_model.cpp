@@ -586,6 +586,18 @@ Decision decide(const Profile& prof, const std::vector<std::vector<uint8_t>>& sy
   out.synth = synthesize(out.seqs);
   out.t = out.synth.L;
   out.cause = check_locator(prof, out.synth, &out.located, &out.erased);
+  if (out.cause == kCauseNone) {
+    evaluate(prof, syn, &out);
+  } else {
+    out.outcome = kOutFailed;
+  }
+  return out;
+}
+
+void evaluate(const Profile& prof, const std::vector<std::vector<uint8_t>>& syn, Decision* dec) {
+  Decision& out = *dec;
+  out.erased.resize(prof.rows);
+  out.corrected = 0;
 
   // Consistency, errata values and the zero check
   if (out.cause == kCauseNone) {
@@ -621,7 +633,6 @@ Decision decide(const Profile& prof, const std::vector<std::vector<uint8_t>>& sy
   } else {
     out.outcome = kOutCorrected;
   }
-  return out;
 }
 
 // =============================================================================

@@ -244,6 +244,12 @@ Decision decide(const Profile& prof, const std::vector<std::vector<uint8_t>>& sy
 Decision decide(const Profile& prof, const std::vector<std::vector<uint8_t>>& syn,
                 const Erasures& erasures);
 
+// The evaluator's part on a locator that passed the root search: takes
+// dec->synth, located, erased and cause, then applies consistency, errata
+// values and the zero check, and fills outcome, cause, corrected, values
+// and erasure_values. A cause already set only makes the outcome failed.
+void evaluate(const Profile& prof, const std::vector<std::vector<uint8_t>>& syn, Decision* dec);
+
 // -----------------------------------------------------------------------------
 // Encoder
 // -----------------------------------------------------------------------------

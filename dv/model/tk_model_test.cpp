@@ -795,6 +795,47 @@ void test_erasure_directed() {
   }
 }
 
+// A located column without a value where it is not erased fails the zero
+// check, also when it is erased in every row
+void test_erasure_zero() {
+  for (int iter = 0; iter < 40; iter++) {
+    tkm::Profile p = make_profile(3, 80, {60, 64, 56}, 5);
+    p.erasure_en = 1;
+    std::vector<int> cols = distinct_columns(3, 0, 79);
+    const int extra = cols[1];
+    Rows rows(3, std::vector<uint8_t>(80, 0));
+    Rows flags(3, std::vector<uint8_t>(80, 0));
+    const bool everywhere = iter % 2 == 0;
+    for (int r = 0; r < 3; r++) {
+      rows[r][cols[0]] = nonzero_symbol();
+      rows[r][cols[2]] = nonzero_symbol();
+      if (everywhere || r == 1) {
+        flags[r][extra] = 1;
+        rows[r][extra] = any_symbol();
+      }
+    }
+    Rows syn(3);
+    for (int r = 0; r < 3; r++) syn[r] = tkm::syndromes(rows[r], p.dim[r]);
+    tkm::Decision dec;
+    dec.synth.lambda = tkm::column_locator(cols);
+    dec.synth.L = 3;
+    dec.located = cols;
+    dec.erased = tkm::capture_erasures(p, flags).cols;
+    tkm::evaluate(p, syn, &dec);
+    CHECK(dec.outcome == tkm::kOutFailed && dec.cause == tkm::kCauseZero,
+          "zero check with erasures: cause " + std::to_string(dec.cause));
+
+    // Without the extra column the same frame corrects
+    tkm::Decision good;
+    good.synth.lambda = tkm::column_locator({cols[0], cols[2]});
+    good.synth.L = 2;
+    good.located = {cols[0], cols[2]};
+    good.erased = dec.erased;
+    tkm::evaluate(p, syn, &good);
+    CHECK(good.outcome == tkm::kOutCorrected, "zero check with erasures: true locator");
+  }
+}
+
 // Random frames within the guarantee: shared error columns E, per-row
 // erasures with 2|E| + e_r <= N-K_r and |E| <= cap
 void test_erasure_random() {
@@ -1337,6 +1378,7 @@ int main(int argc, char** argv) {
     test_frames();
     test_erasure_directed();
     test_erasure_random();
+    test_erasure_zero();
     test_encoder();
     for (const auto& f : files) {
       if (f.rfind("--beyond=", 0) == 0) {

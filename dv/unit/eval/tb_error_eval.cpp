@@ -330,6 +330,56 @@ void make_erasure_case(Case& c) {
     std::vector<int> erased = {col_c, col_e, col_f};
     std::sort(erased.rbegin(), erased.rend());
     flagged = {erased, {}};
+  } else if (c.kind == "erasure_zero") {
+    // An extra located column that carries no error where it is not erased,
+    // and is erased in every row in a third of the cases
+    int min_parity = 32;
+    for (int r = 0; r < p.rows; r++) min_parity = std::min(min_parity, p.length - p.dim[r]);
+    const int t = uniform(0, std::max(0, std::min(p.cap, min_parity / 2) - 1));
+    const std::vector<int> cols = distinct_columns(t + 1, p.length);
+    const int extra = cols[uniform(0, t)];
+    const bool everywhere = chance(33);
+    rows.assign(p.rows, std::vector<uint8_t>(p.length, 0));
+    flagged.assign(p.rows, {});
+    for (int r = 0; r < p.rows; r++) {
+      for (int col : cols) rows[r][col] = col == extra ? 0 : nonzero_symbol();
+      const int room = p.length - p.dim[r] - 2 * (t + 1);
+      std::vector<int> erased = distinct_columns(room > 0 ? uniform(0, room) : 0, p.length);
+      erased.erase(std::remove(erased.begin(), erased.end(), extra), erased.end());
+      if (everywhere || chance(40)) erased.push_back(extra);
+      std::sort(erased.rbegin(), erased.rend());
+      for (int col : erased) rows[r][col] ^= any_symbol();
+      flagged[r] = erased;
+    }
+    Rows flags(p.rows, std::vector<uint8_t>(p.length, 0));
+    for (int r = 0; r < p.rows; r++) {
+      for (int col : flagged[r]) flags[r][col] = 1;
+    }
+    c.erasures = tkm::capture_erasures(p, flags);
+    write_sd(c, kIngOk, false, false, 1);
+    Rows syn(p.rows);
+    for (int r = 0; r < p.rows; r++) syn[r] = tkm::syndromes(rows[r], p.dim[r]);
+    erasure_store(c, syn, chance(50));
+
+    tkm::Decision dec;
+    dec.synth.lambda = locator_of(cols);
+    dec.synth.L = t + 1;
+    dec.t = t + 1;
+    dec.located = cols;
+    dec.erased = c.erasures.cols;
+    tkm::evaluate(p, syn, &dec);
+    write_locator(c, dec.synth.lambda, dec.synth.L, tkm::kCauseNone, cols);
+    c.t = dec.t;
+    c.outcome = dec.outcome;
+    c.cause = dec.cause;
+    if (dec.outcome == tkm::kOutCorrected) {
+      c.corrected = dec.corrected;
+      c.cols = dec.located;
+      c.values = dec.values;
+      c.erasure_values = dec.erasure_values;
+      c.check_fixes = true;
+    }
+    return;
   } else {
     const bool only = c.kind == "erasure_only";
     int min_parity = 32;
@@ -374,7 +424,8 @@ Case make_case(int id, int slot, const std::string& forced = "") {
     kind = pick < 38 || (!g_erasure_kinds && pick < 56) ? "decode"
            : pick < 50 ? "erasure"
            : pick < 53 ? "erasure_only"
-           : pick < 56 ? "consistent"
+           : pick < 55 ? "consistent"
+           : pick < 56 ? "erasure_zero"
            : pick < 63 ? "zero"
            : pick < 70 ? "cause"
            : pick < 78 ? "fast"
@@ -389,7 +440,8 @@ Case make_case(int id, int slot, const std::string& forced = "") {
   const tkm::Profile& p = c.prof;
   c.erasures.cols.assign(p.rows, {});
 
-  if (kind == "erasure" || kind == "erasure_only" || kind == "consistent") {
+  if (kind == "erasure" || kind == "erasure_only" || kind == "consistent" ||
+      kind == "erasure_zero") {
     make_erasure_case(c);
     return c;
   }
