@@ -555,6 +555,32 @@ module tk_irs_top
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+`ifdef TK_SVA_ON
+  // Decode context ownership: a slot's syndromes and engine result are in use
+  // from its descriptor's hand-over to the tracker until its verdict is taken,
+  // so neither the ingress nor the syndrome unit may touch that slot meanwhile.
+  logic [SLOTS-1:0] slot_live_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_live_q <= '0;
+    end else begin
+      if (verdict_valid && verdict_ready) begin
+        slot_live_q[verdict.sd.desc.slot] <= 1'b0;
+      end
+      if (desc_valid && desc_ready) begin
+        slot_live_q[desc.desc.slot] <= 1'b1;
+      end
+    end
+  end
+
+  `TK_ASSERT(LiveSlotNotAllocated_A, alloc_take |-> !slot_live_q[alloc_slot], clk_i, rst_n)
+  `TK_ASSERT(LiveSlotNotWritten_A, ctx_wr_valid |-> !slot_live_q[ctx_wr_slot], clk_i, rst_n)
+  `TK_ASSERT(LiveSlotHandedOnce_A, desc_valid && desc_ready |-> !slot_live_q[desc.desc.slot],
+             clk_i, rst_n)
+  `TK_ASSERT(VerdictSlotLive_A, verdict_valid |-> slot_live_q[verdict.sd.desc.slot], clk_i, rst_n)
+`endif
+
   // Output streams
   `TK_ASSERT_HANDSHAKE(DecOutHold_A, dec_out_tvalid_o, dec_out_tready_i,
                        {dec_out_tdata_o, dec_out_tuser_o, dec_out_tlast_o}, clk_i, rst_n)
