@@ -99,9 +99,15 @@ def main():
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
 
+    # Top-level rows build the whole design and take longest, so they start
+    # first and the unit rows fill the other workers meanwhile
+    order = sorted(rows, key=lambda r: (not r["test"].startswith("mutant-top"), int(r["id"])))
+
     outcomes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, detail in pool.map(lambda r: run_one(r, args.timeout), rows):
+        done = dict((r["id"], (r, o, d)) for r, o, d in
+                    pool.map(lambda r: run_one(r, args.timeout), order))
+        for row, outcome, detail in (done[r["id"]] for r in rows):
             waived = bool(row.get("waiver", "").strip())
             print(f"mutant {row['id']:>2} {row['file']}:{row['line']} {row['operator']:<18} "
                   f"{outcome}{' (waived)' if waived and outcome != 'killed' else ''}  {detail}")
