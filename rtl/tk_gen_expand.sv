@@ -30,6 +30,7 @@ module tk_gen_expand
     ST_WAIT,
     ST_SELECT,
     ST_LOAD,
+    ST_PREPARE,
     ST_STEP,
     ST_WRITE_LOW,
     ST_WRITE_HIGH
@@ -77,8 +78,12 @@ module tk_gen_expand
         state_d = ST_LOAD;
       end
       ST_LOAD: begin
-        state_d = ST_STEP;
-        count_d = parity_q;
+        state_d = ST_PREPARE;
+      end
+      // An odd factor is taken by the start value, the rest go two a clock
+      ST_PREPARE: begin
+        count_d = parity_q >> 1;
+        state_d = (parity_q >> 1) == '0 ? ST_WRITE_LOW : ST_STEP;
       end
       ST_STEP: begin
         count_d = count_q - COUNT_W'(1);
@@ -144,20 +149,55 @@ module tk_gen_expand
   // ---------------------------------------------------------------------------
   // Product of (x + alpha^j) for j = K to N-1
   // ---------------------------------------------------------------------------
-  sym_t               root_q;
+  // A step multiplies by (x + a)(x + b) = x^2 + sum x + product with
+  // b = alpha * a. The next pair is alpha^2 further on, so sum advances by
+  // alpha^2 and product by alpha^4.
+  localparam sym_t ALPHA_1   = 8'h02;
+  localparam sym_t ALPHA_2   = 8'h04;
+  localparam sym_t ALPHA_3   = 8'h08;
+  localparam sym_t ALPHA_4   = 8'h10;
+  localparam sym_t ONE_ALPHA = 8'h03;
+  localparam sym_t ALPHA_1_2 = 8'h06;
+  localparam int unsigned TOP = MAX_PARITY - 2;
+
+  sym_t                root_q;
+  sym_t                square;
+  sym_t                sum_q;
+  sym_t                product_q;
   sym_t [MAX_PARITY:0] poly_q;
+  sym_t [MAX_PARITY:0] poly_next;
+  logic                odd;
+
+  assign odd    = parity_q[0];
+  assign square = tk_gf_pkg::gf_mul(root_q, root_q);
 
   always_ff @(posedge clk_i) begin
     if (state_q == ST_LOAD) begin
       root_q <= tk_gf_pkg::gf_alpha_pow(dim_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_PREPARE) begin
       poly_q    <= '0;
-      poly_q[0] <= 8'h01;
+      poly_q[0] <= odd ? root_q : 8'h01;
+      poly_q[1] <= odd ? 8'h01 : 8'h00;
+      sum_q     <= tk_gf_pkg::gf_mul(root_q, odd ? ALPHA_1_2 : ONE_ALPHA);
+      product_q <= tk_gf_pkg::gf_mul(square, odd ? ALPHA_3 : ALPHA_1);
     end else if (state_q == ST_STEP) begin
-      root_q    <= tk_gf_pkg::gf_xtime(root_q);
-      poly_q[0] <= tk_gf_pkg::gf_mul(root_q, poly_q[0]);
-      for (int i = 1; i <= MAX_PARITY; i++) begin
-        poly_q[i] <= poly_q[i-1] ^ tk_gf_pkg::gf_mul(root_q, poly_q[i]);
-      end
+      sum_q     <= tk_gf_pkg::gf_mul(sum_q, ALPHA_2);
+      product_q <= tk_gf_pkg::gf_mul(product_q, ALPHA_4);
+      poly_q    <= poly_next;
+    end
+  end
+
+  // Before a step the degree is at most 30, so the top two terms are 0
+  always_comb begin
+    poly_next = '0;
+    for (int i = 0; i <= TOP; i++) begin
+      poly_next[i]   = poly_next[i] ^ tk_gf_pkg::gf_mul(product_q, poly_q[i]);
+      poly_next[i+1] = poly_next[i+1] ^ tk_gf_pkg::gf_mul(sum_q, poly_q[i]);
+      poly_next[i+2] = poly_next[i+2] ^ poly_q[i];
     end
   end
 
@@ -192,8 +232,11 @@ module tk_gen_expand
                        {gen_wr_bank_o, gen_wr_addr_o, gen_wr_data_o})
   `TK_ASSERT(StartWhenIdle_A, start_i |-> state_q == ST_IDLE)
   `TK_ASSERT(JobHeld_A, busy_o && !done_o |=> $stable({prof_i, id_i, bank_i}))
-  `TK_ASSERT(ParityInRange_A,
-             state_q == ST_STEP |-> (count_q >= COUNT_W'(1)) && (count_q <= COUNT_W'(MAX_PARITY)))
+  `TK_ASSERT(StepsInRange_A,
+             state_q == ST_STEP |-> (count_q >= COUNT_W'(1)) &&
+                                    (count_q <= COUNT_W'(MAX_PARITY / 2)))
+  `TK_ASSERT(DegreeRoom_A, state_q == ST_STEP |-> (poly_q[MAX_PARITY] == '0) &&
+                                                  (poly_q[MAX_PARITY-1] == '0))
   `TK_ASSERT(RowInProfile_A, busy_o && (state_q != ST_WAIT) |-> ROWS_W'(row_q) < prof_i.rows)
   `TK_ASSERT(IdleBankFree_A, gen_wr_valid_o |-> !gen_busy_i[id_i][bank_i])
   `TK_ASSERT(MonicTop_A, state_q == ST_WRITE_LOW |-> poly_q[parity_q] == 8'h01)
