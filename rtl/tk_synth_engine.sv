@@ -91,9 +91,21 @@ module tk_synth_engine
     return row;
   endfunction
 
-  function automatic logic [LEN_W-1:0] max_len(input logic [LEN_W-1:0] a,
-                                               input logic [LEN_W-1:0] b);
-    return (a > b) ? a : b;
+  // One-hot mask of the first row of greatest length, by pairwise compares
+  function automatic row_mask_t first_longest(input row_len_t len);
+    row_mask_t mask;
+    for (int r = 0; r < MAX_ROWS; r++) begin
+      mask[r] = 1'b1;
+      for (int s = 0; s < MAX_ROWS; s++) begin
+        if ((s < r) && (len[r] <= len[s])) begin
+          mask[r] = 1'b0;
+        end
+        if ((s > r) && (len[r] < len[s])) begin
+          mask[r] = 1'b0;
+        end
+      end
+    end
+    return mask;
   endfunction
 
   // s[0] on tap 0 and s[32 - j] on tap j, the window of element 0
@@ -131,6 +143,9 @@ module tk_synth_engine
   logic                     capacity_d   [CONTEXTS];
   row_len_t                 excess_q     [CONTEXTS];
   row_len_t                 excess_d     [CONTEXTS];
+  logic        [ LEN_W-1:0] longest_q    [CONTEXTS];
+  logic        [ LEN_W-1:0] spread_q     [CONTEXTS];
+  logic        [ LEN_W-1:0] spread_d     [CONTEXTS];
 
   logic        [SLOT_W-1:0] slot_q       [CONTEXTS];
   upper_poly_t              lambda_q     [CONTEXTS];
@@ -144,13 +159,21 @@ module tk_synth_engine
   // ---------------------------------------------------------------------------
   // Job load
   // ---------------------------------------------------------------------------
+  // The job is registered before the first row and the longest length are
+  // selected, so that selection starts from a local flop. It lands on the
+  // clock after the load, which is no later than the first syndrome word.
   logic                     load_busy;
   logic                     load_ctx;
   logic                     free_ctx;
   logic                     load_fire;
   logic                     word_fire;
   logic                     load_last;
+  logic                     load_empty;
+  logic                     job_pending_q;
+  logic        [ROWS_W-1:0] job_rows_q;
+  row_len_t                 job_seq_len_q;
   row_len_t                 job_len;
+  row_mask_t                job_longest;
   logic        [ LEN_W-1:0] job_max;
   logic        [ ROW_W-1:0] job_first;
 
@@ -164,16 +187,22 @@ module tk_synth_engine
 
   // Lengths of rows past l are forced to 0 so they never become active
   always_comb begin
-    logic [LEN_W-1:0] pair_max[MAX_ROWS/2];
     for (int r = 0; r < MAX_ROWS; r++) begin
-      job_len[r] = (ROWS_W'(r) < load_job_i.rows) ? load_job_i.seq_len[r] : '0;
+      job_len[r] = (ROWS_W'(r) < job_rows_q) ? job_seq_len_q[r] : '0;
     end
-    for (int p = 0; p < MAX_ROWS / 2; p++) begin
-      pair_max[p] = max_len(job_len[2*p], job_len[2*p+1]);
+    job_longest = first_longest(job_len);
+    job_max     = '0;
+    job_first   = '0;
+    for (int r = 0; r < MAX_ROWS; r++) begin
+      if (job_longest[r]) begin
+        job_max   = job_max | job_len[r];
+        job_first = job_first | ROW_W'(r);
+      end
     end
-    job_max   = max_len(max_len(pair_max[0], pair_max[1]), max_len(pair_max[2], pair_max[3]));
-    job_first = first_row(active_rows(job_len, job_max));
   end
+
+  // A one-row job can see its last word while the selection is still pending
+  assign load_empty = job_pending_q ? (job_max == '0) : (rem_q[load_ctx] == '0);
 
   always_comb begin
     load_count_d = load_count_q;
@@ -241,6 +270,16 @@ module tk_synth_engine
     step_d.grow_len    = LEN_W'(grow_len);
     step_d.grow_excess = elem + 1'b1 - issue_length;
   end
+
+  // Largest T - L_T over the times T. A later row of the same time can see
+  // L = T + 1, which is negative here and is left out.
+  logic [WIDE_W-1:0] spread_wide;
+  logic [ LEN_W-1:0] spread_step;
+  logic              spread_grow;
+
+  assign spread_wide = {1'b0, longest_q[phase_q] - issue_rem} - {1'b0, issue_length};
+  assign spread_step = spread_wide[LEN_W-1:0];
+  assign spread_grow = !spread_wide[WIDE_W-1] && (spread_step > spread_q[phase_q]);
 
   // Tap 32 is left out because it would need s[n - 32], and n stays below 32
   always_comb begin
@@ -311,6 +350,9 @@ module tk_synth_engine
     result_o.lambda[MAX_PARITY:1] = lambda_q[out_ctx];
     result_o.len                  = capacity_q[out_ctx] ? CAPACITY_LEN : length_q[out_ctx];
     result_o.capacity             = capacity_q[out_ctx];
+    result_o.ambiguous            = !capacity_q[out_ctx] && (longest_q[out_ctx] != '0)
+                                    && ({1'b0, spread_q[out_ctx]} + {1'b0, length_q[out_ctx]}
+                                        >= {1'b0, longest_q[out_ctx]});
     result_o.slot                 = slot_q[out_ctx];
   end
 
@@ -333,6 +375,7 @@ module tk_synth_engine
       length_d[c]   = length_q[c];
       capacity_d[c] = capacity_q[c];
       excess_d[c]   = excess_q[c];
+      spread_d[c]   = spread_q[c];
 
       unique case (state_q[c])
         CTX_FREE: begin
@@ -342,7 +385,7 @@ module tk_synth_engine
         end
         CTX_LOAD: begin
           if (load_last) begin
-            state_d[c] = (rem_q[c] == '0) ? CTX_DONE : CTX_RUN;
+            state_d[c] = load_empty ? CTX_DONE : CTX_RUN;
           end
         end
         CTX_RUN: begin
@@ -370,17 +413,27 @@ module tk_synth_engine
 
       // Fresh job
       if (load_fire && (free_ctx == 1'(c))) begin
-        rem_d[c]      = job_max;
-        row_d[c]      = job_first;
+        rem_d[c]      = '0;
+        row_d[c]      = '0;
         length_d[c]   = '0;
         capacity_d[c] = 1'b0;
         excess_d[c]   = '0;
+        spread_d[c]   = '0;
+      end
+
+      // Registered job
+      if (job_pending_q && (load_ctx == 1'(c))) begin
+        rem_d[c] = job_max;
+        row_d[c] = job_first;
       end
 
       // Step issued
       if (issue && (phase_q == 1'(c))) begin
         rem_d[c] = next_rem;
         row_d[c] = next_row;
+        if (spread_grow) begin
+          spread_d[c] = spread_step;
+        end
       end
 
       // Length change
@@ -398,6 +451,7 @@ module tk_synth_engine
       out_pick_q   <= 1'b0;
       load_rows_q  <= '0;
       load_count_q <= '0;
+      job_pending_q <= 1'b0;
       tap_valid_q  <= 1'b0;
       step_valid_q <= 1'b0;
       for (int c = 0; c < CONTEXTS; c++) begin
@@ -408,6 +462,8 @@ module tk_synth_engine
         length_q[c]   <= '0;
         capacity_q[c] <= 1'b0;
         excess_q[c]   <= '0;
+        longest_q[c]  <= '0;
+        spread_q[c]   <= '0;
       end
     end else begin
       phase_q      <= !phase_q;
@@ -415,6 +471,7 @@ module tk_synth_engine
       load_count_q <= load_count_d;
       tap_valid_q  <= (state_q[!phase_q] == CTX_RUN);
       step_valid_q <= issue;
+      job_pending_q <= load_fire && (load_job_i.rows != '0);
       if (load_fire) begin
         load_rows_q <= load_job_i.rows;
       end
@@ -425,8 +482,14 @@ module tk_synth_engine
         length_q[c]   <= length_d[c];
         capacity_q[c] <= capacity_d[c];
         excess_q[c]   <= excess_d[c];
+        spread_q[c]   <= spread_d[c];
         if (load_fire && (free_ctx == 1'(c))) begin
-          len_q[c] <= job_len;
+          len_q[c]     <= '0;
+          longest_q[c] <= '0;
+        end
+        if (job_pending_q && (load_ctx == 1'(c))) begin
+          len_q[c]     <= job_len;
+          longest_q[c] <= job_max;
         end
       end
     end
@@ -439,6 +502,11 @@ module tk_synth_engine
   // in stage 2, so the row select stays out of the multiply path.
   always_ff @(posedge clk_i) begin
     tap_q <= window_q[!phase_q][row_q[!phase_q]];
+
+    if (load_fire) begin
+      job_rows_q    <= load_job_i.rows;
+      job_seq_len_q <= load_job_i.seq_len;
+    end
 
     if (issue) begin
       step_q   <= step_d;
@@ -478,25 +546,30 @@ module tk_synth_engine
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `TK_ASSERT_HANDSHAKE(load_hs, load_valid_i, load_ready_o, load_job_i)
-  `TK_ASSERT_HANDSHAKE(result_hs, result_valid_o, result_ready_i, result_o)
-  `TK_ASSERT_KNOWN(load_ready_known, load_ready_o)
-  `TK_ASSERT_KNOWN(result_valid_known, result_valid_o)
-  `TK_ASSERT(result_known, (result_valid_o |-> !$isunknown(result_o)))
+  `TK_ASSERT_HANDSHAKE(LoadHold_A, load_valid_i, load_ready_o, load_job_i)
+  `TK_ASSERT_HANDSHAKE(ResultHold_A, result_valid_o, result_ready_i, result_o)
+  `TK_ASSERT_KNOWN(LoadReadyKnown_A, load_ready_o)
+  `TK_ASSERT_KNOWN(ResultValidKnown_A, result_valid_o)
+  `TK_ASSERT(ResultKnown_A, (result_valid_o |-> !$isunknown(result_o)))
 
-  `TK_ASSERT(job_rows_range, (load_fire |-> (load_job_i.rows <= ROWS_W'(MAX_ROWS))))
-  `TK_ASSERT(job_len_range, (load_fire |-> (job_max <= LEN_W'(MAX_PARITY))))
-  `TK_ASSERT(word_in_load, (syn_valid_i |-> load_busy))
-  `TK_ASSERT(word_in_order, (word_fire |-> (ROWS_W'(syn_row_i) == load_count_q)))
-  `TK_ASSERT(one_loading, (!((state_q[0] == CTX_LOAD) && (state_q[1] == CTX_LOAD))))
+  `TK_ASSERT(JobRowsRange_A, (load_fire |-> (load_job_i.rows <= ROWS_W'(MAX_ROWS))))
+  `TK_ASSERT(JobLengthRange_A, (job_pending_q |-> (job_max <= LEN_W'(MAX_PARITY))))
+  `TK_ASSERT(WordInLoad_A, (syn_valid_i |-> load_busy))
+  `TK_ASSERT(WordInOrder_A, (word_fire |-> (ROWS_W'(syn_row_i) == load_count_q)))
+  `TK_ASSERT(OneLoading_A, (!((state_q[0] == CTX_LOAD) && (state_q[1] == CTX_LOAD))))
 
   // A context has at most one step in flight
-  `TK_ASSERT(step_alternates, (step_valid_q |-> (step_q.ctx != phase_q)))
-  `TK_ASSERT(step_in_run, (issue |-> (state_q[phase_q] == CTX_RUN)))
+  `TK_ASSERT(StepAlternates_A, (step_valid_q |-> (step_q.ctx != phase_q)))
+  `TK_ASSERT(StepInRun_A, (issue |-> (state_q[phase_q] == CTX_RUN)))
 
-  `TK_COVER(both_running, ((state_q[0] == CTX_RUN) && (state_q[1] == CTX_RUN)))
-  `TK_COVER(result_held, (result_valid_o && !result_ready_i))
-  `TK_COVER(both_done, ((state_q[0] == CTX_DONE) && (state_q[1] == CTX_DONE)))
+  `TK_COVER(BothRunning_C, ((state_q[0] == CTX_RUN) && (state_q[1] == CTX_RUN)))
+  `TK_COVER(ResultHeld_C, (result_valid_o && !result_ready_i))
+  `TK_COVER(BothDone_C, ((state_q[0] == CTX_DONE) && (state_q[1] == CTX_DONE)))
+  `TK_COVER(Ambiguous_C, (result_valid_o && result_o.ambiguous))
+
+  // The registered job is taken by the context being loaded
+  `TK_ASSERT(JobPendingLoad_A, (job_pending_q |-> load_busy))
+  `TK_ASSERT(JobLongestOneHot_A, (job_pending_q |-> $onehot(job_longest)))
 
 `ifdef TK_SVA_ON
   localparam int unsigned ELAPSED_W = 10;
@@ -521,7 +594,7 @@ module tk_synth_engine
       end
     end else begin
       for (int c = 0; c < CONTEXTS; c++) begin
-        if (load_fire && (free_ctx == 1'(c))) begin
+        if (job_pending_q && (load_ctx == 1'(c))) begin
           steps_q[c] <= job_steps;
         end
         if (load_last && (load_ctx == 1'(c))) begin
@@ -551,11 +624,11 @@ module tk_synth_engine
     end
 
     // Finish within 2 * steps + 8 clocks of the last syndrome word
-    `TK_ASSERT(budget, (running |-> (elapsed_q[c] < ELAPSED_W'(2 * steps_q[c] + 8))))
+    `TK_ASSERT(CycleBudget_A, (running |-> (elapsed_q[c] < ELAPSED_W'(2 * steps_q[c] + 8))))
 
     // deg Lambda <= L lets the window carry later elements on its upper taps
-    `TK_ASSERT(degree_bound, ((busy && !capacity_q[c]) |-> above_length_zero))
-    `TK_ASSERT(length_range, ((busy && !capacity_q[c]) |-> (length_q[c] <= LEN_W'(MAX_PARITY))))
+    `TK_ASSERT(DegreeBound_A, ((busy && !capacity_q[c]) |-> above_length_zero))
+    `TK_ASSERT(LengthRange_A, ((busy && !capacity_q[c]) |-> (length_q[c] <= LEN_W'(MAX_PARITY))))
   end
 `endif
 

@@ -66,6 +66,7 @@ const Field gf;
 struct Job {
   int slot = 0;
   int rows = 0;
+  int directed = 0;  // +1 must be ambiguous, -1 must not, 0 random
   std::vector<int> len;
   std::vector<std::vector<uint8_t>> seq;
 };
@@ -74,6 +75,7 @@ struct Synthesis {
   std::vector<uint8_t> lambda;
   int length = 0;
   bool capacity = false;
+  bool ambiguous = false;
 };
 
 Synthesis synthesize(const Job& job) {
@@ -90,7 +92,10 @@ Synthesis synthesize(const Job& job) {
   int longest = 0;
   for (int r = 0; r < job.rows; r++) longest = std::max(longest, job.len[r]);
 
+  // Largest T - L_T, with L_T the length at the start of time T
+  int spread = 0;
   for (int tau = 0; tau < longest; tau++) {
+    spread = std::max(spread, tau - out.length);
     for (int r = 0; r < job.rows; r++) {
       const int n = tau - (longest - job.len[r]);
       if (n < 0 || n < out.length) continue;
@@ -120,7 +125,42 @@ Synthesis synthesize(const Job& job) {
     }
   }
   out.lambda.resize(kTaps);
+  out.ambiguous = longest > 0 && spread >= longest - out.length;
   return out;
+}
+
+// Rank over GF(2^8) of the equations L <= n < len_r in Lambda_1 .. Lambda_L.
+// The pair is unique exactly when the rank is L.
+int equation_rank(const Job& job, int length) {
+  std::vector<std::vector<uint8_t>> matrix;
+  for (int r = 0; r < job.rows; r++) {
+    for (int n = length; n < job.len[r]; n++) {
+      std::vector<uint8_t> equation(length);
+      for (int j = 1; j <= length; j++) equation[j - 1] = job.seq[r][n - j];
+      matrix.push_back(equation);
+    }
+  }
+  int rank = 0;
+  for (int col = 0; col < length && rank < static_cast<int>(matrix.size()); col++) {
+    int pivot = -1;
+    for (int i = rank; i < static_cast<int>(matrix.size()); i++) {
+      if (matrix[i][col] != 0) {
+        pivot = i;
+        break;
+      }
+    }
+    if (pivot < 0) continue;
+    std::swap(matrix[rank], matrix[pivot]);
+    const uint8_t scale = gf.inv(matrix[rank][col]);
+    for (int j = 0; j < length; j++) matrix[rank][j] = gf.mul(matrix[rank][j], scale);
+    for (int i = 0; i < static_cast<int>(matrix.size()); i++) {
+      if (i == rank || matrix[i][col] == 0) continue;
+      const uint8_t factor = matrix[i][col];
+      for (int j = 0; j < length; j++) matrix[i][j] ^= gf.mul(factor, matrix[rank][j]);
+    }
+    rank++;
+  }
+  return rank;
 }
 
 // Every equation L <= n < len_r holds
@@ -138,7 +178,9 @@ bool generates(const Job& job, const std::vector<uint8_t>& lambda, int length) {
 // -----------------------------------------------------------------------------
 // Stimulus
 // -----------------------------------------------------------------------------
-enum class Kind { kRandom, kErrors, kZero, kFull, kSparse, kLate };
+enum class Kind { kRandom, kErrors, kZero, kFull, kSparse, kLate, kProportional };
+
+constexpr int kDirected = 16;
 
 class Generator {
  public:
@@ -154,7 +196,7 @@ class Generator {
     job.len.assign(kMaxRows, 0);
     job.seq.assign(kMaxRows, std::vector<uint8_t>(kMaxParity, 0));
 
-    const Kind kind = static_cast<Kind>(range(0, 5));
+    const Kind kind = static_cast<Kind>(range(0, 6));
     const bool equal = chance(0.3);
     const int common = range(0, kMaxParity);
     for (int r = 0; r < job.rows; r++) {
@@ -169,6 +211,41 @@ class Generator {
     if (kind == Kind::kZero) zero_rows(job, 1.0);
     if (kind == Kind::kSparse) zero_rows(job, 0.5);
     if (kind == Kind::kLate) zero_prefixes(job);
+    if (kind == Kind::kProportional) fill_proportional(job, range(1, 20), range(0, 254));
+    return job;
+  }
+
+  // l = 2, three syndromes per row, errors in two columns. Proportional rows
+  // leave one equation for two unknowns, independent rows determine Lambda.
+  Job pair(int slot, bool proportional) {
+    Job job;
+    job.slot = slot;
+    job.rows = 2;
+    job.directed = proportional ? 1 : -1;
+    job.len.assign(kMaxRows, 0);
+    job.seq.assign(kMaxRows, std::vector<uint8_t>(kMaxParity, 0));
+    job.len[0] = 3;
+    job.len[1] = 3;
+    const int base = range(0, 254);
+    const int first = range(0, 254);
+    int second = range(0, 254);
+    while (second == first) second = range(0, 254);
+    const uint8_t a = static_cast<uint8_t>(range(1, 255));
+    const uint8_t b = static_cast<uint8_t>(range(1, 255));
+    const uint8_t scale = static_cast<uint8_t>(range(1, 255));
+    uint8_t c = gf.mul(scale, a);
+    uint8_t d = gf.mul(scale, b);
+    if (!proportional) {
+      // a*d != b*c keeps the two rows independent
+      while (gf.mul(a, d) == gf.mul(b, c)) d = static_cast<uint8_t>(range(1, 255));
+    }
+    const uint8_t value[2][2] = {{a, b}, {c, d}};
+    for (int r = 0; r < 2; r++) {
+      for (int i = 0; i < 3; i++) {
+        job.seq[r][i] = gf.mul(value[r][0], gf.pow_alpha(first * (base + i))) ^
+                        gf.mul(value[r][1], gf.pow_alpha(second * (base + i)));
+      }
+    }
     return job;
   }
 
@@ -192,6 +269,27 @@ class Generator {
         uint8_t s = 0;
         for (int k = 0; k < count; k++) s ^= gf.mul(value[k], gf.pow_alpha(columns[k] * (base + i)));
         job.seq[r][i] = s;
+      }
+    }
+  }
+
+  // Every row a multiple of one error vector, on one syndrome base
+  void fill_proportional(Job& job, int count, int base) {
+    std::vector<int> columns;
+    while (static_cast<int>(columns.size()) < count) {
+      const int c = range(0, 254);
+      bool seen = false;
+      for (int other : columns) seen |= (other == c);
+      if (!seen) columns.push_back(c);
+    }
+    std::vector<uint8_t> value(count);
+    for (int k = 0; k < count; k++) value[k] = static_cast<uint8_t>(range(1, 255));
+    for (int r = 0; r < job.rows; r++) {
+      const uint8_t scale = static_cast<uint8_t>(range(0, 255));
+      for (int i = 0; i < job.len[r]; i++) {
+        uint8_t sum = 0;
+        for (int k = 0; k < count; k++) sum ^= gf.mul(value[k], gf.pow_alpha(columns[k] * (base + i)));
+        job.seq[r][i] = gf.mul(scale, sum);
       }
     }
   }
@@ -241,6 +339,7 @@ uint32_t field(const Wide& wide, int low, int width) {
 struct Result {
   int slot;
   bool capacity;
+  bool ambiguous;
   int length;
   std::vector<uint8_t> lambda;
 };
@@ -250,9 +349,10 @@ Result unpack_result(const Wide& wide) {
   Result result;
   result.slot = static_cast<int>(field(wide, 0, kSlotW));
   result.capacity = field(wide, kSlotW, 1) != 0;
-  result.length = static_cast<int>(field(wide, kSlotW + 1, kLenW));
+  result.ambiguous = field(wide, kSlotW + 1, 1) != 0;
+  result.length = static_cast<int>(field(wide, kSlotW + 2, kLenW));
   result.lambda.resize(kTaps);
-  for (int j = 0; j < kTaps; j++) result.lambda[j] = static_cast<uint8_t>(field(wide, kSlotW + 1 + kLenW + 8 * j, 8));
+  for (int j = 0; j < kTaps; j++) result.lambda[j] = static_cast<uint8_t>(field(wide, kSlotW + 2 + kLenW + 8 * j, 8));
   return result;
 }
 
@@ -331,6 +431,7 @@ int main(int argc, char** argv) {
   uint64_t cycle = 0;
   uint64_t idle = 0;
   int budget_checks = 0;
+  int ambiguous = 0;
   int max_margin = -1000;
 
   while (checked < jobs) {
@@ -343,7 +444,7 @@ int main(int argc, char** argv) {
       // Slots stay unique among jobs in flight, which finish out of order
       int slot = issued % kSlots;
       while (inflight.count(slot) != 0) slot = (slot + 1) % kSlots;
-      job = gen.make(slot);
+      job = (issued < kDirected) ? gen.pair(slot, issued % 2 == 0) : gen.make(slot);
       have_job = true;
     }
     dut->load_valid_i = have_job ? 1 : 0;
@@ -406,10 +507,19 @@ int main(int argc, char** argv) {
       const Job& done = entry.job;
       const Synthesis& expect = entry.expect;
       const std::string where = "job " + std::to_string(checked) + " slot " + std::to_string(result.slot);
-      const bool match = result.capacity == expect.capacity && result.length == expect.length &&
+      const bool match = result.capacity == expect.capacity && result.ambiguous == expect.ambiguous &&
+                         result.length == expect.length &&
                          result.lambda == expect.lambda;
       if (!match) dump(done);
       if (result.capacity != expect.capacity) return fail(where + " capacity flag");
+      if (result.ambiguous != expect.ambiguous) return fail(where + " ambiguous flag");
+      if (done.directed != 0 && result.ambiguous != (done.directed > 0)) {
+        return fail(where + (done.directed > 0 ? " proportional rows not ambiguous" : " independent rows ambiguous"));
+      }
+      if (!result.capacity && result.ambiguous == (equation_rank(done, result.length) == result.length)) {
+        return fail(where + " ambiguous flag disagrees with the equation rank");
+      }
+      if (result.ambiguous) ambiguous++;
       if (result.length != expect.length) {
         return fail(where + " L " + std::to_string(result.length) + " expected " + std::to_string(expect.length));
       }
@@ -459,8 +569,8 @@ int main(int argc, char** argv) {
   }
 
   dut->final();
-  std::printf("engine_smoke: %d results, %llu clocks, %d budget checks, worst 2*steps+%d\n", checked,
-              static_cast<unsigned long long>(cycle), budget_checks, max_margin);
+  std::printf("engine_smoke: %d results, %d ambiguous, %llu clocks, %d budget checks, worst 2*steps+%d\n",
+              checked, ambiguous, static_cast<unsigned long long>(cycle), budget_checks, max_margin);
   std::printf("TEST engine_smoke: PASS\n");
   return 0;
 }
