@@ -354,6 +354,7 @@ module tk_frame_tracker
   poly_t                 lambda_table_q   [SLOTS];
   logic      [LEN_W-1:0] len_table_q      [SLOTS];
   logic      [SLOTS-1:0] capacity_table_q;
+  logic      [SLOTS-1:0] ambiguous_table_q;
   logic                  release_fire;
 
   assign result_ready_o = '1;
@@ -414,9 +415,10 @@ module tk_frame_tracker
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < NUM_ENGINES; e++) begin
       if (result_valid_i[e]) begin
-        lambda_table_q[result_i[e].slot]   <= result_i[e].lambda;
-        len_table_q[result_i[e].slot]      <= result_i[e].len;
-        capacity_table_q[result_i[e].slot] <= result_i[e].capacity;
+        lambda_table_q[result_i[e].slot]    <= result_i[e].lambda;
+        len_table_q[result_i[e].slot]       <= result_i[e].len;
+        capacity_table_q[result_i[e].slot]  <= result_i[e].capacity;
+        ambiguous_table_q[result_i[e].slot] <= result_i[e].ambiguous;
       end
     end
   end
@@ -442,6 +444,7 @@ module tk_frame_tracker
       locate_d.capacity = capacity_table_q[head_slot];
       locate_d.len      = len_table_q[head_slot];
       locate_d.lambda   = lambda_table_q[head_slot];
+      locate_d.ambiguous = ambiguous_table_q[head_slot];
     end
   end
 

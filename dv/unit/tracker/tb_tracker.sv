@@ -36,6 +36,11 @@ module tb_tracker;
     return w;
   endfunction
 
+  // Result flags that vary with slot and generation
+  function automatic logic flag_of(int slot, int gen, int period);
+    return ((slot * 7 + gen) % period) == 0;
+  endfunction
+
   int errors = 0;
   int gen_of_slot[8];
   bit slot_busy[8];
@@ -63,7 +68,11 @@ module tb_tracker;
           d.desc.prof.rows = 4'($urandom_range(1, 8));
           d.desc.prof.length = 8'($urandom_range(40, 255));
           for (int r = 0; r < 8; r++) d.desc.prof.dim[r] = d.desc.prof.length - 8'($urandom_range(1, 32));
-          for (int r = 0; r < 8; r++) if (r < d.desc.prof.rows) d.erased[r] = 6'($urandom_range(0, 1));
+          for (int r = 0; r < 8; r++) begin
+            if (r < d.desc.prof.rows) begin
+              d.erased[r] = 6'($urandom_range(0, int'(d.desc.prof.length - d.desc.prof.dim[r])));
+            end
+          end
           case ($urandom_range(0, 5))
             0: d.fast = 1;
             1: d.desc.verdict = ING_SHORT;
@@ -135,6 +144,8 @@ module tb_tracker;
             result[e] <= '0;
             result[e].slot <= j.slot;
             result[e].len <= 6'(j.slot + 3);
+            result[e].capacity <= flag_of(j.slot, gen_of_slot[j.slot], 5);
+            result[e].ambiguous <= flag_of(j.slot, gen_of_slot[j.slot], 3);
             for (int i = 0; i < 33; i++) result[e].lambda[i] <= 8'(j.slot * 3 + i + gen_of_slot[j.slot]);
             result_valid[e] <= 1;
             pend.delete(pick); delay.delete(pick);
@@ -156,7 +167,9 @@ module tb_tracker;
         n_decode++;
         if (locate.len != 6'(e.desc.slot + 3)) begin errors++; $display("len t=%0t slot %0d got %0d cap %0d", $time, e.desc.slot, locate.len, locate.capacity); end
         if (locate.lambda[5] != 8'(e.desc.slot * 3 + 5 + gen_of_slot[e.desc.slot])) begin errors++; $display("lambda"); end
-      end else if (locate.lambda != '0 || locate.len != 0) begin errors++; $display("bypass payload"); end
+        if (locate.capacity != flag_of(e.desc.slot, gen_of_slot[e.desc.slot], 5)) begin errors++; $display("capacity flag"); end
+        if (locate.ambiguous != flag_of(e.desc.slot, gen_of_slot[e.desc.slot], 3)) begin errors++; $display("ambiguous flag"); end
+      end else if (locate.lambda != '0 || locate.len != 0 || locate.capacity || locate.ambiguous) begin errors++; $display("bypass payload"); end
       slot_busy[e.desc.slot] = 0;
       n_locate++;
     end
