@@ -5,7 +5,9 @@
 
 module tk_egress
   import tk_pkg::*;
-(
+#(
+  parameter bit ERASURE_EN = 1
+) (
   input  logic                       clk_i,
   input  logic                       rst_ni,
 
@@ -286,6 +288,14 @@ module tk_egress
     return (ptr == buffer_ptr_t'(BUFFER_DEPTH - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
+  // Entries between the pointers match the count, full when they meet
+  function automatic logic buffer_fill(input buffer_ptr_t wr, input buffer_ptr_t rd,
+                                       input buffer_cnt_t count);
+    int unsigned between;
+    between = (int'(wr) + BUFFER_DEPTH - int'(rd)) % BUFFER_DEPTH;
+    return (count == buffer_cnt_t'(BUFFER_DEPTH)) ? (between == 0) : (int'(count) == between);
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       buffer_wr_q    <= '0;
@@ -479,9 +489,12 @@ module tk_egress
   // ---------------------------------------------------------------------------
   store_beat_t       pop_beat;
   logic [LEN_W-1:0]  start_count;
+  logic              start_erasure;
 
-  assign pop_beat    = buffer_q[buffer_rd_q];
-  assign start_count = (verdict_i.outcome == OUT_CORRECTED) ? verdict_i.count : '0;
+  assign pop_beat      = buffer_q[buffer_rd_q];
+  assign start_count   = (verdict_i.outcome == OUT_CORRECTED) ? verdict_i.count : '0;
+  assign start_erasure = ERASURE_EN && (verdict_i.outcome == OUT_CORRECTED)
+                         && verdict_i.sd.desc.prof.erasure_en;
 
   tk_egress_pack u_pack (
     .clk_i           (clk_i),
@@ -494,6 +507,8 @@ module tk_egress
     .start_count_i   (start_count),
     .start_flags_i   (take_failed),
     .start_mark_i    (take_failed && (take_policy == POLICY_MARKED)),
+    .start_erasure_i (start_erasure),
+    .start_values_i  (verdict_i.erasure_values),
     .beat_ready_o    (pack_ready),
     .beat_valid_i    (pop && consume_emit_q),
     .beat_last_i     (beats_left_q == beats_t'(1)),
@@ -506,31 +521,36 @@ module tk_egress
     .dec_out_tlast_o (dec_out_tlast_o)
   );
 
-  logic unused_erasure_values;
-  assign unused_erasure_values = ^verdict_i.erasure_values;
-
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `TK_ASSERT_HANDSHAKE(rd_stable, rd_valid_o, rd_ready_i, {rd_slot_o, rd_beat_o})
-  `TK_ASSERT_HANDSHAKE(sts_stable, sts_tvalid_o, sts_tready_i, sts_tdata_o)
-  `TK_ASSERT(quiet_in_reset,
+  `TK_ASSERT_HANDSHAKE(ReadHold_A, rd_valid_o, rd_ready_i, {rd_slot_o, rd_beat_o})
+  `TK_ASSERT_HANDSHAKE(StatusHold_A, sts_tvalid_o, sts_tready_i, sts_tdata_o)
+  `TK_ASSERT(QuietInReset_A,
              !rst_ni |-> !sts_tvalid_o && !rd_valid_o && !release_valid_o && !event_valid_o
                          && !order_ready_o && !verdict_ready_o, clk_i, 1'b1)
-  `TK_ASSERT_KNOWN(sts_valid_known, sts_tvalid_o)
-  `TK_ASSERT_KNOWN(release_valid_known, release_valid_o)
-  `TK_ASSERT_KNOWN(rd_valid_known, rd_valid_o)
-  `TK_ASSERT(response_expected, rsp_valid_i |-> (tag_count_q != '0))
-  `TK_ASSERT(buffer_no_overflow, rsp_valid_i |-> (buffer_count_q < buffer_cnt_t'(BUFFER_DEPTH)))
-  `TK_ASSERT(buffer_claim_bounded, claimed_q <= buffer_cnt_t'(BUFFER_DEPTH))
-  `TK_ASSERT(buffer_pop_claimed, pop |-> (buffer_count_q != '0))
-  `TK_ASSERT(tags_no_overflow, tag_count_q <= TAG_CNT_W'(TAG_DEPTH))
-  `TK_ASSERT(status_no_overflow, sts_count_q <= STS_CNT_W'(STATUS_DEPTH))
-  `TK_ASSERT(order_queue_bounded, frames_q <= FRAMES_W'(SLOTS))
-  `TK_ASSERT(verdict_matches_order,
+  `TK_ASSERT_KNOWN(StatusValidKnown_A, sts_tvalid_o)
+  `TK_ASSERT_KNOWN(ReleaseValidKnown_A, release_valid_o)
+  `TK_ASSERT_KNOWN(ReadValidKnown_A, rd_valid_o)
+  `TK_ASSERT(ResponseExpected_A, rsp_valid_i |-> (tag_count_q != '0))
+  `TK_ASSERT(BufferNoOverflow_A, rsp_valid_i |-> (buffer_count_q < buffer_cnt_t'(BUFFER_DEPTH)))
+  `TK_ASSERT(BufferClaimBounded_A, claimed_q <= buffer_cnt_t'(BUFFER_DEPTH))
+  `TK_ASSERT(BufferPopClaimed_A, pop |-> (buffer_count_q != '0))
+  `TK_ASSERT(BufferWriteIndexInRange_A, buffer_wr_q < buffer_ptr_t'(BUFFER_DEPTH))
+  `TK_ASSERT(BufferReadIndexInRange_A, buffer_rd_q < buffer_ptr_t'(BUFFER_DEPTH))
+  `TK_ASSERT(BufferWriteWrap_A,
+             rsp_valid_i && (buffer_wr_q == buffer_ptr_t'(BUFFER_DEPTH - 1)) |=> (buffer_wr_q == '0))
+  `TK_ASSERT(BufferReadWrap_A,
+             pop && (buffer_rd_q == buffer_ptr_t'(BUFFER_DEPTH - 1)) |=> (buffer_rd_q == '0))
+  `TK_ASSERT(BufferFill_A, buffer_fill(buffer_wr_q, buffer_rd_q, buffer_count_q))
+  `TK_COVER(BufferWrap_C, pop && (buffer_rd_q == buffer_ptr_t'(BUFFER_DEPTH - 1)))
+  `TK_ASSERT(TagsNoOverflow_A, tag_count_q <= TAG_CNT_W'(TAG_DEPTH))
+  `TK_ASSERT(StatusNoOverflow_A, sts_count_q <= STS_CNT_W'(STATUS_DEPTH))
+  `TK_ASSERT(OrderQueueBounded_A, frames_q <= FRAMES_W'(SLOTS))
+  `TK_ASSERT(VerdictMatchesOrder_A,
              verdict_take |-> (verdict_i.sd.desc.slot == queue_slot_q[verdict_index])
                               && ((verdict_i.sd.desc.verdict == ING_OK) == (take_beats != '0)))
-  `TK_ASSERT(release_complete,
+  `TK_ASSERT(ReleaseComplete_A,
              release_now |-> queue_read_done_q[head_index] && queue_verdict_done_q[head_index])
 
 `ifdef TK_SVA_ON
@@ -551,8 +571,8 @@ module tk_egress
     end
   end
 
-  `TK_ASSERT(order_slot_free, order_take |-> !held_q[order_i.desc.slot])
-  `TK_ASSERT(release_slot_held, release_valid_o |-> held_q[release_slot_o])
+  `TK_ASSERT(OrderSlotFree_A, order_take |-> !held_q[order_i.desc.slot])
+  `TK_ASSERT(ReleaseSlotHeld_A, release_valid_o |-> held_q[release_slot_o])
 `endif
 
 endmodule

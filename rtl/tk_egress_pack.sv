@@ -17,6 +17,8 @@ module tk_egress_pack
   input  logic [LEN_W-1:0]               start_count_i,
   input  logic                           start_flags_i,
   input  logic                           start_mark_i,
+  input  logic                           start_erasure_i,
+  input  erasure_values_t                start_values_i,
 
   output logic                           beat_ready_o,
   input  logic                           beat_valid_i,
@@ -48,11 +50,16 @@ module tk_egress_pack
   localparam int unsigned OUT_PTR_W   = $clog2(OUT_DEPTH);
   localparam int unsigned CREDIT_W    = $clog2(OUT_DEPTH + 1);
   localparam int unsigned TUSER_W     = LANES + 1;
+  localparam int unsigned SEEN_W      = LEN_W;
+  localparam int unsigned RANK_W      = $clog2(LANES);
 
   typedef logic [LANE_COL_W-1:0] lane_col_t;
   typedef logic [POS_W-1:0] pos_t;
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [CREDIT_W-1:0] credit_t;
+  typedef logic [SEEN_W-1:0] seen_t;
+  typedef logic [RANK_W-1:0] rank_t;
+  typedef sym_t [MAX_PARITY-1:0] row_values_t;
 
   typedef struct packed {
     logic valid;
@@ -188,6 +195,105 @@ module tk_egress_pack
   end
 
   // ---------------------------------------------------------------------------
+  // Erasure values
+  // ---------------------------------------------------------------------------
+  // Lane k of row r takes value seen_r + rank_k of its row, where rank_k counts
+  // the flagged lanes of the same row below k. Each row's next values are cut
+  // out here into a window as deep as the row's lanes in a beat, ceil(16/(r+1)),
+  // and the lane picks from it in the window stage.
+  function automatic int unsigned window_depth(input int unsigned row);
+    return (LANES + row) / (row + 1);
+  endfunction
+
+  function automatic int unsigned window_base(input int unsigned row);
+    int unsigned base;
+    base = 0;
+    for (int unsigned r = 0; r < row; r++) begin
+      base += window_depth(r);
+    end
+    return base;
+  endfunction
+
+  localparam int unsigned EV_ENTRIES = window_base(MAX_ROWS);
+
+  logic                     erasure_q;
+  erasure_values_t          values_q;
+  seen_t [MAX_ROWS-1:0]     seen_q;
+
+  logic [LANES-1:0]         lane_erased;
+  rank_t [LANES-1:0]        lane_rank;
+  seen_t [MAX_ROWS-1:0]     row_erased;
+  row_values_t [MAX_ROWS-1:0] row_ahead;
+  sym_t [EV_ENTRIES-1:0]    value_window;
+
+  // Flags outside padding lanes, for frames that apply erasure values
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      lane_erased[k] = erasure_q && beat_flags_i[k] && !lane_column[k][COL_W];
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      lane_rank[k] = '0;
+      for (int j = 0; j < k; j++) begin
+        if (lane_erased[j] && (lane_row[j] == lane_row[k])) begin
+          lane_rank[k] = lane_rank[k] + 1'b1;
+        end
+      end
+    end
+    for (int r = 0; r < MAX_ROWS; r++) begin
+      row_erased[r] = '0;
+      for (int k = 0; k < LANES; k++) begin
+        if (lane_erased[k] && (lane_row[k] == ROW_W'(r))) begin
+          row_erased[r] = row_erased[r] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Row values from the next unused one on, by a shift of seen_r entries
+  always_comb begin
+    row_values_t level;
+    for (int r = 0; r < MAX_ROWS; r++) begin
+      level = values_q[r];
+      for (int b = 0; b < SEEN_W; b++) begin
+        if (seen_q[r][b]) begin
+          for (int i = 0; i < MAX_PARITY; i++) begin
+            level[i] = (i + (1 << b) < MAX_PARITY) ? level[i+(1<<b)] : '0;
+          end
+        end
+      end
+      row_ahead[r] = level;
+    end
+    for (int r = 0; r < MAX_ROWS; r++) begin
+      for (int j = 0; j < window_depth(r); j++) begin
+        value_window[window_base(r)+j] = row_ahead[r][j];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      erasure_q <= 1'b0;
+      seen_q    <= '0;
+    end else if (start_valid_i) begin
+      erasure_q <= start_erasure_i;
+      seen_q    <= '0;
+    end else if (beat_valid_i) begin
+      for (int r = 0; r < MAX_ROWS; r++) begin
+        seen_q[r] <= seen_q[r] + row_erased[r];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_valid_i) begin
+      values_q <= start_values_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Frame state update
   // ---------------------------------------------------------------------------
   // A new frame can start on the clock that takes the last beat of the
@@ -248,6 +354,9 @@ module tk_egress_pack
   lane_col_t [LANES-1:0]          win_index_q;
   lane_col_t [LANES-1:0]          win_column_q;
   fix_entry_t [WINDOW-1:0]        win_fix_q;
+  logic [LANES-1:0]               win_erased_q;
+  rank_t [LANES-1:0]              win_rank_q;
+  sym_t [EV_ENTRIES-1:0]          win_values_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -269,6 +378,9 @@ module tk_egress_pack
       win_index_q  <= lane_index;
       win_column_q <= lane_column;
       win_fix_q    <= list_shifted[WINDOW-1:0];
+      win_erased_q <= lane_erased;
+      win_rank_q   <= lane_rank;
+      win_values_q <= value_window;
     end
   end
 
@@ -280,6 +392,19 @@ module tk_egress_pack
   logic [LANES-1:0]             keep;
   pos_t [LANES-1:0]             keep_pos;
   count_t                       keep_count;
+
+  function automatic logic rank_in_window(input logic [LANES-1:0] erased,
+                                          input logic [LANES-1:0][ROW_W-1:0] row,
+                                          input rank_t [LANES-1:0] rank);
+    logic in_window;
+    in_window = 1'b1;
+    for (int k = 0; k < LANES; k++) begin
+      if (erased[k] && (int'(rank[k]) >= window_depth(int'(row[k])))) begin
+        in_window = 1'b0;
+      end
+    end
+    return in_window;
+  endfunction
 
   function automatic logic hits_unique(input logic [LANES-1:0][WINDOW-1:0] hits);
     logic unique_hits;
@@ -299,6 +424,24 @@ module tk_egress_pack
     end
   end
 
+  // Value of each flagged lane from its row's window
+  sym_t [LANES-1:0] erasure_value;
+
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      erasure_value[k] = '0;
+      for (int r = 0; r < MAX_ROWS; r++) begin
+        for (int j = 0; j < window_depth(r); j++) begin
+          if (win_erased_q[k] && (win_row_q[k] == ROW_W'(r)) && (win_rank_q[k] == RANK_W'(j))) begin
+            erasure_value[k] = erasure_value[k] | win_values_q[window_base(r)+j];
+          end
+        end
+      end
+    end
+  end
+
+  // A located column carries 0 in the rows where it is erased, so the two
+  // corrections never meet on one symbol.
   always_comb begin
     sym_t fix_value;
     for (int k = 0; k < LANES; k++) begin
@@ -308,7 +451,7 @@ module tk_egress_pack
           fix_value = fix_value | win_fix_q[i].fix.value[win_row_q[k]];
         end
       end
-      fixed_sym[k].sym  = win_data_q[k*SYM_W+:SYM_W] ^ fix_value;
+      fixed_sym[k].sym  = win_data_q[k*SYM_W+:SYM_W] ^ fix_value ^ erasure_value[k];
       fixed_sym[k].flag = win_flags_q[k];
       keep[k]           = win_index_q[k] < {1'b0, win_dims_q[win_row_q[k]]};
     end
@@ -517,18 +660,26 @@ module tk_egress_pack
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `TK_ASSERT_HANDSHAKE(dec_out_stable, dec_out_tvalid_o, dec_out_tready_i,
+  `TK_ASSERT_HANDSHAKE(DecOutHold_A, dec_out_tvalid_o, dec_out_tready_i,
                        {dec_out_tdata_o, dec_out_tuser_o, dec_out_tlast_o})
-  `TK_ASSERT(dec_out_quiet_in_reset, !rst_ni |-> !dec_out_tvalid_o, clk_i, 1'b1)
-  `TK_ASSERT_KNOWN(dec_out_valid_known, dec_out_tvalid_o)
-  `TK_ASSERT(beat_has_credit, beat_valid_i |-> beat_ready_o)
-  `TK_ASSERT(credits_bounded, credits_q <= credit_t'(OUT_DEPTH))
-  `TK_ASSERT(out_fifo_no_overflow,
+  `TK_ASSERT(DecOutQuietInReset_A, !rst_ni |-> !dec_out_tvalid_o, clk_i, 1'b1)
+  `TK_ASSERT_KNOWN(DecOutValidKnown_A, dec_out_tvalid_o)
+  `TK_ASSERT(BeatHasCredit_A, beat_valid_i |-> beat_ready_o)
+  `TK_ASSERT(CreditsBounded_A, credits_q <= credit_t'(OUT_DEPTH))
+  `TK_ASSERT(OutFifoNoOverflow_A,
              out_count_q + credit_t'(out_writes) <= credit_t'(OUT_DEPTH) + credit_t'(out_pop))
-  `TK_ASSERT(fixes_sorted, (passed & (passed + 1'b1)) == '0)
-  `TK_ASSERT(one_fix_per_lane, win_valid_q |-> hits_unique(lane_hit))
-  `TK_ASSERT(last_beat_not_empty, compact_valid_q && compact_last_q |-> merge_total != '0)
-  `TK_ASSERT(start_rows_legal,
+  `TK_ASSERT(FixesSorted_A, (passed & (passed + 1'b1)) == '0)
+  `TK_ASSERT(OneFixPerLane_A, win_valid_q |-> hits_unique(lane_hit))
+  `TK_ASSERT(LastBeatNotEmpty_A, compact_valid_q && compact_last_q |-> merge_total != '0)
+  `TK_ASSERT(StartRowsLegal_A,
              start_valid_i |-> (start_rows_i != '0) && (start_rows_i <= ROWS_W'(MAX_ROWS)))
+
+  // A row of a decoded frame has at most N - K_r <= 32 erasures
+  for (genvar r = 0; r < MAX_ROWS; r++) begin : gen_row_checks
+    `TK_ASSERT(ErasuresSeenRange_A, erasure_q |-> seen_q[r] <= seen_t'(MAX_PARITY))
+  end
+  `TK_ASSERT(ErasureRankInWindow_A,
+             win_valid_q |-> rank_in_window(win_erased_q, win_row_q, win_rank_q))
+  `TK_COVER(ErasureApplied_C, win_valid_q && (erasure_value != '0))
 
 endmodule

@@ -27,6 +27,8 @@ PROFILES = [
     (2, 255, [254, 254], POLICY_MARKED),
     (6, 100, [90, 99, 68, 80, 91, 75], POLICY_RAW),
     (3, 33, [1, 32, 16], POLICY_MARKED),
+    (3, 37, [36, 36, 36], POLICY_RAW),
+    (2, 39, [38, 38], POLICY_MARKED),
 ]
 
 # Frames of the full-rate group: profile index and outcome
@@ -85,7 +87,20 @@ def make_frame(rng, index, seq, profile_id, outcome, full_rate):
     frame["total_beats"] = total_beats if frame["ingress"] == ING_OK else 0
     symbols = [rng.randrange(256) for _ in range(total_beats * LANES)]
     flags = [int(rng.random() < 0.1) for _ in range(total_beats * LANES)]
+    # A corrected frame that decodes erasures holds at most N - K_r per row.
+    # Padding lanes keep their random flags, which must not be counted.
+    applies_erasures = outcome == OUT_CORRECTED and frame["erasure_en"]
+    if applies_erasures:
+        for s in range(rows * length):
+            flags[s] = 0
+        for row in range(rows):
+            parity = length - dims_used[row]
+            erased = rng.randrange(min(parity, MAX_FIXES) + 1)
+            for column_index in rng.sample(range(length), erased):
+                flags[column_index * rows + row] = 1
     frame["store"] = (symbols, flags)
+    frame["erasure_values"] = [[rng.randrange(256) for _ in range(MAX_FIXES)]
+                               for _ in range(MAX_ROWS)]
 
     # Fix list, descending columns, garbage beyond what the outcome uses
     fixes = [(rng.randrange(256), [rng.randrange(256) for _ in range(MAX_ROWS)])
@@ -124,6 +139,13 @@ def make_frame(rng, index, seq, profile_id, outcome, full_rate):
             for column, values in fixes[:count]:
                 for row in range(rows):
                     corrected[(length - 1 - column) * rows + row] ^= values[row]
+        if applies_erasures:
+            seen = [0] * rows
+            for s in range(rows * length):
+                if flags[s]:
+                    row = s % rows
+                    corrected[s] ^= frame["erasure_values"][row][seen[row]]
+                    seen[row] += 1
         emit = outcome in (OUT_CLEAN, OUT_CORRECTED) or (
             outcome == OUT_FAILED and policy != POLICY_DROP)
         with_flags = outcome == OUT_FAILED
@@ -225,6 +247,13 @@ def write(folder, frames):
                 for row, value in enumerate(values):
                     word |= value << (8 + 8 * row)
                 out.write(hexline(word, 72) + "\n")
+    with open(os.path.join(folder, "erasure_values.hex"), "w") as out:
+        for frame in frames:
+            for values in frame["erasure_values"]:
+                word = 0
+                for index, value in enumerate(values):
+                    word |= value << (8 * index)
+                out.write(hexline(word, 8 * MAX_FIXES) + "\n")
     with open(os.path.join(folder, "store.hex"), "w") as out:
         for frame in frames:
             symbols, flags = frame["store"]

@@ -103,6 +103,7 @@ module tb_egress;
   logic [63:0]  dims_mem[MAX_FRAMES];
   logic [63:0]  status_mem[MAX_FRAMES];
   logic [71:0]  fix_mem[MAX_FRAMES*MAX_PARITY];
+  logic [255:0] erasure_mem[MAX_FRAMES*MAX_ROWS];
   logic [143:0] store_mem[MAX_FRAMES*MAX_BEATS];
   logic [145:0] out_mem[MAX_OUT];
   logic [31:0]  count_mem[2];
@@ -148,6 +149,9 @@ module tb_egress;
     v.count     = LEN_W'(field(f, F_COUNT, 6));
     for (int i = 0; i < MAX_PARITY; i++) begin
       v.fixes[i] = fix_t'(fix_mem[f*MAX_PARITY+i]);
+    end
+    for (int r = 0; r < MAX_ROWS; r++) begin
+      v.erasure_values[r] = erasure_mem[f*MAX_ROWS+r];
     end
     return v;
   endfunction
@@ -232,6 +236,7 @@ module tb_egress;
     $readmemh({dir, "/dims.hex"}, dims_mem);
     $readmemh({dir, "/status.hex"}, status_mem);
     $readmemh({dir, "/fixes.hex"}, fix_mem);
+    $readmemh({dir, "/erasure_values.hex"}, erasure_mem);
     $readmemh({dir, "/store.hex"}, store_mem);
     $readmemh({dir, "/out.hex"}, out_mem);
     $readmemh({dir, "/counts.hex"}, count_mem);
