@@ -444,7 +444,9 @@ module tk_irs_top
   // ---------------------------------------------------------------------------
   // Egress
   // ---------------------------------------------------------------------------
-  tk_egress u_egress (
+  tk_egress #(
+    .ERASURE_EN(ERASURE_EN)
+  ) u_egress (
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
     .order_valid_i   (order_valid),
