@@ -447,13 +447,13 @@ module tk_synth_engine
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      phase_q      <= 1'b0;
-      out_pick_q   <= 1'b0;
-      load_rows_q  <= '0;
-      load_count_q <= '0;
+      phase_q       <= 1'b0;
+      out_pick_q    <= 1'b0;
+      load_rows_q   <= '0;
+      load_count_q  <= '0;
       job_pending_q <= 1'b0;
-      tap_valid_q  <= 1'b0;
-      step_valid_q <= 1'b0;
+      tap_valid_q   <= 1'b0;
+      step_valid_q  <= 1'b0;
       for (int c = 0; c < CONTEXTS; c++) begin
         state_q[c]    <= CTX_FREE;
         len_q[c]      <= '0;
@@ -466,11 +466,11 @@ module tk_synth_engine
         spread_q[c]   <= '0;
       end
     end else begin
-      phase_q      <= !phase_q;
-      out_pick_q   <= out_pick_d;
-      load_count_q <= load_count_d;
-      tap_valid_q  <= (state_q[!phase_q] == CTX_RUN);
-      step_valid_q <= issue;
+      phase_q       <= !phase_q;
+      out_pick_q    <= out_pick_d;
+      load_count_q  <= load_count_d;
+      tap_valid_q   <= (state_q[!phase_q] == CTX_RUN);
+      step_valid_q  <= issue;
       job_pending_q <= load_fire && (load_job_i.rows != '0);
       if (load_fire) begin
         load_rows_q <= load_job_i.rows;
@@ -484,7 +484,6 @@ module tk_synth_engine
         excess_q[c]   <= excess_d[c];
         spread_q[c]   <= spread_d[c];
         if (load_fire && (free_ctx == 1'(c))) begin
-          len_q[c]     <= '0;
           longest_q[c] <= '0;
         end
         if (job_pending_q && (load_ctx == 1'(c))) begin
@@ -628,6 +627,7 @@ module tk_synth_engine
 
     // deg Lambda <= L lets the window carry later elements on its upper taps
     `TK_ASSERT(DegreeBound_A, ((busy && !capacity_q[c]) |-> above_length_zero))
+    `TK_ASSERT(SpreadRange_A, ((busy && (longest_q[c] != '0)) |-> (spread_q[c] < longest_q[c])))
     `TK_ASSERT(LengthRange_A, ((busy && !capacity_q[c]) |-> (length_q[c] <= LEN_W'(MAX_PARITY))))
   end
 `endif
