@@ -116,6 +116,7 @@ module tk_root_search
   slack_t      [  MAX_ROWS-1:0]             slack_q;
   logic                                     capacity_fail_q;
   logic                                     radius_fail_q;
+  logic                                     ambiguous_fail_q;
   logic                                     equation_fail_d;
   logic                                     equation_fail_q;
   logic                                     degree_fail_d;
@@ -164,10 +165,11 @@ module tk_root_search
   end
 
   always_ff @(posedge clk_i) begin
-    capacity_fail_q <= job_q.capacity;
-    radius_fail_q   <= (job_q.len > job_q.sd.desc.prof.cap);
-    equation_fail_q <= equation_fail_d;
-    degree_fail_q   <= degree_fail_d;
+    capacity_fail_q  <= job_q.capacity;
+    radius_fail_q    <= (job_q.len > job_q.sd.desc.prof.cap);
+    ambiguous_fail_q <= job_q.ambiguous;
+    equation_fail_q  <= equation_fail_d;
+    degree_fail_q    <= degree_fail_d;
   end
 
   // ---------------------------------------------------------------------------
@@ -276,15 +278,8 @@ module tk_root_search
   // ---------------------------------------------------------------------------
   // Cause
   // ---------------------------------------------------------------------------
+  // The errata check needs the erased columns, so the evaluator applies it
   always_comb begin
-    logic errata_fail;
-    errata_fail = 1'b0;
-    for (int r = 0; r < MAX_ROWS; r++) begin
-      if ((ROWS_W'(r) < job_q.sd.desc.prof.rows) && (slack_t'(count_q) > slack_q[r])) begin
-        errata_fail = 1'b1;
-      end
-    end
-
     cause_d = cause_q;
     found_d = found_q;
     if (accept) begin
@@ -298,14 +293,14 @@ module tk_root_search
         cause_d = CAUSE_RADIUS;
       end else if (equation_fail_q) begin
         cause_d = CAUSE_EQUATION;
+      end else if (ambiguous_fail_q) begin
+        cause_d = CAUSE_AMBIGUOUS;
       end else if (degree_fail_q) begin
         cause_d = CAUSE_DEGREE;
       end else if (beyond_q) begin
         cause_d = CAUSE_BEYOND;
       end else if (count_q != COUNT_W'(job_q.len)) begin
         cause_d = CAUSE_ROOTS;
-      end else if (errata_fail) begin
-        cause_d = CAUSE_ERRATA;
       end else begin
         cause_d = CAUSE_NONE;
       end
@@ -401,23 +396,24 @@ module tk_root_search
   assign eval_o.lambda = job_q.lambda;
   assign eval_o.sd     = job_q.sd;
 
-  logic unused_ambiguous;
-  assign unused_ambiguous = job_q.ambiguous;
-
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `TK_ASSERT_KNOWN(LocateReadyKnown, locate_ready_o)
-  `TK_ASSERT_KNOWN(EvalValidKnown, eval_valid_o)
-  `TK_ASSERT_HANDSHAKE(EvalOffer, eval_valid_o, eval_ready_i, eval_o)
-  `TK_ASSERT_HANDSHAKE(LocateOffer, locate_valid_i, locate_ready_o, locate_i)
-  `TK_ASSERT(SearchOnlyWhenBusy, (flag_valid_q || rank_valid_q) |-> !locate_ready_o)
-  `TK_ASSERT(BypassClean, (eval_valid_o && !eval_o.decode) |-> (eval_o.cause == CAUSE_NONE))
+  `TK_ASSERT_KNOWN(LocateReadyKnown_A, locate_ready_o)
+  `TK_ASSERT_KNOWN(EvalValidKnown_A, eval_valid_o)
+  `TK_ASSERT_HANDSHAKE(EvalOffer_A, eval_valid_o, eval_ready_i, eval_o)
+  `TK_ASSERT_HANDSHAKE(LocateOffer_A, locate_valid_i, locate_ready_o, locate_i)
+  `TK_ASSERT(SearchOnlyWhenBusy_A, (flag_valid_q || rank_valid_q) |-> !locate_ready_o)
+  `TK_ASSERT(BypassClean_A, (eval_valid_o && !eval_o.decode) |-> (eval_o.cause == CAUSE_NONE))
   `TK_ASSERT(
-    LocatedMatchesLength,
+    AmbiguousFails_A,
+    (eval_valid_o && eval_o.decode && job_q.ambiguous && !job_q.capacity) |-> (eval_o.cause != CAUSE_NONE))
+  `TK_ASSERT(
+    LocatedMatchesLength_A,
     (eval_valid_o && eval_o.decode && (eval_o.cause == CAUSE_NONE)) |-> (eval_o.found == eval_o.len))
   `TK_ASSERT(
-    RootsWithinDegree,
-    (eval_valid_o && eval_o.decode && (eval_o.cause > CAUSE_DEGREE)) |-> (eval_o.found <= eval_o.len))
+    RootsWithinDegree_A,
+    (eval_valid_o && eval_o.decode && ((eval_o.cause == CAUSE_BEYOND) || (eval_o.cause == CAUSE_ROOTS)))
+        |-> (eval_o.found <= eval_o.len))
 
 endmodule
