@@ -25,6 +25,8 @@ rtl/tk_ctx_store.sv
 rtl/tk_frame_tracker.sv
 rtl/tk_synth_engine.sv
 rtl/tk_root_search.sv
+rtl/tk_errata_locator.sv
+rtl/tk_errata_values.sv
 rtl/tk_error_eval.sv
 rtl/tk_egress_pack.sv
 rtl/tk_egress.sv

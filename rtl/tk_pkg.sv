@@ -168,6 +168,23 @@ package tk_pkg;
     syn_desc_t             sd;
   } eval_job_t;
 
+  // One row of a decoded frame, errata locator to value unit
+  typedef struct packed {
+    col_t [MAX_PARITY-1:0]   erased;
+    logic [MAX_PARITY-1:0]   located_erased;
+    sym_t [MAX_PARITY/2-1:0] gamma_odd;
+    syn_word_t               omega;
+    logic [LEN_W:0]          degree;
+    logic [LEN_W-1:0]        parity;
+    logic [LEN_W-1:0]        count;
+    logic                    errata;
+    logic [ROW_W-1:0]        row;
+    logic                    skip;
+    logic                    last;
+    logic                    first;
+    logic                    frame;
+  } errata_row_t;
+
   typedef struct packed {
     sym_t [MAX_ROWS-1:0] value;
     col_t                col;

@@ -20,9 +20,6 @@ TAPS = 33
 MAX_PARITY = 32
 MAX_ROWS = 8
 
-CAUSE = ["CAUSE_NONE", "CAUSE_CAPACITY", "CAUSE_RADIUS", "CAUSE_EQUATION",
-         "CAUSE_DEGREE", "CAUSE_BEYOND", "CAUSE_ROOTS", "CAUSE_ERRATA",
-         "CAUSE_ZERO", "CAUSE_OVERFLOW"]
 
 
 def apow(e):
@@ -83,22 +80,22 @@ def search_expect(job):
         cause = "CAUSE_RADIUS"
     elif sum(max(0, x - length_l) for x in lens) < length_l:
         cause = "CAUSE_EQUATION"
+    elif job["ambiguous"]:
+        cause = "CAUSE_AMBIGUOUS"
     elif length_l > MAX_PARITY or lam[length_l] == 0:
         cause = "CAUSE_DEGREE"
     elif beyond:
         cause = "CAUSE_BEYOND"
     elif len(located) != length_l:
         cause = "CAUSE_ROOTS"
-    elif any(len(located) > x for x in lens):
-        cause = "CAUSE_ERRATA"
     else:
         cause = "CAUSE_NONE"
     return cause, min(len(located), 63), located[:MAX_PARITY]
 
 
-def search_job(prof, lam, length_l, decode=1, capacity=0, erased=None):
+def search_job(prof, lam, length_l, decode=1, capacity=0, erased=None, ambiguous=0):
     return {"prof": prof, "lambda": lam + [0] * (TAPS - len(lam)), "len": length_l,
-            "decode": decode, "capacity": capacity,
+            "decode": decode, "capacity": capacity, "ambiguous": ambiguous,
             "erased": (erased or []) + [0] * (MAX_ROWS - len(erased or []))}
 
 
@@ -124,8 +121,15 @@ def search_cases(rng):
     cases.append(("capacity", search_job(full, locator([7, 8, 9]), 33, capacity=1)))
     cases.append(("equations", search_job(profile(1, 64, [60], 4), locator([3, 2, 1]), 3)))
     cases.append(("degree", search_job(full, locator([40, 41, 42]), 4)))
-    cases.append(("errata", search_job(profile(2, 255, [223, 223], 16),
-                                       locator([250, 128, 1]), 3, erased=[30, 0])))
+    # The errata check needs the erased columns and is left to the evaluator
+    cases.append(("erasures beyond L", search_job(profile(2, 255, [223, 223], 16),
+                                                  locator([250, 128, 1]), 3, erased=[30, 0])))
+    cases.append(("ambiguous", search_job(full, locator([90, 45, 3]), 3, ambiguous=1)))
+    cases.append(("ambiguous and degree", search_job(full, locator([90, 45]), 3, ambiguous=1)))
+    cases.append(("radius before ambiguous", search_job(profile(1, 255, [223], 2),
+                                                        locator([90, 45, 3]), 3, ambiguous=1)))
+    cases.append(("equations before ambiguous", search_job(profile(1, 64, [60], 4),
+                                                           locator([3, 2, 1]), 3, ambiguous=1)))
 
     dense = profile(8, 255, [223] * 8, 28)
     cases.append(("28 roots", search_job(dense, locator(rng.sample(range(255), 28)), 28)))
@@ -148,51 +152,137 @@ def search_cases(rng):
 # ---------------------------------------------------------------------------
 # Evaluator reference
 # ---------------------------------------------------------------------------
-def eval_case(name, prof, pattern, extra_roots=(), **flags):
-    """pattern maps column -> list of per-row error values."""
+def poly_mul(a, b):
+    out = [GF(0) for _ in range(len(a) + len(b) - 1)]
+    for i, x in enumerate(a):
+        for j, y in enumerate(b):
+            out[i + j] = out[i + j] + GF(x) * GF(y)
+    return out
+
+
+def trim(poly):
+    poly = list(poly)
+    while len(poly) > 1 and poly[-1] == 0:
+        poly.pop()
+    return poly
+
+
+def derivative(poly):
+    """Formal derivative, only odd coefficients survive in GF(2^8)."""
+    return [poly[i] if i % 2 else GF(0) for i in range(1, len(poly))] or [GF(0)]
+
+
+def row_errata(syn, dim, parity, lam, located, erased):
+    """Gamma, consistency and the value at every errata column of one row."""
+    gamma = [GF(v) for v in trim(lam)]
+    for c in erased:
+        if c not in located:
+            gamma = poly_mul(gamma, [GF(1), apow(c)])
+    gamma = trim(gamma)
+    degree = len(gamma) - 1
+    product = poly_mul([GF(v) for v in syn[:parity]], gamma)
+    product += [GF(0)] * MAX_PARITY
+    consistent = all(product[k] == 0 for k in range(degree, parity))
+    omega = product[:parity]
+    slope = derivative(gamma)
+    values = {}
+    for c in set(located) | set(erased):
+        y = apow(-c)
+        den = poly_eval(slope, y)
+        num = apow(c * (1 - dim)) * poly_eval(omega, y)
+        values[c] = int(num / den) if den != 0 else 0
+    return consistent, values
+
+
+def eval_case(name, prof, pattern, extra_roots=(), erased=None, hidden=None, **flags):
+    """pattern maps column -> per-row error values at located columns; erased
+    holds per row a map column -> error value of its erased symbols; hidden holds
+    per row unflagged errors that the locator does not cover."""
     rows = prof["rows"]
+    erased = (erased or []) + [{}] * (MAX_ROWS - len(erased or []))
+    hidden = (hidden or []) + [{}] * (MAX_ROWS - len(hidden or []))
     located = sorted(set(pattern) | set(extra_roots), reverse=True)
+    lists = [sorted(erased[r], reverse=True) if r < rows else [] for r in range(MAX_ROWS)]
     words = []
     for r in range(MAX_ROWS):
-        errs = {c: vals[r] for c, vals in pattern.items() if r < rows and vals[r]}
-        words.append(syndromes(errs, prof["dim"][r]) if r < rows else [0] * MAX_PARITY)
-    for r in range(rows):
+        if r >= rows:
+            words.append([0] * MAX_PARITY)
+            continue
+        errs = {c: vals[r] for c, vals in pattern.items() if vals[r]}
+        errs.update({c: v for c, v in erased[r].items() if v})
+        errs.update({c: v for c, v in hidden[r].items() if v})
+        word = syndromes(errs, prof["dim"][r])
         for i in range(prof["length"] - prof["dim"][r], MAX_PARITY):
-            words[r][i] = 0
+            word[i] = 0
+        words.append(word)
     lam = locator(located)
     job = {"prof": prof, "lambda": lam, "len": len(located), "decode": 1,
            "cause": "CAUSE_NONE", "found": len(located), "cols": located,
-           "fast": 0, "overflow": 0, "verdict": "ING_OK", "erased": [0] * MAX_ROWS,
+           "fast": 0, "overflow": 0, "verdict": "ING_OK",
+           "erased": [len(x) for x in lists], "lists": lists,
            "slot": flags.get("slot", 0)}
     job.update({k: v for k, v in flags.items() if k != "slot"})
 
-    values = [[pattern.get(c, [0] * rows)[r] if r < rows else 0 for r in range(MAX_ROWS)]
-              for c in located]
-    zero = any(not any(v) for v in values)
+    # Checks in interface order: errata, consistent, zero
+    errata = False
+    consistent = True
+    values = []
+    for r in range(rows):
+        parity = prof["length"] - prof["dim"][r]
+        if len(lists[r]) + sum(1 for c in located if c not in lists[r]) > parity:
+            errata = True
+        ok, vals = row_errata(words[r], prof["dim"][r], parity, lam, located, lists[r])
+        consistent = consistent and ok
+        values.append(vals)
+    fixes = [(c, [values[r][c] if r < rows and c not in lists[r] else 0
+                  for r in range(MAX_ROWS)]) for c in located]
+    erasure_values = [[values[r][c] for c in lists[r]] if r < rows else []
+                      for r in range(MAX_ROWS)]
+    zero = any(not any(v) for _, v in fixes)
+    corrected = (sum(1 for _, v in fixes for x in v if x)
+                 + sum(1 for row in erasure_values for x in row if x))
+
+    # A decodable frame must give back what was injected
+    if not errata and consistent and not zero and not hidden[0] and not flags.get("cause"):
+        for c, v in fixes:
+            want = [pattern.get(c, [0] * rows)[r] if r < rows and c not in lists[r] else 0
+                    for r in range(MAX_ROWS)]
+            assert v == want, (name, c, v, want)
+        for r in range(rows):
+            want = [erased[r][c] for c in lists[r]]
+            assert erasure_values[r] == want, (name, r, erasure_values[r], want)
+
     expect = {"outcome": "OUT_CORRECTED", "cause": "CAUSE_NONE", "t": len(located),
-              "corrected": sum(1 for v in values for x in v if x), "count": len(located),
-              "fixes": list(zip(located, values))}
-    if zero:
-        expect.update(outcome="OUT_FAILED", cause="CAUSE_ZERO", corrected=0, count=0, fixes=[])
+              "corrected": corrected, "count": len(located), "fixes": fixes,
+              "erasure_values": erasure_values}
+    failed = {"outcome": "OUT_FAILED", "corrected": 0, "count": 0, "fixes": [],
+              "erasure_values": [[]] * MAX_ROWS}
     if job["verdict"] != "ING_OK":
-        expect.update(outcome={"ING_SHORT": "OUT_SHORT", "ING_LONG": "OUT_LONG",
-                               "ING_PROFILE": "OUT_PROFILE"}[job["verdict"]],
-                      cause="CAUSE_NONE", t=0, corrected=0, count=0, fixes=[])
+        expect.update(failed, outcome={"ING_SHORT": "OUT_SHORT", "ING_LONG": "OUT_LONG",
+                                       "ING_PROFILE": "OUT_PROFILE"}[job["verdict"]], t=0)
     elif job["overflow"]:
-        expect.update(outcome="OUT_FAILED", cause="CAUSE_OVERFLOW", t=0, corrected=0,
-                      count=0, fixes=[])
+        expect.update(failed, cause="CAUSE_OVERFLOW", t=0)
     elif job["fast"]:
-        expect.update(outcome="OUT_CLEAN", cause="CAUSE_NONE", t=0, corrected=0, count=0,
-                      fixes=[])
+        expect.update(failed, outcome="OUT_CLEAN", t=0)
     elif job["cause"] != "CAUSE_NONE":
-        expect.update(outcome="OUT_FAILED", cause=job["cause"], t=job["len"], corrected=0,
-                      count=0, fixes=[])
+        expect.update(failed, cause=job["cause"])
+    elif errata:
+        expect.update(failed, cause="CAUSE_ERRATA")
+    elif not consistent:
+        expect.update(failed, cause="CAUSE_CONSISTENCY")
+    elif zero:
+        expect.update(failed, cause="CAUSE_ZERO")
     return name, job, words, expect
 
 
 def random_pattern(rng, rows, columns, fill):
     return {c: [rng.randrange(1, 256) if rng.random() < fill or r == 0 else 0
                 for r in range(rows)] for c in columns}
+
+
+def random_erasures(rng, rows, length, counts):
+    return [{c: rng.randrange(256) for c in rng.sample(range(length), counts[r])}
+            for r in range(rows)]
 
 
 def evaluator_cases(rng):
@@ -231,6 +321,60 @@ def evaluator_cases(rng):
     cases.append(eval_case("overflow", single, {10: [1]}, overflow=1, decode=0))
     cases.append(eval_case("short", single, {10: [1]}, verdict="ING_SHORT", decode=0))
     cases.append(eval_case("radius", single, {10: [1], 20: [2]}, cause="CAUSE_RADIUS"))
+
+    # Erasures
+    cases.append(eval_case("erasures only l=1", single, {},
+                           erased=[{250: 0x13, 100: 0x00, 7: 0xC4, 0: 0x55}], slot=3))
+    cases.append(eval_case("errors and erasures l=1", single, {180: [0x42], 20: [0x08]},
+                           erased=random_erasures(rng, 1, 255, [12]), slot=4))
+    two = profile(2, 255, [223, 223], 20)
+    c, d, e, f = 201, 150, 99, 17
+    cases.append(eval_case("design review case", two, {c: [0x00, 0x6B]},
+                           erased=[{c: 0x31, e: 0x0F, f: 0xA0}, {}],
+                           hidden=[{d: 0x77}, {}], slot=6))
+    three = profile(3, 180, [150, 156, 160], 10)
+    cases.append(eval_case("located column erased in one row", three,
+                           {120: [0x00, 0x5E, 0x19], 60: [0x21, 0x00, 0x02]},
+                           erased=[{120: 0x44, 33: 0x90}, {}, {5: 0x03}], slot=2))
+    cases.append(eval_case("located column erased in every row", two, {90: [0x00, 0x00],
+                                                                      40: [0x12, 0x34]},
+                           erased=[{90: 0x05}, {90: 0x06}], slot=1))
+    cases.append(eval_case("errata over N-K", profile(2, 100, [80, 90], 5),
+                           {70: [0x01, 0x02], 30: [0x03, 0x00]},
+                           erased=[{}, {99: 0x01, 98: 0x02, 97: 0x03, 96: 0x04, 95: 0x05,
+                                        94: 0x06, 93: 0x07, 92: 0x08, 91: 0x09}], slot=0))
+    cases.append(eval_case("row without errata", profile(2, 64, [48, 40], 4), {33: [0x0A, 0x00]},
+                           erased=[{}, {1: 0x00}], slot=5))
+    for n in range(6):
+        rows = rng.randint(1, 8)
+        length = rng.randint(40, 255)
+        parity = [rng.randint(8, 32) for _ in range(rows)]
+        count = rng.randint(0, min(parity) // 2)
+        columns = rng.sample(range(length), count)
+        counts = [rng.randint(0, parity[r] - count) for r in range(rows)]
+        prof = profile(rows, length, [length - x for x in parity], max(count, 1))
+        era = random_erasures(rng, rows, length, counts)
+        if rng.random() < 0.5 and columns:
+            era[0][columns[0]] = rng.randrange(256)
+            era[0] = dict(sorted(era[0].items())[-parity[0]:])
+        cases.append(eval_case(f"random erasures {n}", prof, random_pattern(rng, rows, columns, 0.5),
+                               erased=era, slot=n))
+
+    # Rate: back-to-back copies of the two erasure budget frames
+    full = profile(8, 255, [223] * 8, 28)
+    era8 = random_erasures(rng, 8, 255, [32] * 8)
+    for n in range(4):
+        cases.append(eval_case(f"l=8 32 erasures copy {n}", full, {}, erased=era8, slot=0,
+                               steady=1, period=128 if n else 0))
+    era1 = random_erasures(rng, 1, 255, [32])
+    for n in range(6):
+        cases.append(eval_case(f"l=1 32 erasures copy {n}", single, {}, erased=era1, slot=1,
+                               steady=1, period=16 if n else 0))
+    columns = rng.sample(range(255), 16)
+    pat = random_pattern(rng, 1, columns, 1.0)
+    for n in range(6):
+        cases.append(eval_case(f"l=1 sixteen errors copy {n}", single, pat, slot=2,
+                               steady=1, period=16 if n else 0))
     return cases
 
 
@@ -262,6 +406,7 @@ def write_search(path, cases):
         lines.append(f"  rs_job[{n}] = '0;")
         lines.append(f"  rs_job[{n}].decode = 1'b{job['decode']};")
         lines.append(f"  rs_job[{n}].capacity = 1'b{job['capacity']};")
+        lines.append(f"  rs_job[{n}].ambiguous = 1'b{job['ambiguous']};")
         lines.append(f"  rs_job[{n}].len = 6'd{job['len']};")
         lines.append(f"  rs_job[{n}].sd.desc.slot = 3'd{n % 8};")
         lines.append(f"  rs_job[{n}].sd.desc.seq = 16'd{n};")
@@ -281,6 +426,9 @@ def write_evaluator(path, cases):
     lines = [f"localparam int EV_CASES = {len(cases)};",
              "eval_job_t ev_job[EV_CASES];",
              "syn_word_t ev_word[EV_CASES][MAX_ROWS];",
+             "syn_word_t ev_erased[EV_CASES][MAX_ROWS];",
+             "int ev_period[EV_CASES];",
+             "bit ev_steady[EV_CASES];",
              "verdict_t ev_expect[EV_CASES];",
              "int ev_budget[EV_CASES];",
              "string ev_name[EV_CASES];",
@@ -289,6 +437,9 @@ def write_evaluator(path, cases):
         p = f"ev_job[{n}]"
         lines.append(f"  ev_name[{n}] = \"{name}\";")
         lines.append(f"  ev_budget[{n}] = {job.get('budget', 0)};")
+        lines.append(f"  ev_period[{n}] = {job.get('period', 0)};")
+        steady = int(bool(job.get('budget', 0) or job.get('steady', 0)))
+        lines.append(f"  ev_steady[{n}] = 1'b{steady};")
         lines.append(f"  {p} = '0;")
         lines.append(f"  {p}.decode = 1'b{job['decode']};")
         lines.append(f"  {p}.len = 6'd{job['len']};")
@@ -304,10 +455,15 @@ def write_evaluator(path, cases):
         for j, c in enumerate(job["cols"]):
             lines.append(f"  {p}.cols[{j}] = 8'd{c};")
         lines += ["  " + x for x in sd_lines(f"{p}.sd", job)]
+        lines.append(f"  {p}.sd.erasures = 9'd{sum(job['erased'])};")
         for r in range(MAX_ROWS):
+            lines.append(f"  ev_word[{n}][{r}] = '0;")
+            lines.append(f"  ev_erased[{n}][{r}] = '0;")
             for i, v in enumerate(words[r]):
                 if v:
                     lines.append(f"  ev_word[{n}][{r}][{i}] = 8'h{v:02x};")
+            for k, c in enumerate(job["lists"][r]):
+                lines.append(f"  ev_erased[{n}][{r}][{k}] = 8'd{c};")
         e = f"ev_expect[{n}]"
         lines.append(f"  {e} = '0;")
         lines.append(f"  {e}.sd = {p}.sd;")
@@ -321,6 +477,10 @@ def write_evaluator(path, cases):
             for r, v in enumerate(vals):
                 if v:
                     lines.append(f"  {e}.fixes[{j}].value[{r}] = 8'h{v:02x};")
+        for r, row in enumerate(expect["erasure_values"]):
+            for k, v in enumerate(row):
+                if v:
+                    lines.append(f"  {e}.erasure_values[{r}][{k}] = 8'h{v:02x};")
     lines.append("endtask")
     Path(path).write_text("\n".join(lines) + "\n")
 

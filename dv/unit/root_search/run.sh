@@ -12,7 +12,7 @@ build="${BUILD_DIR:-${root}/build/h5}"
 
 case "${name}" in
   root_search) rtl="tk_root_search.sv" ;;
-  error_eval)  rtl="tk_error_eval.sv" ;;
+  error_eval)  rtl="tk_errata_locator.sv tk_errata_values.sv tk_error_eval.sv" ;;
   *)
     echo "TEST ${name:-unnamed}: FAIL unknown test"
     exit 2
@@ -24,6 +24,11 @@ fail() {
   exit 1
 }
 
+sources=()
+for file in ${rtl}; do
+  sources+=("${root}/rtl/${file}")
+done
+
 mkdir -p "${build}" || fail "no build folder"
 log="${build}/${name}.log"
 
@@ -31,7 +36,7 @@ python3 "${here}/gen_cases.py" --seed "${SEED:-5}" "${build}/gen" > "${log}" 2>&
 
 verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
   -j 2 -I"${root}/rtl" -I"${build}/gen" --top-module "tb_${name}" -Mdir "${build}/obj_${name}" \
-  "${root}/rtl/tk_pkg.sv" "${root}/rtl/tk_gf_pkg.sv" "${root}/rtl/${rtl}" \
+  "${root}/rtl/tk_pkg.sv" "${root}/rtl/tk_gf_pkg.sv" "${sources[@]}" \
   "${here}/tb_${name}.sv" >> "${log}" 2>&1 || fail "build, see ${log}"
 
 timeout 300 "${build}/obj_${name}/Vtb_${name}" +verilator+quiet > "${build}/${name}.sim" 2>&1

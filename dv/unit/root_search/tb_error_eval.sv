@@ -4,7 +4,7 @@
 module tb_error_eval;
   import tk_pkg::*;
 
-  localparam int unsigned TIMEOUT = 20000;
+  localparam int unsigned TIMEOUT = 40000;
 
   logic                   clk;
   logic                   rst_n;
@@ -15,6 +15,7 @@ module tb_error_eval;
   logic                   req_ready;
   logic      [SLOT_W-1:0] req_slot;
   logic      [ ROW_W-1:0] req_row;
+  ctx_kind_e              req_kind;
   logic                   rsp_valid;
   syn_word_t              rsp_word;
   logic                   verdict_valid;
@@ -33,6 +34,7 @@ tk_error_eval dut (
     .ctx_req_ready_i(req_ready),
     .ctx_req_slot_o (req_slot),
     .ctx_req_row_o  (req_row),
+    .ctx_req_kind_o (req_kind),
     .ctx_rsp_valid_i(rsp_valid),
     .ctx_rsp_word_i (rsp_word),
     .verdict_valid_o(verdict_valid),
@@ -48,6 +50,7 @@ tk_error_eval dut (
   int   cycle;
   int   current;
   int   sent_at [EV_CASES];
+  int   shown_at[EV_CASES];
   logic seen;
   logic steady;
 
@@ -61,7 +64,9 @@ tk_error_eval dut (
     verdict_ready = steady || ($urandom_range(3) != 0);
   end
 
-  // Context store, two clocks from request to word
+  // Context store, two clocks from request to word. Cases sent without
+  // waiting for the previous verdict are copies of one frame, so the words of
+  // the newest case serve them all.
   logic      store_valid;
   syn_word_t store_word;
 
@@ -71,7 +76,8 @@ tk_error_eval dut (
       rsp_valid   <= 1'b0;
     end else begin
       store_valid <= req_valid && req_ready;
-      store_word  <= ev_word[current][req_row];
+      store_word  <= (req_kind == CTX_ERASED) ? ev_erased[current][req_row]
+                                              : ev_word[current][req_row];
       rsp_valid   <= store_valid;
       rsp_word    <= store_word;
       if (req_valid && req_ready && req_slot != ev_job[current].sd.desc.slot) begin
@@ -95,16 +101,18 @@ tk_error_eval dut (
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
     for (int n = 0; n < EV_CASES; n++) begin
-      repeat ($urandom_range(2)) @(negedge clk);
+      if (ev_period[n] == 0) begin
+        while (checked < n) @(negedge clk);
+        repeat ($urandom_range(2)) @(negedge clk);
+      end
+      steady     = ev_steady[n];
       eval_valid = 1'b1;
       eval       = ev_job[n];
       while (!eval_ready) @(negedge clk);
       current    = n;
-      steady     = (ev_budget[n] != 0);
       sent_at[n] = cycle;
       @(negedge clk);
       eval_valid = 1'b0;
-      while (checked <= n) @(negedge clk);
     end
   end
 
@@ -117,8 +125,17 @@ tk_error_eval dut (
       #0;
       if (verdict_valid && !seen) begin
         seen = 1'b1;
+        shown_at[checked] = cycle;
         $display("case %0d (%s): verdict after %0d clocks", checked, ev_name[checked],
                  cycle - sent_at[checked] - 1);
+        if (ev_period[checked] != 0) begin
+          $display("case %0d: %0d clocks after the previous verdict", checked,
+                   cycle - shown_at[checked-1]);
+          if (cycle - shown_at[checked-1] > ev_period[checked]) begin
+            $display("case %0d: over the period of %0d clocks", checked, ev_period[checked]);
+            errors++;
+          end
+        end
         if (ev_budget[checked] != 0 && cycle - sent_at[checked] - 1 > ev_budget[checked]) begin
           $display("case %0d: over the budget of %0d clocks", checked, ev_budget[checked]);
           errors++;
@@ -134,6 +151,12 @@ tk_error_eval dut (
           for (int j = 0; j < MAX_PARITY; j++) begin
             if (verdict.fixes[j] != ev_expect[checked].fixes[j]) begin
               $display("  fix %0d: %h / %h", j, verdict.fixes[j], ev_expect[checked].fixes[j]);
+            end
+          end
+          for (int r = 0; r < MAX_ROWS; r++) begin
+            if (verdict.erasure_values[r] != ev_expect[checked].erasure_values[r]) begin
+              $display("  erasure values row %0d: %h / %h", r, verdict.erasure_values[r],
+                       ev_expect[checked].erasure_values[r]);
             end
           end
           errors++;
