@@ -223,6 +223,13 @@ void expect_decode(Case& c, const Rows& syn, const std::vector<uint8_t>& lambda,
   c.outcome = tkm::kOutFailed;
   c.cause = cause;
   if (cause != tkm::kCauseNone) return;
+  // The evaluator applies the errata check; these jobs carry no erasures
+  for (int r = 0; r < c.prof.rows; r++) {
+    if (static_cast<int>(cols.size()) > c.prof.length - c.prof.dim[r]) {
+      c.cause = tkm::kCauseErrata;
+      return;
+    }
+  }
   c.cols = cols;
   c.values.assign(c.prof.rows, {});
   int corrected = 0;
