@@ -5,7 +5,9 @@
 
 module tk_ctx_store
   import tk_pkg::*;
-(
+#(
+  parameter bit ERASURE_EN = 1
+) (
   input logic clk_i,
   input logic rst_ni,
 
@@ -47,13 +49,60 @@ module tk_ctx_store
     ACCESS_LOAD  = 2'd3
   } access_e;
 
-  access_e                 access_d;
-  access_e                 access_q;
-  access_e                 read_q;
-  logic      [INDEX_W-1:0] index_d;
-  logic      [INDEX_W-1:0] index_q;
-  syn_word_t               wdata_q;
-  logic      [  WIDTH-1:0] rdata;
+  access_e                             access_d;
+  access_e                             access_q;
+  access_e                             read_q;
+  logic      [INDEX_W-1:0]             index_d;
+  logic      [INDEX_W-1:0]             index_q;
+  logic                                zero_d;
+  logic                                zero_q;
+  logic                                zero_rsp_q;
+  syn_word_t                           wdata_q;
+  logic      [  WIDTH-1:0]             rdata;
+  syn_word_t                           rsp_word;
+
+  logic      [  SLOTS-1:0][MAX_ROWS-1:0] modified_q;
+  ctx_kind_e                           eval_kind;
+  ctx_kind_e                           load_kind;
+  logic                                eval_zero;
+
+  // ---------------------------------------------------------------------------
+  // Rows without erasures
+  // ---------------------------------------------------------------------------
+  // A row without erasures has no modified syndromes and no erased columns
+  // of its own. Its CTX_MOD reads are served from CTX_SYN and its CTX_ERASED
+  // reads return 0, so the syndrome unit writes one word for such a row.
+  if (ERASURE_EN) begin : g_alias
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        modified_q <= '0;
+      end else if (wr_valid_i && wr_ready_o) begin
+        if (wr_kind_i == CTX_SYN) begin
+          modified_q[wr_slot_i][wr_row_i] <= 1'b0;
+        end else if (wr_kind_i == CTX_MOD) begin
+          modified_q[wr_slot_i][wr_row_i] <= 1'b1;
+        end
+      end
+    end
+
+  end else begin : g_no_alias
+
+    assign modified_q = '0;
+
+    `TK_ASSERT(RawWritesOnly_A, wr_valid_i |-> (wr_kind_i == CTX_SYN))
+
+  end
+
+  always_comb begin
+    eval_kind = eval_req_kind_i;
+    eval_zero = 1'b0;
+    if ((eval_req_kind_i != CTX_SYN) && !modified_q[eval_req_slot_i][eval_req_row_i]) begin
+      eval_kind = CTX_SYN;
+      eval_zero = (eval_req_kind_i == CTX_ERASED);
+    end
+    load_kind = modified_q[load_req_slot_i][load_req_row_i] ? CTX_MOD : CTX_SYN;
+  end
 
   // ---------------------------------------------------------------------------
   // Arbitration
@@ -63,15 +112,17 @@ module tk_ctx_store
   assign load_req_ready_o = !wr_valid_i && !eval_req_valid_i;
 
   always_comb begin
+    zero_d = 1'b0;
     if (wr_valid_i) begin
       access_d = ACCESS_WRITE;
       index_d  = {wr_kind_i, wr_slot_i, wr_row_i};
     end else if (eval_req_valid_i) begin
       access_d = ACCESS_EVAL;
-      index_d  = {eval_req_kind_i, eval_req_slot_i, eval_req_row_i};
+      index_d  = {eval_kind, eval_req_slot_i, eval_req_row_i};
+      zero_d   = eval_zero;
     end else if (load_req_valid_i) begin
       access_d = ACCESS_LOAD;
-      index_d  = {CTX_SYN, load_req_slot_i, load_req_row_i};
+      index_d  = {load_kind, load_req_slot_i, load_req_row_i};
     end else begin
       access_d = ACCESS_IDLE;
       index_d  = '0;
@@ -84,8 +135,10 @@ module tk_ctx_store
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       access_q <= ACCESS_IDLE;
+      zero_q   <= 1'b0;
     end else begin
       access_q <= access_d;
+      zero_q   <= zero_d;
     end
   end
 
@@ -118,25 +171,33 @@ module tk_ctx_store
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_q <= ACCESS_IDLE;
+      read_q     <= ACCESS_IDLE;
+      zero_rsp_q <= 1'b0;
     end else begin
-      read_q <= (access_q == ACCESS_WRITE) ? ACCESS_IDLE : access_q;
+      read_q     <= (access_q == ACCESS_WRITE) ? ACCESS_IDLE : access_q;
+      zero_rsp_q <= zero_q;
     end
   end
 
+  assign rsp_word         = zero_rsp_q ? '0 : syn_word_t'(rdata);
   assign load_rsp_valid_o = (read_q == ACCESS_LOAD);
   assign eval_rsp_valid_o = (read_q == ACCESS_EVAL);
-  assign load_rsp_word_o  = rdata;
-  assign eval_rsp_word_o  = rdata;
+  assign load_rsp_word_o  = rsp_word;
+  assign eval_rsp_word_o  = rsp_word;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `TK_ASSERT_HANDSHAKE(Write_A, wr_valid_i, wr_ready_o, {wr_slot_i, wr_row_i, wr_word_i})
+  `TK_ASSERT_HANDSHAKE(Write_A, wr_valid_i, wr_ready_o, {wr_slot_i, wr_row_i, wr_kind_i,
+                                                         wr_word_i})
   `TK_ASSERT_HANDSHAKE(LoadReq_A, load_req_valid_i, load_req_ready_o, {load_req_slot_i,
                                                                        load_req_row_i})
   `TK_ASSERT_HANDSHAKE(EvalReq_A, eval_req_valid_i, eval_req_ready_o, {eval_req_slot_i,
-                                                                       eval_req_row_i})
+                                                                       eval_req_row_i,
+                                                                       eval_req_kind_i})
+  `TK_ASSERT(WriteKindKnown_A, wr_valid_i |-> (wr_kind_i != ctx_kind_e'(2'd3)))
+  `TK_ASSERT(EvalKindKnown_A, eval_req_valid_i |-> (eval_req_kind_i != ctx_kind_e'(2'd3)))
+  `TK_ASSERT(ZeroOnlyEval_A, zero_rsp_q |-> eval_rsp_valid_o)
 
   // Every request is answered exactly two clocks after its handshake
   `TK_ASSERT(LoadLatency_A, $past(rst_ni) && $past(rst_ni, 2) |-> load_rsp_valid_o == $past
@@ -149,5 +210,7 @@ module tk_ctx_store
 
   `TK_COVER(WriteBlocksEval_C, wr_valid_i && eval_req_valid_i)
   `TK_COVER(EvalBlocksLoad_C, eval_req_valid_i && load_req_valid_i && !wr_valid_i)
+  `TK_COVER(ModifiedLoad_C, load_req_valid_i && load_req_ready_o && (load_kind == CTX_MOD))
+  `TK_COVER(ErasedZero_C, eval_req_valid_i && eval_req_ready_o && eval_zero)
 
 endmodule

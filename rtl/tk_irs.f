@@ -20,6 +20,8 @@ rtl/tk_regs.sv
 rtl/tk_stats.sv
 rtl/tk_ingress.sv
 rtl/tk_frame_store.sv
+rtl/tk_erasure_capture.sv
+rtl/tk_erasure.sv
 rtl/tk_syndrome.sv
 rtl/tk_ctx_store.sv
 rtl/tk_frame_tracker.sv

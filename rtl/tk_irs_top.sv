@@ -335,7 +335,9 @@ module tk_irs_top
     .desc_o        (desc)
   );
 
-  tk_ctx_store u_ctx_store (
+  tk_ctx_store #(
+    .ERASURE_EN(ERASURE_EN)
+  ) u_ctx_store (
     .clk_i           (clk_i),
     .rst_ni          (rst_n),
     .wr_valid_i      (ctx_wr_valid),

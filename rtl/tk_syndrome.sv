@@ -41,8 +41,8 @@ module tk_syndrome
   // ---------------------------------------------------------------------------
   localparam int unsigned SETS = 2;
   localparam int unsigned SET_W = 1;
-  localparam int unsigned QUEUE_DEPTH = 4;
-  localparam int unsigned QUEUE_W = 2;
+  localparam int unsigned QUEUE_DEPTH = SLOTS;
+  localparam int unsigned QUEUE_W = SLOT_W;
   localparam int unsigned SPAN_MAX = LANES;
   localparam int unsigned OFFSET_W = 4;
   localparam int unsigned DELTA_W = 5;
@@ -111,10 +111,20 @@ module tk_syndrome
   typedef logic [MAX_ROWS-1:0][COL_W-1:0] dims_t;
 
   typedef struct packed {
-    frame_desc_t      desc;
-    logic             has_rows;
-    logic [SET_W-1:0] set;
+    frame_desc_t                    desc;
+    logic                           has_rows;
+    logic [SET_W-1:0]               set;
+    logic [MAX_ROWS-1:0][LEN_W-1:0] parity;
   } queue_entry_t;
+
+  typedef struct packed {
+    logic [CNT9_W-1:0]              erasures;
+    logic [MAX_ROWS-1:0][LEN_W-1:0] erased;
+    logic                           overflow;
+    logic                           fast;
+  } queue_result_t;
+
+  typedef col_t [MAX_PARITY-1:0] list_t;
 
   // ---------------------------------------------------------------------------
   // Declarations
@@ -123,6 +133,7 @@ module tk_syndrome
   logic                          open_q;
   logic         [     SET_W-1:0] frame_set_q;
   dims_t                         frame_dims_q;
+  logic                          frame_erasure_q;
   col_t                          last_ref_q;
   logic         [     SET_W-1:0] next_set_q;
   logic         [      SETS-1:0] set_free_q;
@@ -136,6 +147,7 @@ module tk_syndrome
   logic                          close_drop;
   logic         [     SET_W-1:0] beat_set;
   dims_t                         beat_dims;
+  logic                          beat_erasure;
   col_t                          ref_col;
 
   // Stage 1: twiddle exponents and lane placement
@@ -148,8 +160,10 @@ module tk_syndrome
   sym_t                          s1_sym_q         [      LANES];
   logic         [EXPONENT_W-1:0] s1_exponent_q    [      LANES];
   logic         [     LANES-1:0] s1_lane_valid_q;
-  logic         [     ROW_W-1:0] s1_row_q         [      LANES];
-  logic         [  OFFSET_W-1:0] s1_offset_q      [      LANES];
+  logic         [     LANES-1:0] s1_flag_q;
+  col_t                          s1_ref_q;
+  logic [LANES-1:0][ROW_W-1:0]    s1_row_q;
+  logic [LANES-1:0][OFFSET_W-1:0] s1_offset_q;
 
   logic         [EXPONENT_W-1:0] exponent_d       [      LANES];
   logic         [   2*SYM_W-1:0] product_exponent;
@@ -174,23 +188,55 @@ module tk_syndrome
   syn_word_t                     partial_d        [   MAX_ROWS];
   syn_word_t                     acc_d            [   MAX_ROWS];
 
-  // Completed frames and writer
+  // Completed frames, in arrival order
   queue_entry_t                  queue_q          [QUEUE_DEPTH];
+  queue_result_t                 result_q         [QUEUE_DEPTH];
+  logic         [QUEUE_DEPTH-1:0] written_q;
+  logic         [QUEUE_DEPTH-1:0] pending_q;
   logic         [   QUEUE_W-1:0] queue_head_q;
   logic         [   QUEUE_W-1:0] queue_tail_q;
   logic         [     QUEUE_W:0] queue_count_q;
-  logic         [     ROW_W-1:0] write_row_q;
-  logic                          rows_written_q;
-  logic                          fast_q;
 
   queue_entry_t                  head;
   logic                          head_valid;
-  logic                          last_row;
-  logic         [     COL_W-1:0] parity;
-  syn_word_t                     write_word;
-  logic                          write_fire;
-  logic                          set_release;
   logic                          desc_fire;
+
+  // Drain: raw syndromes to the store, erasure jobs to the product unit
+  logic         [   QUEUE_W-1:0] drain_q;
+  logic         [     QUEUE_W:0] undrained_q;
+  logic         [     ROW_W-1:0] drain_row_q;
+  logic                          drain_zero_q;
+  logic                          era_hold_q;
+
+  queue_entry_t                  drain;
+  logic                          drain_ready;
+  logic                          drain_skip;
+  logic                          drain_valid;
+  logic                          drain_fire;
+  logic                          drain_done;
+  logic                          last_row;
+  logic [MAX_ROWS-1:0][LEN_W-1:0] row_count;
+  logic [MAX_ROWS-1:0][LEN_W-1:0] row_erased;
+  logic         [  MAX_ROWS-1:0] row_over;
+  logic         [    CNT9_W-1:0] erased_sum;
+  logic         [     ROW_W-1:0] last_erased_row;
+  logic                          write_erased;
+  syn_word_t                     write_word;
+  list_t                         row_list;
+  list_t                         write_list;
+  logic                          set_release;
+
+  // Erasure jobs and their writes
+  logic                          job_valid;
+  logic                          job_ready;
+  logic                          era_wr_valid;
+  logic                          era_wr_ready;
+  logic         [    SLOT_W-1:0] era_wr_slot;
+  logic         [     ROW_W-1:0] era_wr_row;
+  ctx_kind_e                     era_wr_kind;
+  syn_word_t                     era_wr_word;
+  logic                          era_done_valid;
+  logic         [   QUEUE_W-1:0] era_done_tag;
 
   // ---------------------------------------------------------------------------
   // Frame tracking
@@ -204,24 +250,27 @@ module tk_syndrome
   // Only the stage 1 registers use the dimensions, and they load on valid
   // beats alone, so the select leaves beat_valid_i out of the timing path.
   assign beat_dims = beat_first_i ? beat_desc_i.prof.dim : frame_dims_q;
+  assign beat_erasure = beat_first_i ? beat_desc_i.prof.erasure_en : frame_erasure_q;
 
   // A new frame needs a queue entry and the next accumulator set. The set may
-  // be the one whose last row is being written in this clock.
+  // be the one whose last row is being drained in this clock.
   assign start_ready_o = (inflight_q < (QUEUE_W + 1)'(QUEUE_DEPTH))
-                         && (set_free_q[next_set_q] || (set_release && (head.set == next_set_q)));
+                         && (set_free_q[next_set_q] || (set_release && (drain.set == next_set_q)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q       <= 1'b0;
-      frame_set_q  <= '0;
-      frame_dims_q <= '0;
-      last_ref_q   <= '0;
-      next_set_q   <= '0;
+      open_q          <= 1'b0;
+      frame_set_q     <= '0;
+      frame_dims_q    <= '0;
+      frame_erasure_q <= 1'b0;
+      last_ref_q      <= '0;
+      next_set_q      <= '0;
     end else begin
       if (frame_start) begin
-        frame_set_q  <= next_set_q;
-        frame_dims_q <= beat_desc_i.prof.dim;
-        next_set_q   <= next_set_q + 1'b1;
+        frame_set_q     <= next_set_q;
+        frame_dims_q    <= beat_desc_i.prof.dim;
+        frame_erasure_q <= beat_desc_i.prof.erasure_en;
+        next_set_q      <= next_set_q + 1'b1;
       end
       if (close_valid_i) begin
         open_q <= 1'b0;
@@ -241,8 +290,8 @@ module tk_syndrome
       set_done_q <= '0;
     end else begin
       if (set_release) begin
-        set_free_q[head.set] <= 1'b1;
-        set_done_q[head.set] <= 1'b0;
+        set_free_q[drain.set] <= 1'b1;
+        set_done_q[drain.set] <= 1'b0;
       end
       if (s2_drop_q) begin
         set_free_q[s2_set_q] <= 1'b1;
@@ -308,10 +357,13 @@ module tk_syndrome
   always_ff @(posedge clk_i) begin
     if (beat_valid_i) begin
       s1_delta_q <= delta;
+      s1_ref_q   <= ref_col;
       for (int k = 0; k < LANES; k++) begin
         s1_sym_q[k]        <= beat_data_i[k*SYM_W+:SYM_W];
         s1_exponent_q[k]   <= exponent_d[k];
         s1_lane_valid_q[k] <= beat_lane_i[k].valid;
+        s1_flag_q[k]       <= ERASURE_EN && beat_erasure && beat_lane_i[k].valid
+                              && beat_flags_i[k];
         s1_row_q[k]        <= beat_lane_i[k].row;
         s1_offset_q[k]     <= offset_d[k];
       end
@@ -405,10 +457,45 @@ module tk_syndrome
   end
 
   // ---------------------------------------------------------------------------
+  // Erased columns
+  // ---------------------------------------------------------------------------
+  if (ERASURE_EN) begin : g_capture
+
+    tk_erasure_capture #(
+      .SETS    (SETS),
+      .OFFSET_W(OFFSET_W)
+    ) u_capture (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .beat_valid_i (s1_valid_q),
+      .beat_first_i (s1_first_q),
+      .beat_set_i   (s1_set_q),
+      .beat_ref_i   (s1_ref_q),
+      .beat_flag_i  (s1_flag_q),
+      .beat_row_i   (s1_row_q),
+      .beat_offset_i(s1_offset_q),
+      .read_set_i   (drain.set),
+      .read_row_i   (drain_row_q),
+      .count_o      (row_count),
+      .list_o       (row_list)
+    );
+
+  end else begin : g_no_capture
+
+    assign row_count = '0;
+    assign row_list  = '0;
+
+    logic unused_flags;
+    assign unused_flags = ^{s1_flag_q, s1_ref_q};
+
+  end
+
+  // ---------------------------------------------------------------------------
   // Completed frames
   // ---------------------------------------------------------------------------
-  // Every close takes an entry in arrival order. A kept frame waits there
-  // until stage 3 has folded in its last beat.
+  // Every close takes an entry in arrival order. The drain passes each entry
+  // once, and its descriptor leaves when the drain and every erasure job of
+  // the frame are through.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queue_head_q  <= '0;
@@ -427,75 +514,197 @@ module tk_syndrome
 
   always_ff @(posedge clk_i) begin
     if (close_valid_i) begin
-      queue_q[queue_tail_q] <= '{desc: close_desc_i, has_rows: close_keep, set: beat_set};
+      queue_q[queue_tail_q].desc     <= close_desc_i;
+      queue_q[queue_tail_q].has_rows <= close_keep;
+      queue_q[queue_tail_q].set      <= beat_set;
+      for (int r = 0; r < MAX_ROWS; r++) begin
+        queue_q[queue_tail_q].parity[r] <= LEN_W'(close_desc_i.prof.length
+                                                  - close_desc_i.prof.dim[r]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+      pending_q <= '0;
+    end else begin
+      if (close_valid_i) begin
+        written_q[queue_tail_q] <= 1'b0;
+        pending_q[queue_tail_q] <= 1'b0;
+      end
+      if (drain_done) begin
+        written_q[drain_q] <= 1'b1;
+      end
+      if (job_valid && job_ready && (drain_row_q == last_erased_row)) begin
+        pending_q[drain_q] <= 1'b1;
+      end
+      if (era_done_valid) begin
+        pending_q[era_done_tag] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (drain_fire && last_row) begin
+      result_q[drain_q] <= '{
+          erasures: erased_sum,
+          erased: row_erased,
+          overflow: (row_over != '0),
+          fast: drain_zero_q && (write_word == '0) && (row_over == '0)
+      };
     end
   end
 
   assign head       = queue_q[queue_head_q];
   assign head_valid = (queue_count_q != '0);
 
-  // ---------------------------------------------------------------------------
-  // Context store writer
-  // ---------------------------------------------------------------------------
-  assign parity     = head.desc.prof.length - head.desc.prof.dim[write_row_q];
-  assign last_row   = ((ROWS_W'(write_row_q) + 1'b1) == head.desc.prof.rows);
+  // The rest of the ingress descriptor travels in the frame queue
+  logic unused_fields;
+  assign unused_fields = ^{beat_desc_i, head.set, head.parity};
 
-  // Syndromes past N - K of the row are cleared
+  // ---------------------------------------------------------------------------
+  // Drain
+  // ---------------------------------------------------------------------------
+  assign drain       = queue_q[drain_q];
+  assign drain_ready = (undrained_q != '0);
+  assign drain_skip  = drain_ready && !drain.has_rows;
+  assign last_row    = ((ROWS_W'(drain_row_q) + 1'b1) == drain.desc.prof.rows);
+
+  // Erasures of every row, capped at the parity count of the row
   always_comb begin
-    for (int i = 0; i < MAX_PARITY; i++) begin
-      write_word[i] = (COL_W'(i) < parity) ? acc_q[head.set][write_row_q][i] : '0;
-    end
-  end
-
-  assign ctx_wr_valid_o = head_valid && head.has_rows && set_done_q[head.set] && !rows_written_q;
-  assign ctx_wr_slot_o = head.desc.slot;
-  assign ctx_wr_row_o = write_row_q;
-  assign ctx_wr_kind_o = CTX_SYN;
-  assign ctx_wr_word_o = write_word;
-
-  assign write_fire = ctx_wr_valid_o && ctx_wr_ready_i;
-  assign set_release = write_fire && last_row;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_row_q    <= '0;
-      rows_written_q <= 1'b0;
-      fast_q         <= 1'b1;
-    end else begin
-      if (desc_fire) begin
-        write_row_q    <= '0;
-        rows_written_q <= 1'b0;
-        fast_q         <= 1'b1;
-      end else if (write_fire) begin
-        write_row_q    <= write_row_q + 1'b1;
-        rows_written_q <= last_row;
-        fast_q         <= fast_q && (write_word == '0);
+    erased_sum      = '0;
+    last_erased_row = '0;
+    for (int r = 0; r < MAX_ROWS; r++) begin
+      row_erased[r] = '0;
+      row_over[r]   = 1'b0;
+      if (ROWS_W'(r) < drain.desc.prof.rows) begin
+        row_over[r]   = (row_count[r] > drain.parity[r]);
+        row_erased[r] = row_over[r] ? drain.parity[r] : row_count[r];
+      end
+      erased_sum = erased_sum + CNT9_W'(row_erased[r]);
+      if (row_erased[r] != '0) begin
+        last_erased_row = ROW_W'(r);
       end
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Descriptor
-  // ---------------------------------------------------------------------------
-  assign desc_valid_o = head_valid && (!head.has_rows || rows_written_q);
-  assign desc_fire    = desc_valid_o && desc_ready_i;
+  assign write_erased = (row_erased[drain_row_q] != '0);
 
+  // Syndromes past N - K and columns past the count of the row are cleared
   always_comb begin
-    desc_o          = '0;
-    desc_o.desc     = head.desc;
-    desc_o.fast     = head.has_rows && fast_q;
-    desc_o.overflow = 1'b0;
-    desc_o.erased   = '0;
-    desc_o.erasures = '0;
+    for (int i = 0; i < MAX_PARITY; i++) begin
+      write_word[i] = (LEN_W'(i) < drain.parity[drain_row_q]) ? acc_q[drain.set][drain_row_q][i]
+                                                              : '0;
+      write_list[i] = (LEN_W'(i) < row_erased[drain_row_q]) ? row_list[i] : '0;
+    end
+  end
+
+  // A raw write that lost to an erasure write still waiting on the store
+  // must not take the port from it.
+  assign drain_valid = drain_ready && drain.has_rows && set_done_q[drain.set]
+                       && (!write_erased || job_ready) && !era_hold_q;
+  assign drain_fire  = drain_valid && ctx_wr_ready_i;
+  assign drain_done  = drain_skip || (drain_fire && last_row);
+  assign set_release = drain_fire && last_row;
+  assign job_valid   = drain_fire && write_erased;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_q      <= '0;
+      undrained_q  <= '0;
+      drain_row_q  <= '0;
+      drain_zero_q <= 1'b1;
+      era_hold_q   <= 1'b0;
+    end else begin
+      undrained_q <= undrained_q + (QUEUE_W + 1)'(close_valid_i) - (QUEUE_W + 1)'(drain_done);
+      if (drain_done) begin
+        drain_q      <= drain_q + 1'b1;
+        drain_row_q  <= '0;
+        drain_zero_q <= 1'b1;
+      end else if (drain_fire) begin
+        drain_row_q  <= drain_row_q + 1'b1;
+        drain_zero_q <= drain_zero_q && (write_word == '0);
+      end
+      era_hold_q <= era_wr_valid && !drain_valid && !ctx_wr_ready_i;
+    end
   end
 
   // ---------------------------------------------------------------------------
-  // Erasure inputs
+  // Modified syndromes
   // ---------------------------------------------------------------------------
-  // Erasure flags are not counted in this build of the unit, so every
-  // descriptor carries zero erasures and no overflow.
-  logic unused_inputs;
-  assign unused_inputs = ^{ERASURE_EN, beat_flags_i, beat_desc_i};
+  if (ERASURE_EN) begin : g_erasure
+
+    tk_erasure #(
+      .TAGS(QUEUE_DEPTH)
+    ) u_erasure (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .job_valid_i    (job_valid),
+      .job_ready_o    (job_ready),
+      .job_slot_i     (drain.desc.slot),
+      .job_row_i      (drain_row_q),
+      .job_count_i    (row_erased[drain_row_q]),
+      .job_parity_i   (drain.parity[drain_row_q]),
+      .job_tag_i      (drain_q),
+      .job_last_i     (drain_row_q == last_erased_row),
+      .job_syndromes_i(write_word),
+      .job_columns_i  (write_list),
+      .wr_valid_o     (era_wr_valid),
+      .wr_ready_i     (era_wr_ready),
+      .wr_slot_o      (era_wr_slot),
+      .wr_row_o       (era_wr_row),
+      .wr_kind_o      (era_wr_kind),
+      .wr_word_o      (era_wr_word),
+      .done_valid_o   (era_done_valid),
+      .done_tag_o     (era_done_tag)
+    );
+
+  end else begin : g_no_erasure
+
+    assign job_ready      = 1'b1;
+    assign era_wr_valid   = 1'b0;
+    assign era_wr_slot    = '0;
+    assign era_wr_row     = '0;
+    assign era_wr_kind    = CTX_SYN;
+    assign era_wr_word    = '0;
+    assign era_done_valid = 1'b0;
+    assign era_done_tag   = '0;
+
+    logic unused_jobs;
+    assign unused_jobs = ^{job_valid, write_list, era_wr_ready};
+
+    `TK_ASSERT(RawWritesOnly_A, ctx_wr_valid_o |-> (ctx_wr_kind_o == CTX_SYN))
+
+  end
+
+  // ---------------------------------------------------------------------------
+  // Context store writes
+  // ---------------------------------------------------------------------------
+  // Raw syndromes go first, so the accumulator sets free up at the ingress rate
+  assign era_wr_ready   = ctx_wr_ready_i && !drain_valid;
+  assign ctx_wr_valid_o = drain_valid || era_wr_valid;
+  assign ctx_wr_slot_o  = drain_valid ? drain.desc.slot : era_wr_slot;
+  assign ctx_wr_row_o   = drain_valid ? drain_row_q : era_wr_row;
+  assign ctx_wr_kind_o  = drain_valid ? CTX_SYN : era_wr_kind;
+  assign ctx_wr_word_o  = drain_valid ? write_word : era_wr_word;
+
+  // ---------------------------------------------------------------------------
+  // Descriptor
+  // ---------------------------------------------------------------------------
+  assign desc_valid_o = head_valid && written_q[queue_head_q] && !pending_q[queue_head_q];
+  assign desc_fire    = desc_valid_o && desc_ready_i;
+
+  always_comb begin
+    desc_o      = '0;
+    desc_o.desc = head.desc;
+    if (head.has_rows) begin
+      desc_o.fast     = result_q[queue_head_q].fast;
+      desc_o.overflow = result_q[queue_head_q].overflow;
+      desc_o.erased   = result_q[queue_head_q].erased;
+      desc_o.erasures = result_q[queue_head_q].erasures;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -522,14 +731,22 @@ module tk_syndrome
   // Internal bookkeeping
   `TK_ASSERT(QueueRoom_A, close_valid_i |-> queue_count_q < (QUEUE_W + 1)'(QUEUE_DEPTH))
   `TK_ASSERT(QueueWithinFlight_A, queue_count_q <= inflight_q)
+  `TK_ASSERT(DrainWithinQueue_A, undrained_q <= queue_count_q)
+  `TK_ASSERT(HeadDrainedFirst_A, desc_valid_o |-> undrained_q < queue_count_q)
   `TK_ASSERT(AccOwned_A, s2_valid_q |-> !set_free_q[s2_set_q])
   `TK_ASSERT(DoneOwned_A, s2_keep_q |-> !set_free_q[s2_set_q] && !set_done_q[s2_set_q])
-  `TK_ASSERT(ReleaseOwned_A, set_release |-> !set_free_q[head.set])
-  `TK_ASSERT(WriteRowInFrame_A, ctx_wr_valid_o |-> ROWS_W'(write_row_q) < head.desc.prof.rows)
+  `TK_ASSERT(ReleaseOwned_A, set_release |-> !set_free_q[drain.set])
+  `TK_ASSERT(DrainRowInFrame_A, drain_valid |-> ROWS_W'(drain_row_q) < drain.desc.prof.rows)
+  `TK_ASSERT(ParityInRange_A, drain_valid |-> (drain.parity[drain_row_q] != '0)
+                                              && (drain.parity[drain_row_q] <= LEN_W'(MAX_PARITY)))
+  `TK_ASSERT(ErasedWithinParity_A, drain_valid |-> row_erased[drain_row_q]
+                                                   <= drain.parity[drain_row_q])
+  `TK_ASSERT(JobWithRoom_A, job_valid |-> job_ready)
+  `TK_ASSERT(DonePending_A, era_done_valid |-> pending_q[era_done_tag])
 
   // Output handshakes
   `TK_ASSERT_HANDSHAKE(CtxWr_A, ctx_wr_valid_o, ctx_wr_ready_i, {ctx_wr_slot_o, ctx_wr_row_o,
-                                                                 ctx_wr_word_o})
+                                                                 ctx_wr_kind_o, ctx_wr_word_o})
   `TK_ASSERT_HANDSHAKE(Desc_A, desc_valid_o, desc_ready_i, desc_o)
   `TK_ASSERT_KNOWN(CtxWrValidKnown_A, ctx_wr_valid_o)
   `TK_ASSERT_KNOWN(DescValidKnown_A, desc_valid_o)
@@ -537,6 +754,9 @@ module tk_syndrome
 
   `TK_COVER(BackToBack_C, close_valid_i && beat_valid_i ##1 frame_start)
   `TK_COVER(SetReuse_C, set_release && frame_start)
+  `TK_COVER(DrainAheadOfDesc_C, undrained_q + (QUEUE_W + 1)'(2) < queue_count_q)
+  `TK_COVER(ErasureWriteWaits_C, era_wr_valid && drain_valid)
+  `TK_COVER(Overflow_C, set_release && (row_over != '0))
 `endif
 
 endmodule

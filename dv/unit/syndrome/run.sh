@@ -19,10 +19,11 @@ fail() {
 command -v verilator > /dev/null || fail "verilator not found"
 mkdir -p "$build" || fail "cannot create $build"
 
-# Build
-if ! verilator --cc --exe --build -j 2 --assert -Wall \
+# $1 erasure build (0 or 1)
+build_tb() {
+  verilator --cc --exe --build -j 2 --assert -Wall \
     -O2 --x-assign unique --x-initial unique \
-    --top-module tk_syndrome_tb -Mdir "$build/obj" \
+    --top-module tk_syndrome_tb -GERASURE_EN="$1" -Mdir "$build/obj_era$1" \
     -I"$root/rtl" \
     "$here/waivers.vlt" \
     "$root/rtl/tk_pkg.sv" \
@@ -30,35 +31,49 @@ if ! verilator --cc --exe --build -j 2 --assert -Wall \
     "$root/rtl/macros/fakeram7_256x256.sv" \
     "$root/rtl/macros/fakeram7_256x32.sv" \
     "$root/rtl/tk_ram_1p.sv" \
+    "$root/rtl/tk_erasure_capture.sv" \
+    "$root/rtl/tk_erasure.sv" \
     "$root/rtl/tk_syndrome.sv" \
     "$root/rtl/tk_ctx_store.sv" \
     "$here/tk_syndrome_tb.sv" \
     "$here/tk_syndrome_tb.cpp" \
     -CFLAGS "-std=c++17 -O1" \
-    -o tk_syndrome_tb > "$build/build.log" 2>&1; then
-  tail -n 20 "$build/build.log"
-  fail "build"
-fi
+    -o tk_syndrome_tb > "$build/build_era$1.log" 2>&1
+}
 
-# Run
-timeout "$limit" "$build/obj/tk_syndrome_tb" --seed="$seed" --frames="$frames" \
-  +verilator+rand+reset+2 > "$build/run.log" 2>&1
-status=$?
-grep -v "^TEST syndrome:" "$build/run.log"
-last=$(tail -n 1 "$build/run.log")
-if [ "$status" -eq 124 ]; then
-  fail "timeout after ${limit}s"
-fi
-case "$last" in
-  "TEST syndrome: PASS")
-    [ "$status" -eq 0 ] || fail "exit status $status"
-    echo "$last"
-    ;;
-  "TEST syndrome: FAIL"*)
-    echo "$last"
-    exit 1
-    ;;
-  *)
-    fail "no verdict, exit status $status"
-    ;;
-esac
+# $1 erasure build, $2 frames
+run_tb() {
+  local log="$build/run_era$1.log"
+  timeout "$limit" "$build/obj_era$1/tk_syndrome_tb" --seed="$seed" --frames="$2" \
+    --erasures="$1" +verilator+rand+reset+2 > "$log" 2>&1
+  local status=$?
+  echo "erasure build $1:"
+  grep -v "^TEST syndrome:" "$log"
+  local last
+  last=$(tail -n 1 "$log")
+  if [ "$status" -eq 124 ]; then
+    fail "erasure build $1, timeout after ${limit}s"
+  fi
+  case "$last" in
+    "TEST syndrome: PASS")
+      [ "$status" -eq 0 ] || fail "erasure build $1, exit status $status"
+      ;;
+    "TEST syndrome: FAIL"*)
+      fail "erasure build $1, ${last#TEST syndrome: FAIL }"
+      ;;
+    *)
+      fail "erasure build $1, no verdict, exit status $status"
+      ;;
+  esac
+}
+
+for erasure in 1 0; do
+  if ! build_tb "$erasure"; then
+    tail -n 20 "$build/build_era$erasure.log"
+    fail "build, erasure build $erasure"
+  fi
+done
+
+run_tb 1 "$frames"
+run_tb 0 $((frames / 3))
+echo "TEST syndrome: PASS"

@@ -1,6 +1,7 @@
 // =============================================================================
-// tk_syndrome_tb.cpp : random frames against a direct syndrome model
+// tk_syndrome_tb.cpp : random frames against direct syndrome and erasure models
 // =============================================================================
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <cstdio>
@@ -51,6 +52,10 @@ uint8_t alpha_pow(long e) { return exp_table[e % 255]; }
 // Frames
 // -----------------------------------------------------------------------------
 enum Verdict { kOk = 0, kShort = 1, kLong = 2, kProfile = 3 };
+enum Region { kSyn = 0, kMod = 1, kErased = 2, kRegions = 3 };
+enum FlagMode { kNoFlags, kSparse, kTargets, kAtLimit, kAllFlags };
+
+using Word = std::array<uint8_t, kMaxParity>;
 
 struct Frame {
   int slot = 0;
@@ -60,32 +65,79 @@ struct Frame {
   int length = 32;
   int cap = 0;
   int dims[kMaxRows] = {};
+  bool erasure_en = true;
   Verdict verdict = kOk;
   int beats = 0;       // beats of the profile
   int beats_sent = 0;  // beats the ingress forwards
   std::vector<std::vector<uint8_t>> symbols;  // [row][column]
-  std::vector<std::array<uint8_t, kMaxParity>> syndromes;
+  std::vector<std::vector<uint8_t>> flags;    // [row][column]
+
+  // Expected
+  std::vector<Word> words[kRegions];  // [region][row]
+  int erased[kMaxRows] = {};
+  int erasures = 0;
+  bool overflow = false;
   bool fast = false;
-  int rows_written = 0;
+  bool any_erased = false;
+
+  // Progress
+  int writes[kMaxRows][kRegions] = {};
   int reads_left = 0;
   long last_beat_cycle = -1;
 };
 
-// Direct evaluation S_i = y(alpha^(K + i)), never from the design
-void reference_syndromes(Frame& f) {
-  f.syndromes.assign(f.rows, {});
+// Direct evaluation from the received rows and flags, never from the design:
+// S_i = y(alpha^(K + i)), the erased columns in stream order, Psi as the
+// product of (1 + alpha^c x) and T_i = sum_m Psi_m S_(i+e-m).
+void reference(Frame& f, bool erasure_build) {
+  for (auto& region : f.words) region.assign(f.rows, Word{});
   f.fast = true;
+  f.overflow = false;
+  f.erasures = 0;
+  f.any_erased = false;
+  for (int r = 0; r < kMaxRows; r++) f.erased[r] = 0;
   for (int r = 0; r < f.rows; r++) {
     int k = f.dims[r];
-    for (int i = 0; i < f.length - k; i++) {
+    int parity = f.length - k;
+    Word& s = f.words[kSyn][r];
+    for (int i = 0; i < parity; i++) {
       uint8_t sum = 0;
       for (int c = 0; c < f.length; c++) {
         sum ^= gf_mul(f.symbols[r][c], alpha_pow(static_cast<long>(k + i) * c));
       }
-      f.syndromes[r][i] = sum;
+      s[i] = sum;
       if (sum != 0) f.fast = false;
     }
+    std::vector<int> list;
+    if (erasure_build && f.erasure_en) {
+      for (int c = f.length - 1; c >= 0; c--) {
+        if (f.flags[r][c]) list.push_back(c);
+      }
+    }
+    int count = static_cast<int>(list.size());
+    int e = std::min(count, parity);
+    if (count > parity) f.overflow = true;
+    f.erased[r] = e;
+    f.erasures += e;
+    if (e > 0) f.any_erased = true;
+    std::vector<uint8_t> psi{1};
+    for (int p = 0; p < e; p++) {
+      f.words[kErased][r][p] = static_cast<uint8_t>(list[p]);
+      uint8_t root = alpha_pow(list[p]);
+      std::vector<uint8_t> next(psi.size() + 1, 0);
+      for (size_t m = 0; m < psi.size(); m++) {
+        next[m] ^= psi[m];
+        next[m + 1] ^= gf_mul(psi[m], root);
+      }
+      psi = next;
+    }
+    for (int i = 0; i < parity - e; i++) {
+      uint8_t sum = 0;
+      for (int m = 0; m <= e; m++) sum ^= gf_mul(psi[m], s[i + e - m]);
+      f.words[kMod][r][i] = sum;
+    }
   }
+  if (f.overflow) f.fast = false;
 }
 
 // Codeword of the row code with zeros alpha^K .. alpha^(N-1)
@@ -110,6 +162,16 @@ std::vector<uint8_t> make_codeword(std::mt19937& rng, int length, int dim) {
   return code;
 }
 
+// Frame shape for the generators, -1 for a random choice
+struct Shape {
+  int rows = -1;
+  int length = -1;
+  int parity = -1;
+  int flag_mode = -1;
+  int erasure_en = -1;
+  Verdict verdict = kOk;
+};
+
 // -----------------------------------------------------------------------------
 // Harness access
 // -----------------------------------------------------------------------------
@@ -132,12 +194,14 @@ uint8_t word_symbol(const uint32_t* words, int index) {
 struct Readback {
   Frame* frame;
   int row;
+  int region;
 };
 
 struct Bench {
   std::unique_ptr<VerilatedContext> context;
   std::unique_ptr<Vtk_syndrome_tb> top;
   std::mt19937 rng;
+  bool erasure_build;
   long cycle = 0;
   std::string failure;
 
@@ -153,7 +217,8 @@ struct Bench {
   int frames_done = 0;
 
   // Checker
-  std::deque<Readback> reads;
+  std::deque<Readback> load_reads;
+  std::deque<Readback> eval_reads;
   Readback load_request = {};
   Readback eval_request = {};
   bool load_pending = false;
@@ -161,7 +226,10 @@ struct Bench {
   std::deque<Readback> load_expect;
   std::deque<Readback> eval_expect;
   long stalls = 0;
-  int max_latency[kMaxRows + 1] = {};
+  long writes[kRegions] = {};
+  int max_latency[kMaxRows + 1][2] = {};  // [rows][any erasure], full-rate runs only
+  int phase_latency = 0;
+  bool full_rate = true;
 
   // Knobs
   bool check_latency = true;
@@ -170,7 +238,8 @@ struct Bench {
   int gap_pct = 0;
   int beat_gap_pct = 0;
 
-  explicit Bench(uint32_t seed) : context(new VerilatedContext), rng(seed) {
+  Bench(uint32_t seed, bool erasures)
+      : context(new VerilatedContext), rng(seed), erasure_build(erasures) {
     context->fatalOnError(false);
     top.reset(new Vtk_syndrome_tb{context.get()});
   }
@@ -213,6 +282,7 @@ struct Bench {
     top->frame_rows_i = f.rows;
     top->frame_length_i = f.length;
     top->frame_cap_i = f.cap;
+    top->frame_erasure_i = f.erasure_en;
     uint64_t dims = 0;
     for (int r = 0; r < kMaxRows; r++) dims |= static_cast<uint64_t>(f.dims[r]) << (8 * r);
     top->frame_dims_i = dims;
@@ -220,30 +290,36 @@ struct Bench {
     top->close_verdict_i = f.verdict;
   }
 
-  // Beat b in the ingress lane order: symbol s = (N-1-c)*l + r
+  // Beat b in the ingress lane order: symbol s = (N-1-c)*l + r. Padding
+  // lanes carry random rows, columns, data and flags.
   void drive_beat(const Frame& f, int b) {
     uint32_t data[4] = {};
     uint32_t cols[4] = {};
     uint64_t rows = 0;
     uint32_t valid = 0;
+    uint32_t flags = 0;
     for (int k = 0; k < kLanes; k++) {
       int s = 16 * b + k;
       int sym;
       int row;
       int col;
+      int flag;
       if (s < f.rows * f.length) {
         row = s % f.rows;
         col = f.length - 1 - s / f.rows;
         sym = f.symbols[row][col];
+        flag = f.flags[row][col];
         valid |= 1u << k;
       } else {
         row = random(0, 7);
         col = random(0, 255);
         sym = random(0, 255);
+        flag = random(0, 1);
       }
       set_bits(data, 8 * k, 8, sym);
       set_bits(cols, 8 * k, 8, col);
       rows |= static_cast<uint64_t>(row) << (3 * k);
+      flags |= static_cast<uint32_t>(flag) << k;
     }
     for (int w = 0; w < 4; w++) {
       top->beat_data_i[w] = data[w];
@@ -251,40 +327,80 @@ struct Bench {
     }
     top->lane_row_i = rows;
     top->lane_valid_i = valid;
-    top->beat_flags_i = random(0, 0xffff);
+    top->beat_flags_i = flags;
     top->beat_valid_i = 1;
     top->beat_first_i = (b == 0);
   }
 
-  std::unique_ptr<Frame> new_frame(int rows, int length, Verdict verdict) {
+  void make_flags(Frame& f, int mode) {
+    f.flags.assign(f.rows, std::vector<uint8_t>(f.length, 0));
+    int density = random(1, 25);
+    for (int r = 0; r < f.rows; r++) {
+      int parity = f.length - f.dims[r];
+      int target = 0;
+      switch (mode) {
+        case kSparse:
+          for (int c = 0; c < f.length; c++) f.flags[r][c] = chance(density);
+          continue;
+        case kAllFlags:
+          for (int c = 0; c < f.length; c++) f.flags[r][c] = 1;
+          continue;
+        case kAtLimit:
+          target = parity;
+          break;
+        case kTargets: {
+          int pick = random(0, 5);
+          target = pick == 0   ? 0
+                   : pick == 1 ? random(1, parity)
+                   : pick == 2 ? parity
+                   : pick == 3 ? std::min(parity + 1, f.length)
+                   : pick == 4 ? random(1, 4)
+                               : random(parity, f.length);
+          break;
+        }
+        default:
+          continue;
+      }
+      std::vector<int> cols(f.length);
+      for (int c = 0; c < f.length; c++) cols[c] = c;
+      std::shuffle(cols.begin(), cols.end(), rng);
+      for (int t = 0; t < target; t++) f.flags[r][cols[t]] = 1;
+    }
+  }
+
+  std::unique_ptr<Frame> new_frame(const Shape& shape) {
     std::unique_ptr<Frame> f(new Frame);
-    f->rows = rows;
-    f->length = length;
-    f->verdict = verdict;
+    const int lengths[] = {32, 250, 255, 33, 47, 100, 161};
+    f->rows = shape.rows > 0 ? shape.rows : random(1, kMaxRows);
+    f->length = shape.length > 0 ? shape.length : lengths[random(0, 6)];
+    f->verdict = shape.verdict;
     f->seq = seq++ & 0xffff;
     f->profile = random(0, 15);
-    int max_parity = std::min(kMaxParity, length - 1);
+    f->erasure_en = shape.erasure_en >= 0 ? shape.erasure_en != 0 : chance(85);
+    int max_parity = std::min(kMaxParity, f->length - 1);
     for (int r = 0; r < kMaxRows; r++) {
-      f->dims[r] = length - random(1, max_parity);
+      int parity = shape.parity > 0 ? std::min(shape.parity, max_parity) : random(1, max_parity);
+      f->dims[r] = f->length - parity;
     }
     f->cap = random(0, 63);
-    f->beats = (rows * length + 15) / 16;
+    f->beats = (f->rows * f->length + 15) / 16;
     f->beats_sent = f->beats;
-    if (verdict == kShort) f->beats_sent = random(1, f->beats - 1);
-    if (verdict == kProfile) f->beats_sent = 0;
-    f->symbols.assign(rows, std::vector<uint8_t>(length, 0));
+    if (f->verdict == kShort) f->beats_sent = random(1, f->beats - 1);
+    if (f->verdict == kProfile) f->beats_sent = 0;
+    f->symbols.assign(f->rows, std::vector<uint8_t>(f->length, 0));
     int mode = random(0, 9);
-    for (int r = 0; r < rows; r++) {
+    for (int r = 0; r < f->rows; r++) {
       if (mode < 3) {
-        for (int c = 0; c < length; c++) f->symbols[r][c] = random(0, 255);
+        for (int c = 0; c < f->length; c++) f->symbols[r][c] = random(0, 255);
       } else if (mode < 9) {
-        f->symbols[r] = make_codeword(rng, length, f->dims[r]);
+        f->symbols[r] = make_codeword(rng, f->length, f->dims[r]);
         int errors = (mode < 6) ? random(0, 3) : 0;
-        for (int e = 0; e < errors; e++) f->symbols[r][random(0, length - 1)] ^= random(1, 255);
+        for (int e = 0; e < errors; e++) f->symbols[r][random(0, f->length - 1)] ^= random(1, 255);
       }
     }
-    reference_syndromes(*f);
-    if (mode >= 6 && !f->fast) fail("reference model does not zero a codeword");
+    make_flags(*f, shape.flag_mode >= 0 ? shape.flag_mode : random(kNoFlags, kAllFlags));
+    reference(*f, erasure_build);
+    if (mode >= 6 && !f->overflow && !f->fast) fail("reference model does not zero a codeword");
     return f;
   }
 
@@ -298,6 +414,13 @@ struct Bench {
     return true;
   }
 
+  Frame* frame_of_slot(int slot) {
+    for (auto& f : frames) {
+      if (f->slot == slot) return f.get();
+    }
+    return nullptr;
+  }
+
   // ---------------------------------------------------------------------------
   // One clock
   // ---------------------------------------------------------------------------
@@ -308,14 +431,14 @@ struct Bench {
     top->desc_ready_i = chance(desc_ready_pct);
 
     // Readback requests, held until taken
-    if (!load_pending && !reads.empty() && chance(read_pct / 2)) {
-      load_request = reads.front();
-      reads.pop_front();
+    if (!load_pending && !load_reads.empty() && chance(read_pct)) {
+      load_request = load_reads.front();
+      load_reads.pop_front();
       load_pending = true;
     }
-    if (!eval_pending && !reads.empty() && chance(read_pct / 2)) {
-      eval_request = reads.front();
-      reads.pop_front();
+    if (!eval_pending && !eval_reads.empty() && chance(read_pct)) {
+      eval_request = eval_reads.front();
+      eval_reads.pop_front();
       eval_pending = true;
     }
     if (load_pending) {
@@ -327,6 +450,7 @@ struct Bench {
       top->eval_req_valid_i = 1;
       top->eval_req_slot_i = eval_request.frame->slot;
       top->eval_req_row_i = eval_request.row;
+      top->eval_req_kind_i = eval_request.region;
     }
     top->eval();
 
@@ -382,67 +506,109 @@ struct Bench {
     cycle++;
   }
 
-  void check_outputs() {
-    // Syndrome writes
-    if (top->wr_valid_o) {
-      Frame* f = frames.empty() ? nullptr : frames.front().get();
-      if (f == nullptr || f->verdict != kOk || sending == f) {
-        fail("write without a closed good frame");
-      } else if (top->wr_slot_o != f->slot || top->wr_row_o != f->rows_written ||
-                 f->rows_written >= f->rows) {
-        fail("write to the wrong slot or row");
-      } else {
-        for (int i = 0; i < kMaxParity; i++) {
-          if (word_symbol(top->wr_word_o.data(), i) != f->syndromes[f->rows_written][i]) {
-            char text[128];
-            std::snprintf(text, sizeof text, "syndrome mismatch seq %d row %d index %d (l=%d N=%d)",
-                          f->seq, f->rows_written, i, f->rows, f->length);
-            fail(text);
-            break;
-          }
-        }
-        f->rows_written++;
+  void check_write() {
+    int slot = top->wr_slot_o;
+    int row = top->wr_row_o;
+    int region = top->wr_kind_o;
+    Frame* f = frame_of_slot(slot);
+    char text[160];
+    if (f == nullptr || f->verdict != kOk || sending == f) {
+      fail("write without a closed good frame");
+      return;
+    }
+    std::snprintf(text, sizeof text, "seq %d row %d region %d (l=%d N=%d e=%d)", f->seq, row,
+                  region, f->rows, f->length, row < f->rows ? f->erased[row] : -1);
+    if (row >= f->rows || region >= kRegions) {
+      fail(std::string("write outside the frame, ") + text);
+      return;
+    }
+    if (f->writes[row][region] != 0) {
+      fail(std::string("second write, ") + text);
+      return;
+    }
+    if (region != kSyn && (f->erased[row] == 0 || f->writes[row][kSyn] == 0)) {
+      fail(std::string("erasure write unexpected or ahead of the raw syndromes, ") + text);
+      return;
+    }
+    for (int i = 0; i < kMaxParity; i++) {
+      if (word_symbol(top->wr_word_o.data(), i) != f->words[region][row][i]) {
+        std::snprintf(text + std::strlen(text), sizeof text - std::strlen(text), " index %d", i);
+        fail(std::string("write mismatch, ") + text);
+        return;
       }
     }
+    f->writes[row][region]++;
+    writes[region]++;
+  }
 
-    // Descriptors
-    if (top->desc_valid_o && top->desc_ready_i) {
-      if (frames.empty() || frames.front().get() == sending) {
-        fail("descriptor without a closed frame");
-      } else {
-        std::unique_ptr<Frame> f = std::move(frames.front());
-        frames.pop_front();
-        uint64_t dims = 0;
-        for (int r = 0; r < kMaxRows; r++) dims |= static_cast<uint64_t>(f->dims[r]) << (8 * r);
-        if (top->desc_seq_o != f->seq) fail("descriptor out of order");
-        if (top->desc_slot_o != f->slot || top->desc_verdict_o != f->verdict ||
-            top->desc_profile_o != f->profile || top->desc_rows_o != f->rows ||
-            top->desc_length_o != f->length || top->desc_cap_o != f->cap ||
-            top->desc_dims_o != dims) {
-          fail("descriptor fields changed");
+  void check_descriptor() {
+    if (frames.empty() || frames.front().get() == sending) {
+      fail("descriptor without a closed frame");
+      return;
+    }
+    std::unique_ptr<Frame> f = std::move(frames.front());
+    frames.pop_front();
+    bool kept = (f->verdict == kOk);
+    uint64_t dims = 0;
+    uint64_t erased = 0;
+    for (int r = 0; r < kMaxRows; r++) {
+      dims |= static_cast<uint64_t>(f->dims[r]) << (8 * r);
+      if (kept) erased |= static_cast<uint64_t>(f->erased[r]) << (6 * r);
+    }
+    if (top->desc_seq_o != f->seq) fail("descriptor out of order");
+    if (top->desc_slot_o != f->slot || top->desc_verdict_o != f->verdict ||
+        top->desc_profile_o != f->profile || top->desc_rows_o != f->rows ||
+        top->desc_length_o != f->length || top->desc_cap_o != f->cap ||
+        top->desc_dims_o != dims) {
+      fail("descriptor fields changed");
+    }
+    char text[160];
+    std::snprintf(text, sizeof text, " seq %d (l=%d N=%d)", f->seq, f->rows, f->length);
+    if (top->desc_erased_o != erased) fail(std::string("erased counts wrong,") + text);
+    if (static_cast<int>(top->desc_erasures_o) != (kept ? f->erasures : 0)) {
+      fail(std::string("erasure sum wrong,") + text);
+    }
+    if (top->desc_overflow_o != (kept && f->overflow)) fail(std::string("overflow wrong,") + text);
+    if (top->desc_fast_o != (kept && f->fast)) fail(std::string("fast flag wrong,") + text);
+    if (kept) {
+      for (int r = 0; r < f->rows; r++) {
+        bool erased_row = f->erased[r] > 0;
+        if (f->writes[r][kSyn] != 1 || f->writes[r][kMod] != erased_row ||
+            f->writes[r][kErased] != erased_row) {
+          fail(std::string("descriptor before its writes,") + text);
         }
-        if (top->desc_overflow_o || top->desc_erasures_o || top->desc_erased_o) {
-          fail("erasure fields not zero");
+      }
+      int latency = static_cast<int>(cycle - f->last_beat_cycle);
+      if (full_rate) {
+        int& seen = max_latency[f->rows][f->any_erased];
+        seen = std::max(seen, latency);
+        phase_latency = std::max(phase_latency, latency);
+      }
+      if (check_latency) {
+        int budget = f->any_erased ? 100 : (f->rows == 1) ? 4 : 16;
+        if (latency > budget) {
+          std::snprintf(text, sizeof text, "descriptor later than the budget: %d > %d, l=%d",
+                        latency, budget, f->rows);
+          fail(text);
         }
-        bool fast = (f->verdict == kOk) && f->fast;
-        if (top->desc_fast_o != fast) fail("fast flag wrong");
-        if (f->verdict == kOk && f->rows_written != f->rows) fail("descriptor before its writes");
-        if (f->verdict == kOk && check_latency) {
-          int latency = static_cast<int>(cycle - f->last_beat_cycle);
-          int budget = (f->rows == 1) ? 4 : 16;
-          if (latency > max_latency[f->rows]) max_latency[f->rows] = latency;
-          if (latency > budget) fail("descriptor later than the budget");
-        }
-        frames_done++;
-        if (f->verdict == kOk) {
-          f->reads_left = f->rows;
-          for (int r = 0; r < f->rows; r++) reads.push_back({f.get(), r});
-        } else {
-          slot_busy[f->slot] = false;
-        }
-        retired.push_back(std::move(f));
       }
     }
+    frames_done++;
+    if (kept) {
+      f->reads_left = 2 * f->rows;
+      for (int r = 0; r < f->rows; r++) {
+        load_reads.push_back({f.get(), r, kMod});
+        eval_reads.push_back({f.get(), r, random(kSyn, kErased)});
+      }
+    } else {
+      slot_busy[f->slot] = false;
+    }
+    retired.push_back(std::move(f));
+  }
+
+  void check_outputs() {
+    if (top->wr_valid_o) check_write();
+    if (top->desc_valid_o && top->desc_ready_i) check_descriptor();
 
     // Readback
     if (top->load_req_valid_i && top->load_req_ready_o) {
@@ -465,8 +631,11 @@ struct Bench {
     Readback rb = expect->front();
     expect->pop_front();
     for (int i = 0; i < kMaxParity; i++) {
-      if (word_symbol(word, i) != rb.frame->syndromes[rb.row][i]) {
-        fail(std::string(port) + " readback mismatch");
+      if (word_symbol(word, i) != rb.frame->words[rb.region][rb.row][i]) {
+        char text[128];
+        std::snprintf(text, sizeof text, "%s readback mismatch, seq %d row %d region %d", port,
+                      rb.frame->seq, rb.row, rb.region);
+        fail(text);
         break;
       }
     }
@@ -474,8 +643,8 @@ struct Bench {
   }
 
   bool drained() const {
-    return sending == nullptr && frames.empty() && reads.empty() && !load_pending &&
-           !eval_pending && load_expect.empty() && eval_expect.empty();
+    return sending == nullptr && frames.empty() && load_reads.empty() && eval_reads.empty() &&
+           !load_pending && !eval_pending && load_expect.empty() && eval_expect.empty();
   }
 
   template <typename NextFrame>
@@ -489,6 +658,19 @@ struct Bench {
     }
     if (failure.empty()) fail("frames did not complete");
   }
+
+  // Back to back at full rate: start_ready must stay high throughout
+  template <typename NextFrame>
+  void run_no_stall(const char* name, NextFrame next_frame, int count) {
+    if (!failure.empty()) return;
+    long before = stalls;
+    phase_latency = 0;
+    run(next_frame, count, 600L * count + 10000);
+    long seen = stalls - before;
+    std::printf("%s: %d frames, start_ready low %ld times, latency up to %d clocks\n", name,
+                count, seen, phase_latency);
+    if (seen != 0) fail(std::string("start_ready low in ") + name);
+  }
 };
 
 }  // namespace
@@ -496,61 +678,101 @@ struct Bench {
 int main(int argc, char** argv) {
   uint32_t seed = 1;
   int frames = 3000;
+  bool erasures = true;
   for (int i = 1; i < argc; i++) {
     if (std::strncmp(argv[i], "--seed=", 7) == 0) seed = std::strtoul(argv[i] + 7, nullptr, 0);
     if (std::strncmp(argv[i], "--frames=", 9) == 0) frames = std::atoi(argv[i] + 9);
+    if (std::strncmp(argv[i], "--erasures=", 11) == 0) erasures = std::atoi(argv[i] + 11) != 0;
   }
   build_field();
-  Bench bench(seed);
+  Bench bench(seed, erasures);
   bench.context->commandArgs(argc, argv);
   bench.reset();
 
-  // Back-to-back good frames at every depth, no backpressure
+  // Back-to-back good frames at every depth without flags, at the latency budget
   const int lengths[] = {32, 250, 255, 33, 47, 100, 161};
-  for (int rows = 1; rows <= kMaxRows && bench.failure.empty(); rows++) {
+  for (int rows = 1; rows <= kMaxRows; rows++) {
     for (int length : lengths) {
-      bench.run([&]() { return bench.new_frame(rows, length, kOk); }, 6, 20000);
-      if (!bench.failure.empty()) break;
+      Shape shape;
+      shape.rows = rows;
+      shape.length = length;
+      shape.flag_mode = kNoFlags;
+      char name[64];
+      std::snprintf(name, sizeof name, "l = %d, N = %d, no flags", rows, length);
+      bench.run_no_stall(name, [&]() { return bench.new_frame(shape); }, 6);
     }
   }
-  // Same depth, random lengths, still back to back
-  for (int rows = 1; rows <= kMaxRows && bench.failure.empty(); rows++) {
-    bench.run([&]() { return bench.new_frame(rows, bench.random(32, 255), kOk); }, 20, 40000);
-  }
-  long strict_stalls = bench.stalls;
-  if (bench.failure.empty() && strict_stalls != 0) bench.fail("start_ready low with room");
 
-  // Random profiles, verdicts, gaps and backpressure. A frame that follows a
-  // deeper one waits for its writes, so the latency budget is checked above only.
+  // Every row at its erasure limit, l = 8 and l = 1, N = 255, K = 223
+  for (int rows : {8, 1}) {
+    Shape shape;
+    shape.rows = rows;
+    shape.length = 255;
+    shape.parity = 32;
+    shape.flag_mode = kAtLimit;
+    shape.erasure_en = 1;
+    bench.run_no_stall(rows == 8 ? "l = 8 at the erasure limit" : "l = 1 at the erasure limit",
+                       [&]() { return bench.new_frame(shape); }, rows == 8 ? 12 : 60);
+  }
+
+  // N = 255 with a random depth for every frame, and the pairs 8, 1 and 1, 8
   bench.check_latency = false;
+  {
+    Shape shape;
+    shape.length = 255;
+    bench.run_no_stall("N = 255, random depth and flags",
+                       [&]() {
+                         shape.rows = bench.random(1, kMaxRows);
+                         shape.parity = bench.chance(50) ? 32 : -1;
+                         return bench.new_frame(shape);
+                       },
+                       frames / 10);
+    int turn = 0;
+    for (int mode : {static_cast<int>(kNoFlags), static_cast<int>(kAtLimit)}) {
+      shape.parity = 32;
+      shape.flag_mode = mode;
+      shape.erasure_en = 1;
+      bench.run_no_stall(mode == kNoFlags ? "pairs 8, 1 without flags" : "pairs 8, 1 at the limit",
+                         [&]() {
+                           shape.rows = (turn++ % 2) ? 1 : 8;
+                           return bench.new_frame(shape);
+                         },
+                         40);
+    }
+  }
+
+  // Random profiles, verdicts, flags, gaps and backpressure
+  bench.full_rate = false;
   bench.desc_ready_pct = 70;
   bench.read_pct = 60;
   bench.gap_pct = 20;
   bench.beat_gap_pct = 5;
-  const int depths[] = {1, 2, 3, 4, 5, 6, 7, 8, 3, 5, 7};
   auto random_frame = [&]() {
-    int rows = depths[bench.random(0, 10)];
-    int pick = bench.random(0, 5);
-    int length = pick == 0 ? 250 : pick == 1 ? 32 : pick == 2 ? 255 : bench.random(32, 255);
+    Shape shape;
     int v = bench.random(0, 19);
-    Verdict verdict = v < 16 ? kOk : v == 16 ? kShort : v == 17 ? kLong : kProfile;
-    return bench.new_frame(rows, length, verdict);
+    shape.verdict = v < 16 ? kOk : v == 16 ? kShort : v == 17 ? kLong : kProfile;
+    shape.length = bench.chance(50) ? bench.random(32, 255) : -1;
+    return bench.new_frame(shape);
   };
-  if (bench.failure.empty()) bench.run(random_frame, frames, 400L * frames + 10000);
+  if (bench.failure.empty()) bench.run(random_frame, frames, 600L * frames + 10000);
 
-  // Tight back-to-back random frames without backpressure. Mixed depths can
-  // fill both accumulator sets, so start_ready may drop here.
+  // Tight back-to-back random frames without backpressure. Short frames come
+  // faster than the erasure products of deep ones, so start_ready may drop here.
   bench.desc_ready_pct = 100;
   bench.read_pct = 100;
   bench.gap_pct = 0;
   bench.beat_gap_pct = 0;
-  if (bench.failure.empty()) bench.run(random_frame, frames / 3, 400L * frames + 10000);
+  long before = bench.stalls;
+  if (bench.failure.empty()) bench.run(random_frame, frames / 3, 600L * frames + 10000);
 
   for (int rows = 1; rows <= kMaxRows; rows++) {
-    std::printf("rows %d: max descriptor latency %d clocks\n", rows, bench.max_latency[rows]);
+    std::printf("rows %d at full rate: latency up to %d clocks without erasures, %d with\n", rows,
+                bench.max_latency[rows][0], bench.max_latency[rows][1]);
   }
-  std::printf("frames %d, cycles %ld, stalls %ld at one depth, %ld at mixed depths\n",
-              bench.frames_done, bench.cycle, strict_stalls, bench.stalls - strict_stalls);
+  std::printf("frames %d, cycles %ld, writes %ld raw %ld modified %ld erased, "
+              "%ld stalls in the tight random run\n",
+              bench.frames_done, bench.cycle, bench.writes[kSyn], bench.writes[kMod],
+              bench.writes[kErased], bench.stalls - before);
   bench.top->final();
   if (!bench.failure.empty()) {
     std::printf("TEST syndrome: FAIL %s\n", bench.failure.c_str());

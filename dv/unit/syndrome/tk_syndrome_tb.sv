@@ -3,7 +3,9 @@
 // =============================================================================
 module tk_syndrome_tb
   import tk_pkg::*;
-(
+#(
+  parameter bit ERASURE_EN = 1
+) (
   input logic clk_i,
   input logic rst_ni,
 
@@ -15,6 +17,7 @@ module tk_syndrome_tb
   input logic [         COL_W-1:0] frame_length_i,
   input logic [         LEN_W-1:0] frame_cap_i,
   input logic [MAX_ROWS*COL_W-1:0] frame_dims_i,
+  input logic                      frame_erasure_i,
   input logic [               1:0] beat_verdict_i,
   input logic [               1:0] close_verdict_i,
 
@@ -31,6 +34,7 @@ module tk_syndrome_tb
   output logic                        wr_valid_o,
   output logic [          SLOT_W-1:0] wr_slot_o,
   output logic [           ROW_W-1:0] wr_row_o,
+  output logic [               1:0] wr_kind_o,
   output logic [MAX_PARITY*SYM_W-1:0] wr_word_o,
 
   output logic                      desc_valid_o,
@@ -59,6 +63,7 @@ module tk_syndrome_tb
   output logic                        eval_req_ready_o,
   input  logic [          SLOT_W-1:0] eval_req_slot_i,
   input  logic [           ROW_W-1:0] eval_req_row_i,
+  input  logic [               1:0] eval_req_kind_i,
   output logic                        eval_rsp_valid_o,
   output logic [MAX_PARITY*SYM_W-1:0] eval_rsp_word_o
 );
@@ -68,6 +73,7 @@ module tk_syndrome_tb
   lane_t       [LANES-1:0] beat_lane;
   logic                    wr_valid;
   logic                    wr_ready;
+  ctx_kind_e               wr_kind;
   syn_word_t               wr_word;
   syn_desc_t               desc;
   syn_word_t               load_rsp_word;
@@ -86,7 +92,7 @@ module tk_syndrome_tb
     beat_desc.prof.cap        = frame_cap_i;
     beat_desc.prof.dim        = frame_dims_i;
     beat_desc.prof.policy     = POLICY_MARKED;
-    beat_desc.prof.erasure_en = 1'b1;
+    beat_desc.prof.erasure_en = frame_erasure_i;
     beat_desc.verdict         = ingress_e'(beat_verdict_i);
     close_desc                = beat_desc;
     close_desc.verdict        = ingress_e'(close_verdict_i);
@@ -101,7 +107,7 @@ module tk_syndrome_tb
   // Units
   // ---------------------------------------------------------------------------
   tk_syndrome #(
-    .ERASURE_EN(1'b1)
+    .ERASURE_EN(ERASURE_EN)
   ) u_syndrome (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -118,19 +124,23 @@ module tk_syndrome_tb
     .ctx_wr_ready_i(wr_ready),
     .ctx_wr_slot_o (wr_slot_o),
     .ctx_wr_row_o  (wr_row_o),
+    .ctx_wr_kind_o (wr_kind),
     .ctx_wr_word_o (wr_word),
     .desc_valid_o  (desc_valid_o),
     .desc_ready_i  (desc_ready_i),
     .desc_o        (desc)
   );
 
-  tk_ctx_store u_ctx_store (
+  tk_ctx_store #(
+    .ERASURE_EN(ERASURE_EN)
+  ) u_ctx_store (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .wr_valid_i      (wr_valid),
     .wr_ready_o      (wr_ready),
     .wr_slot_i       (wr_slot_o),
     .wr_row_i        (wr_row_o),
+    .wr_kind_i       (wr_kind),
     .wr_word_i       (wr_word),
     .load_req_valid_i(load_req_valid_i),
     .load_req_ready_o(load_req_ready_o),
@@ -142,6 +152,7 @@ module tk_syndrome_tb
     .eval_req_ready_o(eval_req_ready_o),
     .eval_req_slot_i (eval_req_slot_i),
     .eval_req_row_i  (eval_req_row_i),
+    .eval_req_kind_i (ctx_kind_e'(eval_req_kind_i)),
     .eval_rsp_valid_o(eval_rsp_valid_o),
     .eval_rsp_word_o (eval_rsp_word)
   );
@@ -151,6 +162,7 @@ module tk_syndrome_tb
   // ---------------------------------------------------------------------------
   assign wr_valid_o      = wr_valid && wr_ready;
   assign wr_word_o       = wr_word;
+  assign wr_kind_o       = wr_kind;
   assign load_rsp_word_o = load_rsp_word;
   assign eval_rsp_word_o = eval_rsp_word;
   assign desc_slot_o     = desc.desc.slot;
