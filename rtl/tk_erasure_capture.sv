@@ -31,6 +31,7 @@ module tk_erasure_capture
   // Parameters
   // ---------------------------------------------------------------------------
   localparam int unsigned SPAN_MAX = LANES;
+  localparam int unsigned RANK_W = $clog2(SPAN_MAX + 1);
 
   // A row never counts more than this, so an overflow stays visible
   localparam int unsigned COUNT_LIMIT = MAX_PARITY + 1;
@@ -49,10 +50,16 @@ module tk_erasure_capture
   col_t                                     sort_ref_q;
   logic     [MAX_ROWS-1:0][SPAN_MAX-1:0]    sort_flag_q;
   logic     [MAX_ROWS-1:0][SPAN_MAX-1:0]    sort_flag_d;
+  logic     [  RANK_W-1:0]                  sort_rank_q  [MAX_ROWS] [SPAN_MAX];
+  logic     [  RANK_W-1:0]                  sort_total_q [MAX_ROWS];
+  logic     [  RANK_W-1:0]                  rank_d       [MAX_ROWS] [SPAN_MAX];
+  logic     [  RANK_W-1:0]                  total_d      [MAX_ROWS];
 
   logic     [    LEN_W:0]                   count_base;
   logic     [    LEN_W:0]                   count_total;
   logic     [    LEN_W:0]                   position     [MAX_ROWS] [SPAN_MAX];
+  logic                                     count_drop;
+  logic     [SPAN_MAX-1:0]                  above;
   logic     [MAX_ROWS-1:0][MAX_PARITY-1:0]  entry_write;
   list_t    [MAX_ROWS-1:0]                  entry_d;
   logic     [MAX_ROWS-1:0][   LEN_W-1:0]    count_d;
@@ -79,6 +86,21 @@ module tk_erasure_capture
     end
   end
 
+  // The stream runs down the columns, so the highest offset of a beat is the
+  // first of its erasures. Its rank is the number of flags above it.
+  always_comb begin
+    above = '0;
+    for (int r = 0; r < MAX_ROWS; r++) begin
+      for (int j = 0; j < SPAN_MAX; j++) begin
+        for (int b = 0; b < SPAN_MAX; b++) begin
+          above[b] = (b > j);
+        end
+        rank_d[r][j] = RANK_W'($countones(sort_flag_d[r] & above));
+      end
+      total_d[r] = RANK_W'($countones(sort_flag_d[r]));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sort_valid_q <= 1'b0;
@@ -93,30 +115,30 @@ module tk_erasure_capture
 
   always_ff @(posedge clk_i) begin
     if (beat_valid_i) begin
-      sort_ref_q  <= beat_ref_i;
-      sort_flag_q <= sort_flag_d;
+      sort_ref_q   <= beat_ref_i;
+      sort_flag_q  <= sort_flag_d;
+      sort_rank_q  <= rank_d;
+      sort_total_q <= total_d;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Append in stream order
   // ---------------------------------------------------------------------------
-  // The stream runs down the columns, so the highest offset of a beat is the
-  // first of its erasures and takes the lowest list position.
+  // An erasure of rank k in the beat takes list position count + k
   always_comb begin
     count_base  = '0;
     count_total = '0;
+    count_drop  = 1'b0;
     for (int r = 0; r < MAX_ROWS; r++) begin
       count_base  = sort_first_q ? '0 : (LEN_W + 1)'(count_q[sort_set_q][r]);
-      count_total = count_base;
-      for (int j = SPAN_MAX - 1; j >= 0; j--) begin
-        position[r][j] = count_total;
-        if ((j < ROW_SPAN[r]) && sort_flag_q[r][j]) begin
-          count_total = count_total + 1'b1;
-        end
+      count_total = count_base + (LEN_W + 1)'(sort_total_q[r]);
+      for (int j = 0; j < SPAN_MAX; j++) begin
+        position[r][j] = count_base + (LEN_W + 1)'(sort_rank_q[r][j]);
       end
       count_d[r] = (count_total > (LEN_W + 1)'(COUNT_LIMIT)) ? LEN_W'(COUNT_LIMIT)
                                                               : LEN_W'(count_total);
+      count_drop = count_drop || ((LEN_W + 1)'(count_d[r]) < count_base);
       for (int p = 0; p < MAX_PARITY; p++) begin
         entry_write[r][p] = 1'b0;
         entry_d[r][p]     = '0;
@@ -163,13 +185,6 @@ module tk_erasure_capture
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `TK_ASSERT(FlagRowInSpan_A, beat_valid_i |-> (beat_flag_i & ~sort_lane_placed(beat_row_i,
-                                                                                 beat_offset_i)) == '0)
-  `TK_ASSERT(CountLimit_A, sort_valid_q |-> count_d[0] <= LEN_W'(COUNT_LIMIT))
-  `TK_ASSERT(SetKnown_A, sort_valid_q |-> !$isunknown(sort_set_q))
-  `TK_COVER(FullBeatOneRow_C, sort_valid_q && (sort_flag_q[0] == '1))
-  `TK_COVER(Overflow_C, sort_valid_q && (count_d[0] == LEN_W'(COUNT_LIMIT)))
-
   // Lanes whose offset lies inside the span of their row
   function automatic logic [LANES-1:0] sort_lane_placed(
       input logic [LANES-1:0][ROW_W-1:0] rows, input logic [LANES-1:0][OFFSET_W-1:0] offsets);
@@ -179,5 +194,12 @@ module tk_erasure_capture
     end
     return placed;
   endfunction
+
+  `TK_ASSERT(FlagRowInSpan_A, beat_valid_i |-> (beat_flag_i & ~sort_lane_placed(beat_row_i,
+                                                                                 beat_offset_i)) == '0)
+  `TK_ASSERT(CountNeverDrops_A, sort_valid_q |-> !count_drop)
+  `TK_ASSERT(SetKnown_A, sort_valid_q |-> !$isunknown(sort_set_q))
+  `TK_COVER(FullBeatOneRow_C, sort_valid_q && (sort_flag_q[0] == '1))
+  `TK_COVER(Overflow_C, sort_valid_q && (count_d[0] == LEN_W'(COUNT_LIMIT)))
 
 endmodule

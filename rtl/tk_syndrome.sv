@@ -206,6 +206,7 @@ module tk_syndrome
   logic         [     QUEUE_W:0] undrained_q;
   logic         [     ROW_W-1:0] drain_row_q;
   logic                          drain_zero_q;
+  logic         [    CNT9_W-1:0] drain_sum_q;
   logic                          era_hold_q;
 
   queue_entry_t                  drain;
@@ -571,9 +572,9 @@ module tk_syndrome
   assign drain_skip  = drain_ready && !drain.has_rows;
   assign last_row    = ((ROWS_W'(drain_row_q) + 1'b1) == drain.desc.prof.rows);
 
-  // Erasures of every row, capped at the parity count of the row
+  // Erasures of every row, capped at the parity count of the row. The sum
+  // builds up over the drain, one row per clock.
   always_comb begin
-    erased_sum      = '0;
     last_erased_row = '0;
     for (int r = 0; r < MAX_ROWS; r++) begin
       row_erased[r] = '0;
@@ -581,15 +582,15 @@ module tk_syndrome
       if (ROWS_W'(r) < drain.desc.prof.rows) begin
         row_over[r]   = (row_count[r] > drain.parity[r]);
         row_erased[r] = row_over[r] ? drain.parity[r] : row_count[r];
-      end
-      erased_sum = erased_sum + CNT9_W'(row_erased[r]);
-      if (row_erased[r] != '0) begin
-        last_erased_row = ROW_W'(r);
+        if (row_count[r] != '0) begin
+          last_erased_row = ROW_W'(r);
+        end
       end
     end
   end
 
-  assign write_erased = (row_erased[drain_row_q] != '0);
+  assign write_erased = (row_count[drain_row_q] != '0);
+  assign erased_sum   = drain_sum_q + CNT9_W'(row_erased[drain_row_q]);
 
   // Syndromes past N - K and columns past the count of the row are cleared
   always_comb begin
@@ -615,6 +616,7 @@ module tk_syndrome
       undrained_q  <= '0;
       drain_row_q  <= '0;
       drain_zero_q <= 1'b1;
+      drain_sum_q  <= '0;
       era_hold_q   <= 1'b0;
     end else begin
       undrained_q <= undrained_q + (QUEUE_W + 1)'(close_valid_i) - (QUEUE_W + 1)'(drain_done);
@@ -622,9 +624,11 @@ module tk_syndrome
         drain_q      <= drain_q + 1'b1;
         drain_row_q  <= '0;
         drain_zero_q <= 1'b1;
+        drain_sum_q  <= '0;
       end else if (drain_fire) begin
         drain_row_q  <= drain_row_q + 1'b1;
         drain_zero_q <= drain_zero_q && (write_word == '0);
+        drain_sum_q  <= erased_sum;
       end
       era_hold_q <= era_wr_valid && !drain_valid && !ctx_wr_ready_i;
     end

@@ -585,7 +585,7 @@ struct Bench {
         phase_latency = std::max(phase_latency, latency);
       }
       if (check_latency) {
-        int budget = f->any_erased ? 100 : (f->rows == 1) ? 4 : 16;
+        int budget = f->any_erased ? ((f->rows == 1) ? 20 : 100) : (f->rows == 1) ? 4 : 16;
         if (latency > budget) {
           std::snprintf(text, sizeof text, "descriptor later than the budget: %d > %d, l=%d",
                         latency, budget, f->rows);
