@@ -38,8 +38,8 @@ shared error locator and the t-valid test.
 ---------
 
 The modules of the decode path are listed in the next table. The top level
-has three synthesis engines (``NUM_ENGINES = 3``), and the encoder and the
-erasure arithmetic are not built yet.
+has three synthesis engines (``NUM_ENGINES = 3``), and the encoder is not
+built yet.
 
 =====================  ==========================================================
 Module                 Job
@@ -50,6 +50,8 @@ tk_stats               statistics counters and histogram of t
 tk_ingress             beat intake, profile capture, length check, lane steering
 tk_frame_store         8 slots in SRAM macros, slot allocation and release
 tk_syndrome            syndromes of every row with its own K, fast path
+tk_erasure_capture     erased columns and erasure counts of every row
+tk_erasure             modified syndromes of the rows with erasures
 tk_ctx_store           per-slot syndromes for the engine load and the evaluator
 tk_frame_tracker       in-order queue, dispatch, per-slot results, bypass
 tk_synth_engine        multi-sequence synthesis, two frame contexts
@@ -96,14 +98,17 @@ unused entries are 0.
 ``tk_ingress`` takes a slot from ``tk_frame_store`` (``alloc_valid_o``,
 ``alloc_slot_o``, ``alloc_take_i``) on the first beat of a frame. It starts a
 frame only when a slot is free and the syndrome unit can start a frame
-(``start_ready``). It writes each accepted beat of a good frame to the store
+(``start_ready``), which needs a free accumulator set and a free entry in
+its frame queue. It writes each accepted beat of a good frame to the store
 (``wr_valid``, ``wr_slot``, ``wr_beat``, ``wr_data``, ``wr_flags``), at most
 one per clock, without backpressure.
 
 Towards the syndrome unit it drives one beat per clock without backpressure:
 ``beat_valid``, ``beat_first`` (with ``beat_desc``, the frame descriptor),
 ``beat_data``, ``beat_flags`` and ``beat_lane`` (row and column of every lane,
-``valid`` low in padding lanes). A frame ends with ``close_valid`` and
+``valid`` low in padding lanes). A flag counts as an erasure of its lane's
+row and column only when the lane is valid, the build has ERASURE_EN and the
+frame's profile has erasure_en. A frame ends with ``close_valid`` and
 ``close_desc``, whose ``verdict`` is final. For a good frame the close comes
 with its last beat. A short frame closes with its ``tlast`` beat, a long frame
 with its ``tlast`` beat (the discarded beats are not sent), and a
@@ -113,11 +118,29 @@ are sent.
 3.2 Syndrome unit to tracker and context store
 ----------------------------------------------
 
-For every closed frame, in arrival order, ``tk_syndrome`` writes the
-syndromes of rows 0 to ``l-1`` into ``tk_ctx_store`` (one ``syn_word_t`` per
-row, address slot and row), then offers the ``syn_desc_t`` to the tracker.
-``fast`` is set when every syndrome of the frame is zero. Short, long and
-profile-error frames write nothing and are offered with their verdict.
+For every closed frame, in arrival order, ``tk_syndrome`` drains the raw
+syndromes of rows 0 to ``l-1`` into ``tk_ctx_store``, one CTX_SYN word per
+clock, and passes every row with erasures to ``tk_erasure`` as a job. The
+job writes the row's CTX_MOD and CTX_ERASED words (Section 5.5). Raw
+writes take the store's write port ahead of job writes. The ``syn_desc_t``
+is offered to the tracker, in arrival order, once every word of the frame
+is written. Short, long and profile-error frames write nothing and are
+offered with their verdict.
+
+The drain does not wait for the descriptor. It moves on to the next frame
+once the last raw word of a frame is written, which frees the frame's
+accumulator set, so the erasure work of one frame overlaps the ingress of
+the frames behind it. The frame queue has one entry per slot. The
+descriptor fields are listed in the next table.
+
+==========  ====================================================================
+Field       Value
+==========  ====================================================================
+erased      per row, its erasure count capped at ``N - K_r`` (``e_r``)
+erasures    sum of ``erased`` over the rows
+overflow    some row has more than ``N - K_r`` erasures
+fast        every raw syndrome of the frame is zero and there is no overflow
+==========  ====================================================================
 
 ``tk_ctx_store`` holds one ``fakeram7_256x256`` behind ``tk_ram_1p``. A
 word holds 32 symbols, and its address is region, slot and row. The regions
@@ -138,6 +161,13 @@ engine loads, which always reads CTX_MOD, and evaluator, which names the
 region), each a request handshake with slot and row, and an in-order
 response with valid and no backpressure. Writes take priority, then the
 evaluator, then the tracker.
+
+A row without erasures is written once. The store keeps a flag per slot
+and row, which a CTX_MOD write sets and a CTX_SYN write clears. A read of
+CTX_MOD for a row whose flag is clear is served from CTX_SYN, and a read of
+CTX_ERASED for such a row returns 0. The syndrome unit writes CTX_SYN
+before the other two regions of a row. A build without erasures has no
+flags and serves every row this way.
 
 3.3 Tracker and engines
 -----------------------
@@ -214,6 +244,13 @@ scaled by ``alpha^(K_r * c)`` (a registered twiddle multiply), and the
 syndrome array then uses constants that do not depend on the profile. The unit
 takes one beat per clock for every profile, including ``N`` not a multiple of
 16, so a frame costs exactly ``ceil(l*N/16)`` clocks.
+
+The beat pipeline has three stages (twiddle exponent, twiddle multiply and
+row sort, Horner step) and two accumulator sets, one for the frame being
+received and one for the frame before it. A set is final 3 clocks after
+its frame's last beat and is drained in the next ``l`` clocks. Without
+erasures the descriptor of a frame whose set is drained at once follows
+its last beat by ``l + 3`` clocks.
 
 5.2 Multi-sequence shift-register synthesis
 -------------------------------------------
@@ -339,6 +376,67 @@ each row as it reads the stored frame (flags in padding lanes, and every
 flag of a profile without erasures, are not counted), and adds the value
 of the row's ``k``-th flagged symbol to it.
 
+5.5 Erasures
+------------
+
+Row ``r``'s erasures are its flagged columns ``c`` in stream order,
+``Psi_r(x)`` is the product of ``(1 - alpha^c x)`` over its first ``e_r``
+erased columns and
+
+``T_i = sum over m of Psi_m * S_(i+e_r-m)``, ``i = 0`` to ``len_r - 1``,
+
+with ``len_r = N - K_r - e_r``. ``T_i`` is coefficient ``e_r + i`` of
+``Psi_r(x) * S_r(x)``, which depends on ``S_0`` to ``S_(N-K_r-1)`` alone. A
+row without erasures has ``T = S``. An overflow row is treated the same
+way with its first ``N - K_r`` columns.
+
+``tk_erasure_capture`` runs beside the syndrome pipeline. It sorts the
+counted flags of a beat by row and column offset and appends the erased
+columns of each row to a list of 32 per accumulator set, the highest column
+of the beat first, with up to 16 appends per clock for one row. The count
+saturates at 33, so an overflow stays visible. The drain caps each count
+at ``N - K_r``, clears the list past the capped count and hands the row's
+syndromes and list to ``tk_erasure``.
+
+``tk_erasure`` holds 8 jobs, each held until both of its words are written.
+It applies four erasure factors per clock directly to the syndrome
+polynomial, in a pipeline whose only loop is one multiply deep:
+
+1. Issue: four columns of the head job, and a factor of 1 for each
+   position at or above ``e_r``.
+2. ``alpha^c`` of the four columns and two quadratics
+   ``1 + (a + b) x + ab x^2``.
+3. The quartic ``1 + c_1 x + c_2 x^2 + c_3 x^3 + c_4 x^4`` of the two
+   quadratics.
+4. ``v_i = v_i + c_1 v_(i-1) + c_2 v_(i-2) + c_3 v_(i-3) + c_4 v_(i-4)`` for
+   the 32 low coefficients, starting from ``v = S`` on the first group of
+   the row.
+
+After the last group the writer shifts ``v`` down by ``e_r``, clears it from
+``len_r`` on, and writes CTX_MOD, then the list to CTX_ERASED. A row takes
+``ceil(e_r/4)`` clocks in the multiply, and the groups of consecutive rows
+follow one another without a gap. A frame at l = 8 with every row at 32
+erasures needs 64 clocks against its 128 beats, and one at l = 1 needs 8
+against 16.
+
+The descriptor latencies measured in the syndrome unit test at N = 255,
+K = 223, frames back to back, are listed in the next table.
+
+==============================================  ========  ========
+Last beat to descriptor                         l = 8     l = 1
+==============================================  ========  ========
+no erasures                                     11        4
+every row at 32 erasures                        73        17
+==============================================  ========  ========
+
+The erasure path adds 134 general GF(2^8) multipliers (128 in the product
+stage, 6 in the quadratic and quartic stages), four 256-entry ``alpha^c``
+tables, and about 10,600 flops: 4,096 for the two sets of column lists,
+4,096 for the job syndromes and columns, 1,300 for the frame queue at 8
+entries, and the rest in the pipeline, the product register and the
+writer. A build without erasures leaves out both modules and the store's
+flags.
+
 6. Budgets
 ==========
 
@@ -349,6 +447,7 @@ table, with the stage budgets that hold them.
 Stage                                         l = 8, N = 255   l = 1, N = 255
 ============================================  ===============  ===============
 last beat to syndromes ready                  <= 16            <= 4
+same, every row at its erasure limit          <= 100           <= 20
 tracker dispatch and engine load              <= 8             <= 4
 engine, ``2 * steps + 8``                     <= 520           <= 72
 tracker release and root search               <= 16            <= 12
@@ -371,6 +470,16 @@ wins at every l, so frames arrive without stall. Shorter frames with the same
 redundancy are bound by the engines (l = 8, N = 128: 89 clocks for 64 beats)
 or by the slots (l = 1, N = 64: 16 clocks for 4 beats). The formula holds
 within 10% for frames that decode, and failing frames leave the slots earlier.
+
+At N = 255 the syndrome unit never lowers ``start_ready`` for a sequence of
+frames whose average period is at least ``P``, whatever the depth and the
+erasure count of each frame, back to back and in any order of depths. Every
+such frame lasts at least 16 clocks, a frame's accumulator set is free
+``l + 3 <= 11`` clocks after its last beat, and its erasure products take
+at most 8 clocks per row while the frame took 16 per row to arrive. With
+shorter frames the drain or the erasure jobs of a deep frame can still be
+busy when the next-but-one frame starts, and ``start_ready`` can drop
+for a few clocks.
 
 Timing follows one stage rule: a pipeline stage holds no more than one
 general GF(2^8) multiply and one 33-input XOR tree, or two multiplies in
