@@ -6,6 +6,7 @@
 // Packages
 rtl/tk_pkg.sv
 rtl/tk_gf_pkg.sv
+rtl/tk_enc_pkg.sv
 
 // Macros and wrappers
 rtl/macros/fakeram7_256x256.sv
@@ -29,6 +30,10 @@ rtl/tk_error_eval.sv
 rtl/tk_egress_pack.sv
 rtl/tk_egress.sv
 rtl/tk_gen_table.sv
+rtl/tk_enc_intake.sv
+rtl/tk_enc_lookahead.sv
+rtl/tk_enc_plan.sv
+rtl/tk_enc_lfsr.sv
 rtl/tk_encoder.sv
 
 // Top

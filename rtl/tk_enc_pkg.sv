@@ -1,0 +1,138 @@
+// =============================================================================
+// tk_enc_pkg.sv : encoder descriptors and lane tables
+// =============================================================================
+package tk_enc_pkg;
+
+  import tk_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  // Lookahead vectors of one frame: l * ceil(16 / l) is at most 21 (l = 7)
+  localparam int unsigned VEC_SLOTS   = 21;
+  localparam int unsigned VEC_SLOT_W  = 5;
+  localparam int unsigned VEC_BUFFERS = 2;
+  localparam int unsigned LANE_W      = 4;
+  localparam int unsigned COUNT_W     = 5;
+  localparam int unsigned INFO_W      = 11;
+  localparam int unsigned REF_W       = 3;
+
+  // Coefficient p-1-i of a remainder or vector at index 31-i (top aligned)
+  typedef sym_t [MAX_PARITY-1:0] vec_t;
+  typedef vec_t [VEC_SLOTS-1:0] vec_bank_t;
+  typedef vec_bank_t [VEC_BUFFERS-1:0] vec_buffers_t;
+
+  // ---------------------------------------------------------------------------
+  // Frame descriptor, intake to planner
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    profile_t           prof;
+    logic [PROF_W-1:0]  profile_id;
+    logic               buffer;
+    logic [INFO_W-1:0]  info;
+    logic [BEATS_W-1:0] beats;
+  } enc_desc_t;
+
+  // ---------------------------------------------------------------------------
+  // Beat plan, planner to datapath
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                                valid;
+    logic                                info;
+    logic [ROW_W-1:0]                    row;
+    logic [LANE_W-1:0]                   index;
+    logic [LANE_W-1:0]                   prefix;
+    logic [VEC_SLOT_W-1:0]               slot;
+    logic [LANE_W-1:0]                   parity;
+  } enc_lane_t;
+
+  typedef struct packed {
+    enc_lane_t [LANES-1:0]               lanes;
+    logic      [MAX_ROWS-1:0][COUNT_W-1:0] row_info;
+    logic      [MAX_ROWS-1:0][COUNT_W-1:0] row_parity;
+    logic      [COUNT_W-1:0]             info_count;
+    logic      [INFO_W-1:0]              info_total;
+    logic      [PROF_W-1:0]              profile_id;
+    logic                                buffer;
+    logic                                first;
+    logic                                last;
+  } enc_plan_t;
+
+  // ---------------------------------------------------------------------------
+  // Small quotients, built at elaboration
+  // ---------------------------------------------------------------------------
+  // Entry {l-1, v}: quotient of v / l in bits 7:3, remainder in bits 2:0
+  typedef logic [7:0] divmod_table_t[256];
+
+  function automatic divmod_table_t build_divmod();
+    divmod_table_t table_out;
+    int quotient;
+    int remainder;
+    for (int l = 1; l <= 8; l++) begin
+      for (int v = 0; v < 32; v++) begin
+        quotient  = 0;
+        remainder = v;
+        while (remainder >= l) begin
+          remainder = remainder - l;
+          quotient  = quotient + 1;
+        end
+        table_out[(l-1)*32+v] = {5'(quotient), 3'(remainder)};
+      end
+    end
+    return table_out;
+  endfunction
+
+  localparam divmod_table_t DIVMOD = build_divmod();
+
+  function automatic logic [4:0] div_rows(input logic [ROWS_W-1:0] rows, input logic [4:0] v);
+    return DIVMOD[{3'(rows - 1'b1), v}][7:3];
+  endfunction
+
+  function automatic logic [2:0] mod_rows(input logic [ROWS_W-1:0] rows, input logic [4:0] v);
+    return DIVMOD[{3'(rows - 1'b1), v}][2:0];
+  endfunction
+
+  // Lookahead depth ceil(16 / l), the most lanes a row takes in one beat
+  function automatic logic [COUNT_W-1:0] row_depth(input logic [ROWS_W-1:0] rows);
+    return COUNT_W'(div_rows(rows, 5'd15)) + 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Lane candidates
+  // ---------------------------------------------------------------------------
+  // Lane k meets row r at in-row index i = k / l for some l above r
+  function automatic logic [LANES-1:0][MAX_ROWS-1:0][LANES-1:0] build_index_candidates();
+    logic [LANES-1:0][MAX_ROWS-1:0][LANES-1:0] table_out;
+    table_out = '0;
+    for (int k = 0; k < int'(LANES); k++) begin
+      for (int l = 1; l <= int'(MAX_ROWS); l++) begin
+        for (int r = 0; r < l; r++) begin
+          table_out[k][r][k/l] = 1'b1;
+        end
+      end
+    end
+    return table_out;
+  endfunction
+
+  // Lane k reads parity index e of row r, e up to k / l for some l above r
+  function automatic logic [LANES-1:0][MAX_ROWS-1:0][LANES-1:0] build_parity_candidates();
+    logic [LANES-1:0][MAX_ROWS-1:0][LANES-1:0] table_out;
+    table_out = '0;
+    for (int k = 0; k < int'(LANES); k++) begin
+      for (int l = 1; l <= int'(MAX_ROWS); l++) begin
+        for (int r = 0; r < l; r++) begin
+          for (int e = 0; e <= k / l; e++) begin
+            table_out[k][r][e] = 1'b1;
+          end
+        end
+      end
+    end
+    return table_out;
+  endfunction
+
+  localparam logic [LANES-1:0][MAX_ROWS-1:0][LANES-1:0] INDEX_CANDIDATES =
+      build_index_candidates();
+  localparam logic [LANES-1:0][MAX_ROWS-1:0][LANES-1:0] PARITY_CANDIDATES =
+      build_parity_candidates();
+
+endpackage
