@@ -1,5 +1,6 @@
 # =============================================================================
-# smoke.mk : unit tests of the ingress, store, syndrome, root search, egress
+# smoke.mk : unit tests of the ingress, store, syndrome, root search, egress,
+#            encoder
 # =============================================================================
 SMOKE_BUILD := $(BUILD_DIR)/smoke
 
@@ -20,3 +21,4 @@ $(eval $(call SMOKE_TEST_RULE,eval-smoke,dv/unit/root_search/run.sh,600,error_ev
 $(eval $(call SMOKE_TEST_RULE,egress,dv/unit/egress/run.sh,900,))
 $(eval $(call SMOKE_TEST_RULE,stats,dv/unit/stats/run.sh,600,))
 $(eval $(call SMOKE_TEST_RULE,tracker,dv/unit/tracker/run.sh,900,))
+$(eval $(call SMOKE_TEST_RULE,encoder-smoke,dv/unit/encoder/run.sh,1200,))
