@@ -230,10 +230,13 @@ module tk_encoder
   // ---------------------------------------------------------------------------
   `TK_ASSERT_KNOWN(EncOutValidKnown_A, enc_out_tvalid_o)
   `TK_ASSERT_KNOWN(EncInReadyKnown_A, enc_in_tready_o)
+  `TK_ASSERT_HANDSHAKE(EncInHold_A, enc_in_tvalid_i, enc_in_tready_o,
+                       {enc_in_tdata_i, enc_in_tuser_i, enc_in_tlast_i})
   `TK_ASSERT_HANDSHAKE(EncOutHold_A, enc_out_tvalid_o, enc_out_tready_i,
                        {enc_out_tdata_o, enc_out_tuser_o, enc_out_tlast_o})
   `TK_ASSERT(OutstandingInRange_A, outstanding_q <= CREDIT_W'(OUT_DEPTH))
   `TK_ASSERT(OutQueueRoom_A, out_valid |-> queue_in_ready)
-  `TK_ASSERT(GenReadOneRow_A, gen_rd_valid_o |-> !$isunknown({gen_rd_bank_o, gen_rd_addr_o}))
+  `TK_ASSERT(GenReadKnown_A, gen_rd_valid_o |-> !$isunknown({gen_rd_bank_o, gen_rd_addr_o}))
+  `TK_ASSERT(NoBeatWithoutFrame_A, out_valid |-> (outstanding_q != '0))
 
 endmodule
