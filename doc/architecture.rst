@@ -38,8 +38,8 @@ shared error locator and the t-valid test.
 ---------
 
 The modules of the decode path are listed in the next table. The top level
-has three synthesis engines (``NUM_ENGINES = 3``), and the encoder and the
-erasure arithmetic are not built yet.
+has three synthesis engines (``NUM_ENGINES = 3``), and the erasure
+arithmetic is not built yet. The encoder is described in Section 8.
 
 =====================  ==========================================================
 Module                 Job
@@ -391,3 +391,152 @@ per-slot syndromes               fakeram7_256x256       1       address slot and
 ===============================  =====================  ======  ===========================
 
 A build without erasures leaves out the two flag macros.
+
+8. Encoder
+==========
+
+The encoder turns information symbols in the decoder egress format into
+complete frames in the decoder ingress format. Every row is encoded
+systematically, ``c(x) = u(x) x^p + (u(x) x^p mod g_r(x))`` with
+``p = N - K_r``, by one LFSR per row. The LFSRs of all rows advance together
+on every output beat, each by the lanes its row holds in that beat, so the
+parity of a row is emitted while other rows still take information.
+
+::
+
+  enc_in -> tk_enc_intake --(enc_desc_t)--> FIFO -> tk_enc_plan --(enc_plan_t)--> tk_enc_lfsr -> FIFO -> enc_out
+                 |     \------------------- information beats ------------------------^   ^
+                 v                                                                         |
+           tk_enc_lookahead <---- tk_gen_table             vectors (two buffers) ----------+
+
+8.1 Units
+---------
+
+The modules of the encoder are listed in the next table. The shared types
+are in ``tk_enc_pkg``.
+
+=================  ===============================================================
+Module             Job
+=================  ===============================================================
+tk_encoder         unit wiring, descriptor FIFO, output FIFO and credits
+tk_enc_intake      input handshake, profile capture, length check, buffer tags
+tk_enc_lookahead   lookahead vectors from the generator table, two buffers
+tk_enc_plan        row, column and role of every lane of every output beat
+tk_enc_lfsr        input window, lookahead LFSR per row, output assembly
+=================  ===============================================================
+
+8.2 Lookahead LFSR
+------------------
+
+The state of row ``r`` is its remainder, held top aligned in 32 symbols: index
+``31 - i`` holds coefficient ``p - 1 - i``, and the indices below ``32 - p``
+stay zero. With this alignment no index in the loop depends on ``p``. When a
+beat gives ``a`` information symbols ``u_0`` (first) to ``u_(a-1)`` to the
+row, the state becomes
+
+``R' = shift_a(R) + sum over i < a of (R[31-i] + u_i) * V_(a-1-i)``
+
+where ``shift_a`` moves every symbol ``a`` places up and drops the top ``a``,
+and ``V_j`` is ``x^(p+j) mod g_r``, top aligned. The loop therefore holds one
+XOR per lane, one general multiply per lane and coefficient, and one XOR tree
+of up to 17 terms per state symbol. The state symbol a lane meets is taken by
+a one-hot select of at most 26 candidates whose select comes from flops, and
+the lane's vector is chosen in the stage before the loop and registered.
+
+A lane belongs to row ``(phi + k) mod l`` and has index ``k / l`` among the
+row's lanes of the beat, where ``phi`` is the beat's first stream symbol
+modulo ``l``. The index does not depend on ``phi``. A beat that ends the
+information of a row (its transition beat) leaves the final remainder in the
+state, and the parity lanes of that beat read it from the top down. On the
+following beats the state first moves up by the parity lanes already
+emitted, so the next parity symbols are again at the top. A frame's first
+beat starts every row from zero.
+
+The datapath holds 512 general GF(2^8) multipliers (16 lanes of 32
+coefficients) and the lookahead unit 32 more, 544 in all.
+
+8.3 Lookahead vectors
+---------------------
+
+``tk_enc_lookahead`` reads both words of each row's generator, aligns
+``g_r`` without its leading 1 as ``V_0 = x^p mod g_r``, and forms
+``V_(j+1) = shift_1(V_j) + V_j[31] * V_0`` once per clock, for ``j`` up to
+``D - 1`` with ``D = ceil(16/l)``, the most lanes a row takes in a beat. The
+``l * D`` vectors (at most 21) fill slots ``r * D + j`` of one of two vector
+buffers. A frame takes ``l * (D + 2)`` clocks to derive, at most 35 (l = 7).
+
+Each buffer carries a tag (profile, bank) and a count of the frames that use
+it. A frame whose captured profile and bank match a live tag uses that
+buffer without reading the table. Any other frame derives into a buffer
+that no frame uses. A tag dies when the bank or the commit state of its
+profile changes, because every commit switches the bank. A stream of one
+profile, or of two profiles in turn, therefore reads the table only on its
+first frames.
+
+The first beat of a frame is accepted only when the lookahead unit is idle
+and one buffer is unused, so the generator reads start on the next clock.
+``gen_busy_o`` is high from that clock to the response of the last row's
+second word. That is ``(l - 1) * (D + 2) + 3`` clocks, at most 33 (l = 7),
+while the table takes every read, whatever the state of the output.
+
+8.4 Flow control and rate
+-------------------------
+
+The planner prepares one beat plan per clock from the frame descriptor. A
+plan is issued to the datapath when its information symbols are in the input
+window (four beats), its vectors are ready, and the output FIFO (six beats)
+has room for it and for every beat already in the pipeline. After issue the
+pipeline never stalls, and the beat reaches the output FIFO three clocks
+later. The information symbols of a beat are taken from the window at the
+position given by a running pointer plus the lane's count of earlier
+information lanes, and the input beat that holds a frame's last information
+symbol is dropped together with its padding.
+
+The rates measured by the unit test with source and sink always ready are
+listed in the next table.
+
+===============================================  ==========================
+Stream                                           Output symbols per clock
+===============================================  ==========================
+l = 1, N = 255, one profile, 24 frames           16.00
+l = 3, N = 255, one profile, 12 frames           16.00
+l = 1, N = 255, two profiles in turn, 40 frames  15.66
+===============================================  ==========================
+
+A frame with a new profile waits for its vectors. At l = 1, N = 255 the
+derivation (18 clocks) is longer than the frame (16 beats), so a stream that
+changes profile on every frame among more than two profiles runs below
+16 symbols per clock.
+
+8.5 Wrong length and reset
+--------------------------
+
+The intake counts the input beats of a frame against
+``ceil(sum K_r / 16)``. A frame with an early ``tlast`` ends its information
+at that beat, and the datapath supplies zeros for the rest. A frame without
+``tlast`` on the expected beat is cut there, and its further beats are
+dropped up to ``tlast``. A frame of an uncommitted profile is dropped whole.
+Each case raises ``len_err_o`` for one clock, and ``frame_done_o`` pulses on
+the clock after the last output beat of every frame. A reset empties every
+queue and buffer tag, and ``enc_in_tready_o`` stays low until the clock
+after its release.
+
+8.6 Storage
+-----------
+
+The encoder holds its arrays in flops, as listed in the next table. The
+vector buffers exceed 4,096 bits but are read in full on every clock, which
+no single-port macro can serve.
+
+=============================  ===========  ====================================
+Array                          Bits         Use
+=============================  ===========  ====================================
+vector buffers                 2 x 5,376    21 vectors of 32 symbols each
+lane vectors, stage 1          4,096        vector of each lane for the loop
+LFSR state                     2,048        8 rows of 32 symbols
+input window                   4 x 129      information beats and end flags
+output FIFO                    6 x 133      beats, profile and last flag
+=============================  ===========  ====================================
+
+The encoder has not been synthesized. The loop and stage depths above are by
+construction and have not been checked against the 425 MHz target.
