@@ -27,13 +27,14 @@ TB_CXX_HDRS  := $(wildcard $(TB_ROOT)/dv/tb/*.h) $(TB_ROOT)/dv/model/tk_model.h 
                 $(TB_ROOT)/sw/tk_irs_regs.h
 TB_RTL       := $(wildcard $(TB_ROOT)/rtl/*.sv $(TB_ROOT)/rtl/*.svh)
 TB_VLT       := $(TB_ROOT)/dv/tb/tb_probe.vlt
+TB_LAYOUT    := $(TB_ROOT)/dv/tb/tb_layout_pkg.sv
 TB_CFLAGS    := -std=c++17 -O2 -I$(TB_ROOT)/dv/tb -I$(TB_ROOT)/dv/model -I$(TB_ROOT)/sw
 
 TB_VFLAGS    := --cc --exe --build -j $(TB_JOBS) --top-module tk_irs_top \
                 --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
                 -O3 -CFLAGS "$(TB_CFLAGS)" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1" \
                 --Mdir $(TB_OBJ) -o tb_top $(TB_DEFINES) \
-                +incdir+$(TB_ROOT)/rtl $(TB_VLT) -f $(TB_FILELIST)
+                +incdir+$(TB_ROOT)/rtl $(TB_VLT) -f $(TB_FILELIST) $(TB_LAYOUT)
 
 # Random initial state, seeded per run
 TB_PLUSARGS   = +verilator+rand+reset+2 +verilator+seed+$(1)
@@ -41,10 +42,12 @@ TB_PLUSARGS   = +verilator+rand+reset+2 +verilator+seed+$(1)
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-TB_TESTS     := regs_reset regs_rw regs_commit irq clean below_tg galois beyond_root \
-                beyond_tg reorder contention above_cap proportional bad_frames bad_back_to_back policy backpressure \
-                status_held switch switch_inflight stats erasures reset_mid \
-                reset_first_cycle encoder random_s1 random_s2 random_s3
+TB_TESTS     := regs_reset regs_rw regs_commit irq clean below_tg galois galois_hetero \
+                galois_erasures beyond_root beyond_tg reorder contention above_cap proportional \
+                ambiguous consistent bad_frames bad_back_to_back policy backpressure \
+                backpressure_l1 status_held status_first switch switch_inflight stats erasures \
+                erasure_overflow hetero hetero_erasures reset_mid reset_first_cycle encoder random_s1 random_s2 \
+                random_s3
 
 # Frame sets from the generator, kept in dv/tests/cases because the generator
 # takes about half a minute per set. tb-cases-refresh writes them again.
@@ -54,10 +57,17 @@ TB_BEYOND    := b1 b2 b3 b4
 TB_EMPTY     :=
 TB_SPACE     := $(TB_EMPTY) $(TB_EMPTY)
 TB_COMMA     := ,
+TB_HETERO    := h1 h2 h3 h4 h5 h6
+TB_ERASED    := e1 e2 e3 e4
 TB_GALOIS_FILES := $(foreach set,$(TB_GALOIS),$(TB_CASE_DIR)/tb_galois_$(set).txt)
 TB_BEYOND_FILES := $(foreach set,$(TB_BEYOND),$(TB_CASE_DIR)/tb_beyond_$(set).txt)
-TB_GALOIS_ARG    = --gen $(subst $(TB_SPACE),$(TB_COMMA),$(strip $(TB_GALOIS_FILES)))
-TB_BEYOND_ARG    = --gen $(subst $(TB_SPACE),$(TB_COMMA),$(strip $(TB_BEYOND_FILES)))
+TB_HETERO_FILES := $(foreach set,$(TB_HETERO),$(TB_CASE_DIR)/tb_hetero_$(set).txt)
+TB_ERASED_FILES := $(foreach set,$(TB_ERASED),$(TB_CASE_DIR)/tb_erased_$(set).txt)
+TB_GEN_LIST      = --gen $(subst $(TB_SPACE),$(TB_COMMA),$(strip $(1)))
+TB_GALOIS_ARG    = $(call TB_GEN_LIST,$(TB_GALOIS_FILES))
+TB_BEYOND_ARG    = $(call TB_GEN_LIST,$(TB_BEYOND_FILES))
+TB_HETERO_ARG    = $(call TB_GEN_LIST,$(TB_HETERO_FILES))
+TB_ERASED_ARG    = $(call TB_GEN_LIST,$(TB_ERASED_FILES))
 
 # Errors at most t_g in the galois sets, B columns beyond N in the others
 TB_GEN_g1 := --seed 21 --count 8 --rows 1 --length 255 --dims 223 --errors 16
@@ -73,12 +83,30 @@ TB_GEN_b2 := --seed 32 --count 6 --rows 1 --length 200 --dims 180 --beyond --err
 TB_GEN_b3 := --seed 33 --count 6 --rows 8 --length 64 --dims 56 --beyond --errors 1
 TB_GEN_b4 := --seed 34 --count 6 --rows 5 --length 160 --dims 140 --beyond --errors 4
 
+# Rows of very different redundancy (2 to 32, and 1 beside 32 in h6), depths
+# whose columns straddle beats, one error column (t_g = 1)
+TB_GEN_h1 := --seed 41 --count 8 --rows 3 --length 97 --dims 95 65 80 --errors 1
+TB_GEN_h2 := --seed 42 --count 8 --rows 5 --length 181 --dims 179 149 170 160 177 --errors 1
+TB_GEN_h3 := --seed 43 --count 8 --rows 6 --length 77 --dims 45 73 60 70 50 74 --errors 1
+TB_GEN_h4 := --seed 44 --count 8 --rows 7 --length 250 --dims 218 248 235 225 245 220 230 \
+             --errors 1
+TB_GEN_h5 := --seed 45 --count 8 --rows 8 --length 133 --dims 131 101 120 110 128 105 115 125 \
+             --errors 1
+TB_GEN_h6 := --seed 46 --count 8 --rows 2 --length 200 --dims 199 168 --errors 1 --rows-hit 1
+
+# Erased symbols per row with errors inside the radius of every row
+TB_GEN_e1 := --seed 51 --count 8 --rows 1 --length 255 --dims 223 --errors 6 --erasures 20
+TB_GEN_e2 := --seed 52 --count 8 --rows 3 --length 97 --dims 65 75 80 --errors 2 --erasures 12
+TB_GEN_e3 := --seed 53 --count 8 --rows 8 --length 255 --dims 223 --errors 8 --erasures 16
+TB_GEN_e4 := --seed 54 --count 8 --rows 5 --length 181 --dims 149 150 160 155 170 --errors 1 \
+             --erasures 8
+
 .PHONY: test-top tb-build tb-cases-refresh measure-latency measure-rate measure-decode \
         measure-decode-full tb-clean TB_FORCE
 
 tb-build: $(TB_BIN)
 
-$(TB_BIN): $(TB_CXX_SRCS) $(TB_CXX_HDRS) $(TB_RTL) $(TB_VLT) $(TB_FILELIST)
+$(TB_BIN): $(TB_CXX_SRCS) $(TB_CXX_HDRS) $(TB_RTL) $(TB_VLT) $(TB_LAYOUT) $(TB_FILELIST)
 	@mkdir -p $(TB_OBJ)
 	cd $(TB_ROOT) && $(TB_VERILATOR) $(TB_VFLAGS) $(TB_CXX_SRCS) > $(TB_OBJ)/verilate.log 2>&1 \
 	  || (tail -n 40 $(TB_OBJ)/verilate.log; exit 1)
@@ -89,16 +117,25 @@ $(TB_CASE_DIR)/tb_galois_%.txt:
 $(TB_CASE_DIR)/tb_beyond_%.txt:
 	$(TB_PYTHON) $(TB_ROOT)/dv/gen/tk_gen.py $(TB_GEN_$*) --decode --out $@
 
+$(TB_CASE_DIR)/tb_hetero_%.txt:
+	$(TB_PYTHON) $(TB_ROOT)/dv/gen/tk_gen.py $(TB_GEN_$*) --decode --out $@
+
+$(TB_CASE_DIR)/tb_erased_%.txt:
+	$(TB_PYTHON) $(TB_ROOT)/dv/gen/tk_gen.py $(TB_GEN_$*) --decode --out $@
+
 tb-cases-refresh:
-	rm -f $(TB_GALOIS_FILES) $(TB_BEYOND_FILES)
-	$(MAKE) -f $(TB_ROOT)/dv/tb/tb.mk $(TB_GALOIS_FILES) $(TB_BEYOND_FILES)
+	rm -f $(TB_GALOIS_FILES) $(TB_BEYOND_FILES) $(TB_HETERO_FILES) $(TB_ERASED_FILES)
+	$(MAKE) -f $(TB_ROOT)/dv/tb/tb.mk $(TB_GALOIS_FILES) $(TB_BEYOND_FILES) $(TB_HETERO_FILES) \
+	  $(TB_ERASED_FILES)
 
 TB_FORCE:
 
 # One log per test, so make -j2 runs two at a time. TB_TEST_ARGS can add flow
 # control, for example --in-gap 0.1 --out-stall 0.01 --sts-low 0.3.
-TB_ARGS_galois      = $(TB_GALOIS_ARG)
-TB_ARGS_beyond_root = $(TB_BEYOND_ARG)
+TB_ARGS_galois          = $(TB_GALOIS_ARG)
+TB_ARGS_galois_hetero   = $(TB_HETERO_ARG)
+TB_ARGS_galois_erasures = $(TB_ERASED_ARG)
+TB_ARGS_beyond_root     = $(TB_BEYOND_ARG)
 
 $(TB_LOGS)/random_s%.log: $(TB_BIN) TB_FORCE
 	-@$(TB_RUN) random_s$* $(TB_TIMEOUT) $@ $(TB_BIN) --test random --name random_s$* \
@@ -182,8 +219,8 @@ tb-clean:
 # The ingress stall runs take the 2,000 frames of the target at l = 8 and
 # l = 1 with 28 column errors, then the design budgets of the review: l = 1
 # with decodable frames (1 to 16 errors), and l = 8 and l = 3 at N = 250.
-TB_RATE_l8      := --rows 8 --t 28 --count 2000
-TB_RATE_l1      := --rows 1 --t 28 --count 2000
+TB_RATE_l8      := --rows 8 --t 28 --count 2000 --latency-max 1000
+TB_RATE_l1      := --rows 1 --t 28 --count 2000 --latency-max 1000
 TB_RATE_l1_dec  := --rows 1 --t-min 1 --t 16 --count 2000
 TB_RATE_l8_n250 := --rows 8 --length 250 --t 28 --count 500
 TB_RATE_l3_n250 := --rows 3 --length 250 --t 24 --count 1000
@@ -193,14 +230,34 @@ TB_RATE_l8_n128 := --rows 8 --length 128 --t 28 --count 200 --formula
 TB_RATE_l4_n128 := --rows 4 --length 128 --t 25 --count 200 --formula
 TB_RATE_l1_n64  := --rows 1 --length 64 --t 16 --count 400 --formula
 TB_RATE_l2_n64  := --rows 2 --length 64 --t 21 --count 400 --formula
-TB_RATES        := l8 l1 l1_dec l8_n250 l3_n250 l8_n128 l4_n128 l1_n64 l2_n64
+# Every row at its erasure limit of 32, no errors
+TB_RATE_l8_era  := --rows 8 --t 0 --erasures 32 --count 500 --latency-max 1000
+TB_RATE_l1_era  := --rows 1 --t 0 --erasures 32 --count 1000
+TB_RATES        := l8 l1 l1_dec l8_n250 l3_n250 l8_n128 l4_n128 l1_n64 l2_n64 l8_era l1_era
 
-TEST_TARGETS += test-measure-latency test-measure-decode $(foreach r,$(TB_RATES),test-measure-rate-$(r))
-.PHONY: test-measure-latency test-measure-decode $(foreach r,$(TB_RATES),test-measure-rate-$(r))
+# N = 255, K = 223 with l changing between frames, errors within the cap
+TB_DEPTH_random := --depths random --count 1000
+TB_DEPTH_l8_l1  := --depths 8,1 --count 600
+TB_DEPTH_l1_l8  := --depths 1,8 --count 600
+TB_DEPTHS       := random l8_l1 l1_l8
+
+TB_MEASURE_TARGETS := test-measure-latency test-measure-latency-era test-measure-decode \
+                      $(foreach r,$(TB_RATES),test-measure-rate-$(r)) \
+                      $(foreach d,$(TB_DEPTHS),test-measure-depths-$(d))
+TEST_TARGETS += $(TB_MEASURE_TARGETS)
+.PHONY: $(TB_MEASURE_TARGETS)
 
 test-measure-latency: $(TB_BIN)
 	@$(RUN_TEST) $@ $(TB_TIMEOUT) $(TB_BIN) --test measure_latency --name $@ --seed 1 \
 	  $(call TB_PLUSARGS,1)
+
+test-measure-latency-era: $(TB_BIN)
+	@$(RUN_TEST) $@ $(TB_TIMEOUT) $(TB_BIN) --test measure_latency --name $@ --erasures 16 \
+	  --seed 1 $(call TB_PLUSARGS,1)
+
+$(foreach d,$(TB_DEPTHS),test-measure-depths-$(d)): test-measure-depths-%: $(TB_BIN)
+	@$(RUN_TEST) $@ $(TB_TIMEOUT) $(TB_BIN) --test measure_depths --name $@ $(TB_DEPTH_$*) \
+	  --seed 1 $(call TB_PLUSARGS,1)
 
 $(foreach r,$(TB_RATES),test-measure-rate-$(r)): test-measure-rate-%: $(TB_BIN)
 	@$(RUN_TEST) $@ $(TB_TIMEOUT) $(TB_BIN) --test measure_rate --name $@ $(TB_RATE_$*) \

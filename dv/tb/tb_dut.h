@@ -73,8 +73,9 @@ constexpr int kProbeRows = 8;
 struct LocateProbe {
   bool     valid    = false;
   bool     ready    = false;
-  bool     decode   = false;
-  bool     capacity = false;
+  bool     decode    = false;
+  bool     ambiguous = false;
+  bool     capacity  = false;
   int      len      = 0;
   uint16_t seq      = 0;
   std::array<uint8_t, kProbeTaps> lambda{};

@@ -4,9 +4,13 @@
 #include "tb_dut.h"
 
 #include <memory>
+#include <stdexcept>
+#include <string>
+#include <vector>
 
 #include "Vtk_irs_top.h"
 #include "Vtk_irs_top___024root.h"
+#include "Vtk_irs_top_tb_layout_pkg.h"
 #include "verilated.h"
 
 namespace tb {
@@ -38,45 +42,96 @@ Lanes unpack_lanes(const Wide& bus) {
 // -----------------------------------------------------------------------------
 // locate_job_t layout
 // -----------------------------------------------------------------------------
-// Widths follow tk_pkg. A packed struct places its last field at bit 0, so
-// every offset below is the sum of the fields declared after it.
-constexpr int kSymW     = 8;
-constexpr int kMaxRows  = kProbeRows;
-constexpr int kTaps     = kProbeTaps;
-constexpr int kRowsW    = 4;
-constexpr int kColW     = 8;
-constexpr int kLenW     = 6;
-constexpr int kSlotW    = 3;
-constexpr int kProfW    = 4;
-constexpr int kSeqW     = 16;
-constexpr int kCnt9W    = 9;
-constexpr int kVerdictW = 2;
-constexpr int kPolicyW  = 2;
-constexpr int kProfileW = kMaxRows * kColW + kPolicyW + 1 + kLenW + kColW + kRowsW;
+// Positions come from tb_layout_pkg, which finds them in tk_pkg at
+// elaboration. The widths below are what the probe structure can hold, and a
+// build whose package disagrees stops before the first clock.
+struct Field {
+  const char* name;
+  int         lsb;
+  int         width;
+  int         want_width;
+};
 
-// frame_desc_t
-constexpr int kDescSeq = kSlotW + kVerdictW;
-constexpr int kDescW   = kDescSeq + kSeqW + kProfW + kProfileW;
+struct LocateLayout {
+  int   words = 0;
+  Field decode{"decode", 0, 0, 1};
+  Field ambiguous{"ambiguous", 0, 0, 1};
+  Field capacity{"capacity", 0, 0, 1};
+  Field len{"len", 0, 0, 6};
+  Field lambda{"lambda[0]", 0, 0, 8};
+  Field seq{"sd.desc.seq", 0, 0, 16};
+  Field erased{"sd.erased[0]", 0, 0, 6};
+  int   lambda_stride = 0;
+  int   erased_stride = 0;
+};
 
-// syn_desc_t, fast and overflow sit between desc and erased
-constexpr int kSdErased = kDescW + 2;
-constexpr int kSdW      = kSdErased + kMaxRows * kLenW + kCnt9W;
+using Layout = Vtk_irs_top_tb_layout_pkg;
 
-// locate_job_t
-constexpr int kLocLambda   = kSdW;
-constexpr int kLocLen      = kLocLambda + kTaps * kSymW;
-constexpr int kLocCapacity = kLocLen + kLenW;
-constexpr int kLocAmbig    = kLocCapacity + 1;
-constexpr int kLocDecode   = kLocAmbig + 1;
-constexpr int kLocW        = kLocDecode + 1;
-constexpr int kLocWords    = (kLocW + 31) / 32;
+LocateLayout read_layout(int bus_words) {
+  LocateLayout layout;
+  const int width = int(Layout::LocateW);
+  layout.words = (width + 31) / 32;
+  layout.decode.lsb = int(Layout::LocateDecodeLsb);
+  layout.decode.width = int(Layout::LocateDecodeW);
+  layout.ambiguous.lsb = int(Layout::LocateAmbiguousLsb);
+  layout.ambiguous.width = int(Layout::LocateAmbiguousW);
+  layout.capacity.lsb = int(Layout::LocateCapacityLsb);
+  layout.capacity.width = int(Layout::LocateCapacityW);
+  layout.len.lsb = int(Layout::LocateLenLsb);
+  layout.len.width = int(Layout::LocateLenW);
+  layout.lambda.lsb = int(Layout::LocateLambdaLsb);
+  layout.lambda.width = int(Layout::LocateLambdaSymW);
+  layout.seq.lsb = int(Layout::LocateSeqLsb);
+  layout.seq.width = int(Layout::LocateSeqW);
+  layout.erased.lsb = int(Layout::LocateErasedLsb);
+  layout.erased.width = int(Layout::LocateErasedW);
+  layout.lambda_stride = int(Layout::LocateLambdaStride);
+  layout.erased_stride = int(Layout::LocateErasedStride);
+
+  std::vector<std::string> wrong;
+  auto expect = [&wrong](const std::string& what, long seen, long want) {
+    if (seen != want) {
+      wrong.push_back(what + " is " + std::to_string(seen) + ", the harness expects " +
+                      std::to_string(want));
+    }
+  };
+  expect("locate_job_t words", layout.words, bus_words);
+  expect("lambda taps", long(Layout::LocateLambdaTaps), kProbeTaps);
+  expect("erased rows", long(Layout::LocateErasedRows), kProbeRows);
+  expect("lambda stride", layout.lambda_stride, layout.lambda.want_width);
+  expect("erased stride", layout.erased_stride, layout.erased.want_width);
+  const Field* fields[] = {&layout.decode, &layout.ambiguous, &layout.capacity, &layout.len,
+                           &layout.lambda, &layout.seq, &layout.erased};
+  for (const Field* field : fields) {
+    expect(std::string(field->name) + " width", field->width, field->want_width);
+    if (field->lsb + field->width > width) {
+      wrong.push_back(std::string(field->name) + " lies outside locate_job_t");
+    }
+  }
+  const int lambda_top = layout.lambda.lsb + (kProbeTaps - 1) * layout.lambda_stride;
+  const int erased_top = layout.erased.lsb + (kProbeRows - 1) * layout.erased_stride;
+  if (lambda_top + layout.lambda.width > width) wrong.push_back("lambda lies outside locate_job_t");
+  if (erased_top + layout.erased.width > width) wrong.push_back("erased lies outside locate_job_t");
+
+  if (!wrong.empty()) {
+    std::string text = "locate_job_t layout mismatch:";
+    for (const auto& item : wrong) text += " " + item + ";";
+    throw std::runtime_error(text);
+  }
+  return layout;
+}
 
 template <typename Wide>
-uint32_t field(const Wide& bus, int lsb, int width) {
+uint32_t field(const Wide& bus, int words, int lsb, int width) {
   const int word = lsb / 32;
   uint64_t pair = bus[word];
-  if (word + 1 < kLocWords) pair |= uint64_t(bus[word + 1]) << 32;
-  return uint32_t(pair >> (lsb % 32)) & ((1u << width) - 1u);
+  if (word + 1 < words) pair |= uint64_t(bus[word + 1]) << 32;
+  return uint32_t(pair >> (lsb % 32)) & uint32_t((uint64_t(1) << width) - 1u);
+}
+
+template <typename Wide>
+uint32_t field(const Wide& bus, int words, const Field& what) {
+  return field(bus, words, what.lsb, what.width);
 }
 
 // -----------------------------------------------------------------------------
@@ -88,6 +143,8 @@ class VerilatorDut : public Dut {
     context_->commandArgs(argc, argv);
     context_->fatalOnError(false);
     top_.reset(new Vtk_irs_top(context_.get(), "top"));
+    const auto& bus = top_->rootp->tk_irs_top__DOT__locate;
+    layout_ = read_layout(int(sizeof(bus) / sizeof(bus[0])));
     // Start released, so the first drive gives the asynchronous reset an edge
     top_->clk_i = 0;
     top_->rst_ni = 1;
@@ -168,19 +225,22 @@ class VerilatorDut : public Dut {
   bool probe_locate(LocateProbe* probe) override {
     const Vtk_irs_top___024root& root = *top_->rootp;
     const auto& bus = root.tk_irs_top__DOT__locate;
-    static_assert(sizeof(bus) == kLocWords * sizeof(bus[0]), "locate_job_t width");
+    const int words = layout_.words;
 
     probe->valid = root.tk_irs_top__DOT__locate_valid;
     probe->ready = root.tk_irs_top__DOT__locate_ready;
-    probe->decode = field(bus, kLocDecode, 1) != 0;
-    probe->capacity = field(bus, kLocCapacity, 1) != 0;
-    probe->len = int(field(bus, kLocLen, kLenW));
-    probe->seq = uint16_t(field(bus, kDescSeq, kSeqW));
-    for (int i = 0; i < kTaps; ++i) {
-      probe->lambda[i] = uint8_t(field(bus, kLocLambda + i * kSymW, kSymW));
+    probe->decode = field(bus, words, layout_.decode) != 0;
+    probe->ambiguous = field(bus, words, layout_.ambiguous) != 0;
+    probe->capacity = field(bus, words, layout_.capacity) != 0;
+    probe->len = int(field(bus, words, layout_.len));
+    probe->seq = uint16_t(field(bus, words, layout_.seq));
+    for (int i = 0; i < kProbeTaps; ++i) {
+      probe->lambda[i] = uint8_t(field(bus, words, layout_.lambda.lsb + i * layout_.lambda_stride,
+                                       layout_.lambda.width));
     }
-    for (int r = 0; r < kMaxRows; ++r) {
-      probe->erased[r] = uint8_t(field(bus, kSdErased + r * kLenW, kLenW));
+    for (int r = 0; r < kProbeRows; ++r) {
+      probe->erased[r] = uint8_t(field(bus, words, layout_.erased.lsb + r * layout_.erased_stride,
+                                       layout_.erased.width));
     }
     return true;
   }
@@ -188,6 +248,7 @@ class VerilatorDut : public Dut {
  private:
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtk_irs_top>      top_;
+  LocateLayout                      layout_;
 };
 
 }  // namespace

@@ -242,6 +242,9 @@ void Env::drive_inputs() {
 
   // Egress and status backpressure
   in_.dec_out_tready = dec_out_ready.next(rng);
+  if (data_after_status && (data_order_.empty() || !data_order_.front()->status_seen)) {
+    in_.dec_out_tready = false;
+  }
   in_.sts_tready = sts_ready.next(rng);
   in_.enc_out_tready = enc_out_ready.next(rng);
 
@@ -517,9 +520,16 @@ void Env::complete(Pending& pending) {
 
   const tkm::Profile& prof = pending.prof;
   const bool success = st.outcome == tkm::kOutClean || st.outcome == tkm::kOutCorrected;
-  bool any_flags = false;
-  for (const Row& row : frame.flags) {
-    for (uint8_t flag : row) any_flags = any_flags || flag;
+  const bool erasures_on = prof.erasure_en != 0;
+  const Errata errata = errata_of(frame, prof, erasures_on);
+
+  // ERASURES counts the flags taken, overflow frames included
+  if (st.erasures != errata.flags_taken) {
+    fail("ERASURES " + std::to_string(st.erasures) + " for " + std::to_string(errata.flags_taken) +
+         " flags taken, " + where + ": " + status_text(pending.status));
+  }
+  if (errata.overflow && (st.outcome != tkm::kOutFailed || st.cause != tkm::kCauseOverflow)) {
+    fail("erasure overflow not failed with cause 9, " + where + ": " + status_text(pending.status));
   }
 
   if (success) {
@@ -536,7 +546,7 @@ void Env::complete(Pending& pending) {
       bool differs = false;
       for (int r = 0; r < prof.rows; ++r) {
         const Row& word = words[r];
-        const bool erased = prof.erasure_en && frame.flags[r][c];
+        const bool erased = erasures_on && frame.flags[r][c];
         if (!erased && word[c] != frame.rx[r][c]) differs = true;
       }
       if (differs) ++columns;
@@ -555,10 +565,10 @@ void Env::complete(Pending& pending) {
       }
     }
 
-    // Single-row decodes below the guaranteed radius
-    if (frame.galois && frame.errors <= t_guaranteed(prof)) {
+    // Single-row decodes inside the radius of every row
+    if (frame.galois && errata.within) {
       for (int r = 0; r < prof.rows; ++r) {
-        if (!frame.galois_ok[r]) fail("galois failed row " + std::to_string(r) + " below t_g");
+        if (!frame.galois_ok[r]) fail("galois failed row " + std::to_string(r) + " inside its radius");
         Row expect;
         for (int c = prof.length - 1; c >= prof.length - prof.dim[r]; --c) {
           expect.push_back(frame.galois_cw[r][c]);
@@ -577,26 +587,51 @@ void Env::complete(Pending& pending) {
     for (const auto& beat : pending.beats) {
       if (beat.mark != (prof.policy == tkm::kPolicyMarked)) fail("MARK wrong on " + where);
     }
+
+    // Forwarded frames carry the received information and, with erasures on,
+    // the received flags
+    if (prof.policy != tkm::kPolicyDrop) {
+      Rows received(prof.rows);
+      Rows flags(prof.rows);
+      for (int r = 0; r < prof.rows; ++r) {
+        for (int c = prof.length - 1; c >= prof.length - prof.dim[r]; --c) {
+          received[r].push_back(frame.rx[r][c]);
+          flags[r].push_back(frame.flags[r][c]);
+        }
+      }
+      if (unpack_info(prof, pending.beats) != received) {
+        fail("forwarded failed frame differs from the received information, " + where);
+      }
+      if (erasures_on && unpack_info_flags(prof, pending.beats) != flags) {
+        fail("ERASE bits of a forwarded failed frame differ from the received flags, " + where);
+      }
+    }
   } else {
     fail("outcome " + std::to_string(st.outcome) + " on a good frame, " + where);
   }
 
-  // Guaranteed radius
-  if (frame.truth && !any_flags && frame.errors <= t_guaranteed(prof)) {
+  // Inside the radius of every row, errors counted twice and erasures once
+  if (frame.truth && errata.within) {
     if (!success || unpack_info(prof, pending.beats) != frame.info) {
-      fail(std::to_string(frame.errors) + " error columns, at most t_g = " +
-           std::to_string(t_guaranteed(prof)) + ", not decoded, " + where);
+      fail(std::to_string(errata.columns) + " error columns and " +
+           std::to_string(errata.flags_taken) + " erasures inside the radius, not decoded, " +
+           where + ": " + status_text(pending.status));
     }
-    int changed = 0;
-    for (int r = 0; r < prof.rows; ++r) {
-      for (int c = 0; c < prof.length; ++c) changed += frame.rx[r][c] != frame.cw[r][c];
-    }
-    const int want = frame.errors == 0 ? tkm::kOutClean : tkm::kOutCorrected;
-    if (st.outcome != want || st.t != frame.errors || st.corrected != changed) {
-      fail("status of a frame below t_g is wrong, " + where + ": " + status_text(pending.status));
+    const int want = errata.changed == 0 ? tkm::kOutClean : tkm::kOutCorrected;
+    if (st.outcome != want || st.t != errata.columns || st.corrected != errata.changed) {
+      fail("status of a frame inside the radius is wrong, " + where + ": " +
+           status_text(pending.status) + ", expected T " + std::to_string(errata.columns) +
+           " CORRECTED " + std::to_string(errata.changed));
     }
   }
   if (frame.must_fail && st.outcome != tkm::kOutFailed) fail("frame declared success, " + where);
+  if (frame.must_decode && (!success || unpack_info(prof, pending.beats) != frame.info)) {
+    fail("frame that must decode was not decoded, " + where + ": " + status_text(pending.status));
+  }
+  if (frame.want_cause >= 0 && (st.outcome != tkm::kOutFailed || st.cause != frame.want_cause)) {
+    fail("expected failure with cause " + std::to_string(frame.want_cause) + ", " + where + ": " +
+         status_text(pending.status));
+  }
 
   if (on_frame_done) on_frame_done(pending);
 }
@@ -621,13 +656,24 @@ void Env::check_locate() {
     fail(where + " belongs to a short frame");
   }
 
-  // Erased symbols turn the sequences into modified syndromes, which the
-  // model does not form, so those jobs are only counted.
-  for (int r = 0; r < prof.rows; ++r) {
-    if (job.erased[r] != 0) {
-      ++lambda_skipped;
-      return;
+  // Erased symbols turn the sequences into modified syndromes. The sequence
+  // alignment inside the block is not specified, so those jobs are checked
+  // only inside the radius, where Lambda is the error locator itself.
+  const bool erasures_on = prof.erasure_en != 0;
+  bool any_erased = false;
+  const Errata errata = errata_of(pending->frame, prof, erasures_on);
+  if (errata.overflow) fail(where + " decodes a frame with an erasure overflow");
+  for (int r = 0; r < kProbeRows; ++r) {
+    const int want = r < prof.rows ? errata.erased[r] : 0;
+    if (r < prof.rows && job.erased[r] != want) {
+      fail(where + " carries " + std::to_string(job.erased[r]) + " erasures in row " +
+           std::to_string(r) + ", the frame has " + std::to_string(want));
     }
+    any_erased = any_erased || job.erased[r] != 0;
+  }
+  if (any_erased && !errata.within) {
+    ++lambda_skipped;
+    return;
   }
 
   const std::vector<uint8_t> lambda(job.lambda.begin(), job.lambda.end());
@@ -640,9 +686,11 @@ void Env::check_locate() {
   }
 
   Rows rows;
-  tkm::from_beats(pending->frame.beats, prof.rows, prof.length, &rows, nullptr);
+  Rows flags;
+  tkm::from_beats(pending->frame.beats, prof.rows, prof.length, &rows, &flags);
   for (int r = 0; r < prof.rows; ++r) {
-    const Rows sequence = {tkm::syndromes(rows[r], prof.dim[r])};
+    if (!erasures_on) flags[r].assign(prof.length, 0);
+    const Rows sequence = {modified_syndromes(rows[r], prof.dim[r], flags[r])};
     if (!tkm::generates(lambda, job.len, sequence)) {
       fail(where + " (L " + std::to_string(job.len) + ") does not generate row " +
            std::to_string(r));

@@ -105,6 +105,9 @@ class Env {
   ReadyGen   enc_out_ready;
   uint64_t   watchdog_limit = 20000;
 
+  // Sink that takes no data of a frame before its status record
+  bool       data_after_status = false;
+
   // Build options read after power-on
   uint32_t build = 0;
   unsigned field_poly = 0x11d;

@@ -4,6 +4,7 @@
 #include "tb_frames.h"
 
 #include <algorithm>
+#include <cstdlib>
 #include <fstream>
 #include <sstream>
 
@@ -137,6 +138,82 @@ void add_erasures(Rng& rng, Frame& frame, int count, bool on_errors) {
   }
 }
 
+void corrupt_symbol(Rng& rng, Frame& frame, int row, int column) {
+  frame.rx[row][column] ^= uint8_t(uniform(rng, 1, 255));
+}
+
+void flag_columns(Rng& rng, Frame& frame, int row, const std::vector<int>& columns, bool corrupt) {
+  for (int c : columns) {
+    frame.flags[row][c] = 1;
+    if (corrupt) corrupt_symbol(rng, frame, row, c);
+  }
+}
+
+void add_row_erasures(Rng& rng, Frame& frame, int row, int count, double corrupt) {
+  std::vector<int> free;
+  for (int c = 0; c < frame.prof.length; ++c) {
+    if (!frame.flags[row][c]) free.push_back(c);
+  }
+  std::shuffle(free.begin(), free.end(), rng);
+  free.resize(std::min<size_t>(free.size(), size_t(std::max(0, count))));
+  for (int c : free) {
+    frame.flags[row][c] = 1;
+    if (chance(rng, corrupt)) corrupt_symbol(rng, frame, row, c);
+  }
+}
+
+Errata errata_of(const Frame& frame, const tkm::Profile& prof, bool erasures_on) {
+  Errata errata;
+  errata.erased.assign(prof.rows, 0);
+  for (int r = 0; r < prof.rows; ++r) {
+    const int parity = prof.length - prof.dim[r];
+    if (erasures_on) {
+      for (int c = 0; c < prof.length; ++c) errata.erased[r] += frame.flags[r][c] ? 1 : 0;
+    }
+    errata.overflow = errata.overflow || errata.erased[r] > parity;
+    errata.flags_taken += std::min(errata.erased[r], parity);
+  }
+  if (!frame.truth) return errata;
+  for (int c = 0; c < prof.length; ++c) {
+    bool error = false;
+    for (int r = 0; r < prof.rows; ++r) {
+      const bool differs = frame.rx[r][c] != frame.cw[r][c];
+      errata.changed += differs ? 1 : 0;
+      if (differs && !(erasures_on && frame.flags[r][c])) error = true;
+    }
+    errata.columns += error ? 1 : 0;
+  }
+  errata.within = !errata.overflow && errata.columns <= prof.cap;
+  for (int r = 0; r < prof.rows; ++r) {
+    const int parity = prof.length - prof.dim[r];
+    if (2 * errata.columns + errata.erased[r] > parity) errata.within = false;
+  }
+  return errata;
+}
+
+std::vector<uint8_t> modified_syndromes(const Row& row, int dim, const Row& flags) {
+  const std::vector<uint8_t> syn = tkm::syndromes(row, dim);
+  std::vector<uint8_t> psi = {1};
+  for (size_t c = 0; c < flags.size(); ++c) {
+    if (!flags[c]) continue;
+    const uint8_t x = tkm::gf_alpha_pow(int(c));
+    std::vector<uint8_t> next(psi.size() + 1, 0);
+    for (size_t j = 0; j < psi.size(); ++j) {
+      next[j] ^= psi[j];
+      next[j + 1] ^= tkm::gf_mul(psi[j], x);
+    }
+    psi = next;
+  }
+  const int erased = int(psi.size()) - 1;
+  std::vector<uint8_t> modified;
+  for (int k = erased; k < int(syn.size()); ++k) {
+    uint8_t sum = 0;
+    for (int j = 0; j <= erased; ++j) sum ^= tkm::gf_mul(psi[j], syn[k - j]);
+    modified.push_back(sum);
+  }
+  return modified;
+}
+
 void build_beats(Rng& rng, Frame& frame) {
   const int rows = frame.prof.rows;
   const int length = frame.prof.length;
@@ -213,6 +290,20 @@ Rows unpack_info(const tkm::Profile& prof, const std::vector<tkm::OutBeat>& beat
   return info;
 }
 
+Rows unpack_info_flags(const tkm::Profile& prof, const std::vector<tkm::OutBeat>& beats) {
+  Rows flags(prof.rows);
+  size_t index = 0;
+  for (int c = prof.length - 1; c >= 0; --c) {
+    for (int r = 0; r < prof.rows; ++r) {
+      if (c < prof.length - prof.dim[r]) continue;
+      const size_t beat = index / 16;
+      flags[r].push_back(beat < beats.size() ? uint8_t((beats[beat].flags >> (index % 16)) & 1u) : 0);
+      ++index;
+    }
+  }
+  return flags;
+}
+
 // -----------------------------------------------------------------------------
 // Generator input
 // -----------------------------------------------------------------------------
@@ -278,6 +369,21 @@ std::vector<Frame> read_generator_file(const std::string& path, std::string* err
       if (r < 0 || r >= frame.prof.rows) return bad("bad row");
       Row& row = key == "cw" ? frame.cw[r] : frame.rx[r];
       if (!parse_hex(hex, frame.prof.length, &row)) return bad("bad symbols");
+    } else if (key == "era") {
+      int r = -1;
+      std::string list;
+      words >> r >> list;
+      if (r < 0 || r >= frame.prof.rows || list.empty()) return bad("bad erasure line");
+      if (list != "-") {
+        std::stringstream columns(list);
+        std::string item;
+        while (std::getline(columns, item, ',')) {
+          const int c = std::atoi(item.c_str());
+          if (item.empty() || c < 0 || c >= frame.prof.length) return bad("bad erased column");
+          frame.flags[r][c] = 1;
+        }
+      }
+      frame.prof.erasure_en = 1;
     } else if (key == "err") {
       std::string list;
       words >> list;

@@ -52,6 +52,8 @@ struct Frame {
   Rows         flags;
   int          errors = 0;
   bool         must_fail = false;
+  bool         must_decode = false;
+  int          want_cause = -1;
   bool         galois = false;
   std::vector<bool> galois_ok;
   Rows         galois_cw;
@@ -73,6 +75,38 @@ void add_column_errors(Rng& rng, Frame& frame, int t, const std::vector<int>& ro
                        bool proportional);
 
 void add_erasures(Rng& rng, Frame& frame, int count, bool on_errors);
+
+// Flags count unflagged columns of one row, each corrupted with the given
+// probability
+void add_row_erasures(Rng& rng, Frame& frame, int row, int count, double corrupt);
+
+// Flags the given columns of one row, corrupted when asked
+void flag_columns(Rng& rng, Frame& frame, int row, const std::vector<int>& columns, bool corrupt);
+
+// Adds a nonzero error to one symbol
+void corrupt_symbol(Rng& rng, Frame& frame, int row, int column);
+
+// -----------------------------------------------------------------------------
+// Errata
+// -----------------------------------------------------------------------------
+// What a decoder with the given erasure setting sees in a frame with truth.
+// Columns count as errors when some row differs there without a flag taken.
+struct Errata {
+  std::vector<int> erased;
+  int  flags_taken = 0;
+  int  columns = 0;
+  int  changed = 0;
+  bool overflow = false;
+  bool within = false;
+};
+
+Errata errata_of(const Frame& frame, const tkm::Profile& prof, bool erasures_on);
+
+// Flags of the information symbols in egress stream order
+Rows unpack_info_flags(const tkm::Profile& prof, const std::vector<tkm::OutBeat>& beats);
+
+// Sequences the locator must generate, the modified syndromes of Forney
+std::vector<uint8_t> modified_syndromes(const Row& row, int dim, const Row& flags);
 
 // Stream beats of frame.rx with random padding, profile on the first beat only
 void build_beats(Rng& rng, Frame& frame);

@@ -32,6 +32,9 @@ struct Options {
   int         length = 255;
   int         t_min = -1;
   bool        formula = false;
+  int         erasures = 0;
+  int         latency_max = 0;
+  std::string depths;
   std::vector<std::string> gen_files;
 
   // Flow control defaults, tests may set their own
@@ -41,6 +44,10 @@ struct Options {
 };
 
 using TestFn = std::function<void(Env&, const Options&)>;
+
+// Failure causes of the uniqueness and consistency checks
+constexpr int kCauseAmbiguous  = 10;
+constexpr int kCauseConsistent = 11;
 
 void require(Env& env, bool condition, const std::string& what) {
   if (!condition) env.fail(what);
@@ -408,6 +415,12 @@ void test_galois(Env& env, const Options& options) {
   print_tally(env, "galois");
 }
 
+// Generator frames with erased symbols, rows checked against reedsolo decodes
+void test_galois_erasures(Env& env, const Options& options) {
+  require(env, env.erasure_built, "BUILD.ERASURE_EN is 0, the test needs erasure decoding");
+  test_galois(env, options);
+}
+
 void test_beyond_root(Env& env, const Options& options) {
   int sent = 0;
   send_generated(env, options.gen_files, 0, true, tkm::kCauseBeyond, &sent);
@@ -728,6 +741,61 @@ void test_stats(Env& env, const Options&) {
   print_tally(env, "stats");
 }
 
+// Errors at t random columns of every row, then up to the given erasures per
+// row, each erased symbol corrupted with the given probability
+Frame errata_frame(Rng& rng, int profile, const tkm::Profile& prof, int t,
+                   const std::vector<int>& erasures, double corrupt) {
+  Frame frame = clean_frame(rng, profile, prof);
+  if (t > 0) add_column_errors(rng, frame, t, all_rows(prof.rows), false);
+  for (int r = 0; r < prof.rows && r < int(erasures.size()); ++r) {
+    add_row_erasures(rng, frame, r, erasures[r], corrupt);
+  }
+  build_beats(rng, frame);
+  return frame;
+}
+
+// Erasures per row that keep 2t + e_r within N - K_r, or up to N - K_r when
+// beyond is set
+std::vector<int> random_erasures(Rng& rng, const tkm::Profile& prof, int t, bool beyond) {
+  std::vector<int> erasures(prof.rows);
+  for (int r = 0; r < prof.rows; ++r) {
+    const int parity = prof.length - prof.dim[r];
+    const int room = beyond ? parity : std::max(0, parity - 2 * t);
+    erasures[r] = uniform(rng, 0, room);
+  }
+  return erasures;
+}
+
+void require_erasures_built(Env& env) {
+  require(env, env.erasure_built, "BUILD.ERASURE_EN is 0, the test needs erasure decoding");
+}
+
+// Random mixes of errors and erasures at every l, inside and beyond the radius
+void erasure_mix(Env& env, int id, const tkm::Profile& prof, int frames) {
+  for (int i = 0; i < frames; ++i) {
+    const int t = uniform(env.rng, 0, prof.cap);
+    const bool beyond = uniform(env.rng, 0, 3) == 0;
+    Frame frame = clean_frame(env.rng, id, prof);
+    if (t > 0) add_column_errors(env.rng, frame, t, all_rows(prof.rows), false);
+    const std::vector<int> erasures = random_erasures(env.rng, prof, t, beyond);
+    for (int r = 0; r < prof.rows; ++r) {
+      // Some flags land on error columns, which turns those errors into erasures
+      if (uniform(env.rng, 0, 2) == 0) {
+        std::vector<int> hit;
+        for (int c = 0; c < prof.length && int(hit.size()) < erasures[r]; ++c) {
+          if (frame.rx[r][c] != frame.cw[r][c]) hit.push_back(c);
+        }
+        flag_columns(env.rng, frame, r, hit, false);
+        add_row_erasures(env.rng, frame, r, erasures[r] - int(hit.size()), 0.5);
+      } else {
+        add_row_erasures(env.rng, frame, r, erasures[r], 0.5);
+      }
+    }
+    build_beats(env.rng, frame);
+    env.send(frame);
+  }
+}
+
 void test_erasures(Env& env, const Options&) {
   if (!env.erasure_built) {
     // Flags must not change decoding when the build has no erasure support
@@ -736,36 +804,264 @@ void test_erasures(Env& env, const Options&) {
     commit_ok(env, 2, prof);
     expect_read(env, TK_IRS_PROF_CFG(2), cfg_word(make_profile(3, 128, {112}, -1, 0)) |
                 TK_IRS_CFG_VALID_MASK, "PROF_CFG ERASURE_EN in a build without erasures");
+    for (int i = 0; i < 30; ++i) {
+      Frame frame = clean_frame(env.rng, 2, prof);
+      const int t = uniform(env.rng, 0, 8);
+      if (t) add_column_errors(env.rng, frame, t, all_rows(3), false);
+      add_erasures(env.rng, frame, uniform(env.rng, 0, 60), uniform(env.rng, 0, 1) != 0);
+      build_beats(env.rng, frame);
+      env.send(frame);
+    }
+    env.drain();
+    print_tally(env, "erasures");
+    return;
   }
-  tkm::Profile prof = make_profile(3, 128, {112}, -1, 0);
-  prof.erasure_en = 1;
-  commit_ok(env, 2, prof);
 
-  // ERASURES counts the flags of the frame's symbols when erasures are on
-  if (env.erasure_built) {
-    env.on_frame_done = [&env](const Pending& pending) {
-      int flags = 0;
-      for (const Row& row : pending.frame.flags) {
-        for (uint8_t flag : row) flags += flag;
-      }
-      const tkm::Status st = tkm::unpack_status(pending.status);
-      if (st.outcome != tkm::kOutFailed && st.erasures != flags) {
-        env.fail("ERASURES " + std::to_string(st.erasures) + " for " + std::to_string(flags) +
-                 " flagged symbols, seq " + std::to_string(pending.seq));
-      }
-    };
+  // Random mixes at every l, one K for all rows and one K per row
+  int id = 0;
+  for (int rows = 1; rows <= 8; ++rows) {
+    for (int same = 0; same < 2; ++same) {
+      tkm::Profile prof = random_profile(env.rng, rows, uniform(env.rng, 32, 255), same != 0,
+                                         uniform(env.rng, 0, 2));
+      prof.erasure_en = 1;
+      id = (id + 1) % 16;
+      env.drain();
+      commit_ok(env, id, prof);
+      erasure_mix(env, id, prof, 8);
+    }
   }
-  for (int i = 0; i < 30; ++i) {
-    Frame frame = clean_frame(env.rng, 2, prof);
-    const int t = uniform(env.rng, 0, 8);
-    if (t) add_column_errors(env.rng, frame, t, all_rows(3), false);
-    add_erasures(env.rng, frame, uniform(env.rng, 0, i < 25 ? 8 : 60), uniform(env.rng, 0, 1) != 0);
+  env.drain();
+
+  // Every row at its erasure limit, no errors
+  tkm::Profile l4 = make_profile(4, 255, {223, 230, 240, 250}, -1, 0);
+  l4.erasure_en = 1;
+  commit_ok(env, 1, l4);
+  for (int i = 0; i < 6; ++i) {
+    Frame frame = errata_frame(env.rng, 1, l4, 0, {32, 25, 15, 5}, 0.7);
+    frame.must_decode = true;
+    env.send(frame);
+  }
+
+  // A fully erased row beside a row with one error, and beside a clean row
+  tkm::Profile l2 = make_profile(2, 255, {223}, -1, 0);
+  l2.erasure_en = 1;
+  commit_ok(env, 2, l2);
+  for (int i = 0; i < 8; ++i) {
+    Frame frame = clean_frame(env.rng, 2, l2);
+    add_row_erasures(env.rng, frame, 0, 32, 0.8);
+    if (i & 1) corrupt_symbol(env.rng, frame, 1, uniform(env.rng, 0, 254));
+    frame.must_decode = true;
+    build_beats(env.rng, frame);
+    env.send(frame);
+  }
+
+  // A column erased in one row and in error in another: row 0 flags and
+  // corrupts columns 0 to 19, row 1 has unflagged errors at columns 0 to 13
+  for (int i = 0; i < 4; ++i) {
+    Frame frame = clean_frame(env.rng, 2, l2);
+    std::vector<int> erased;
+    for (int c = 0; c < 20; ++c) erased.push_back(c);
+    flag_columns(env.rng, frame, 0, erased, true);
+    for (int c = 0; c < 14; ++c) corrupt_symbol(env.rng, frame, 1, c);
+    frame.must_decode = true;
+    frame.name = "row 0 erased at 0 to 19, row 1 errors at 0 to 13";
     build_beats(env.rng, frame);
     env.send(frame);
   }
   env.drain();
-  env.on_frame_done = nullptr;
+
+  // Flags under a profile with erasures off are ignored
+  tkm::Profile off = make_profile(3, 77, {60, 50, 70}, -1, 1);
+  commit_ok(env, 3, off);
+  for (int i = 0; i < 10; ++i) {
+    Frame frame = clean_frame(env.rng, 3, off);
+    const int t = uniform(env.rng, 0, t_guaranteed(off));
+    if (t > 0) add_column_errors(env.rng, frame, t, all_rows(3), false);
+    add_erasures(env.rng, frame, uniform(env.rng, 1, 40), uniform(env.rng, 0, 1) != 0);
+    build_beats(env.rng, frame);
+    env.send(frame);
+  }
+
+  // Padding lanes carry random flags in every frame; 3 x 77 leaves 7 of them
+  tkm::Profile padded = off;
+  padded.erasure_en = 1;
+  commit_ok(env, 4, padded);
+  for (int i = 0; i < 10; ++i) {
+    Frame frame = errata_frame(env.rng, 4, padded, uniform(env.rng, 0, 2), {3, 4, 2}, 0.5);
+    for (int lane = 9; lane < 16; ++lane) frame.beats.back().flags |= uint16_t(1u << lane);
+    env.send(frame);
+  }
+  env.drain();
   print_tally(env, "erasures");
+}
+
+// A row with more erasures than its redundancy, under every policy
+void test_erasure_overflow(Env& env, const Options&) {
+  require_erasures_built(env);
+  const int policies[] = {TK_IRS_POLICY_RAW, TK_IRS_POLICY_MARKED, TK_IRS_POLICY_DROP};
+  for (int p = 0; p < 3; ++p) {
+    tkm::Profile prof = make_profile(3, 100, {80, 90, 70}, -1, policies[p]);
+    prof.erasure_en = 1;
+    commit_ok(env, 5 + p, prof);
+    for (int i = 0; i < 8; ++i) {
+      const int row = uniform(env.rng, 0, 2);
+      std::vector<int> erasures = {uniform(env.rng, 0, 20), uniform(env.rng, 0, 10),
+                                   uniform(env.rng, 0, 30)};
+      const int parity = prof.length - prof.dim[row];
+      erasures[row] = parity + uniform(env.rng, 1, i < 4 ? 3 : prof.length - parity);
+      Frame frame = errata_frame(env.rng, 5 + p, prof, uniform(env.rng, 0, 3), erasures, 0.5);
+      frame.want_cause = tkm::kCauseOverflow;
+      env.send(frame);
+    }
+  }
+  env.drain();
+  require(env, env.tally.cause[tkm::kCauseOverflow] == 24, "not every overflow frame failed");
+  env.check_stats();
+  print_tally(env, "erasure_overflow");
+}
+
+// Rows of very different redundancy, 1 and 32 in one frame from l = 2 on
+void hetero(Env& env, bool erasures_on) {
+  if (erasures_on) require_erasures_built(env);
+  int id = 0;
+  for (int rows = 1; rows <= 8; ++rows) {
+    for (int round = 0; round < 3; ++round) {
+      int length = uniform(env.rng, 40, 255);
+      while ((rows * length) % 16 == 0) length = uniform(env.rng, 40, 255);
+      std::vector<int> dims(rows);
+      for (int r = 0; r < rows; ++r) dims[r] = length - uniform(env.rng, 1, 32);
+      if (rows >= 2) {
+        const int low = uniform(env.rng, 0, rows - 1);
+        int high = uniform(env.rng, 0, rows - 2);
+        if (high >= low) ++high;
+        dims[low] = length - 1;
+        dims[high] = length - 32;
+      }
+      tkm::Profile prof = make_profile(rows, length, dims, -1, uniform(env.rng, 0, 2));
+      prof.erasure_en = erasures_on ? 1 : 0;
+      id = (id + 1) % 16;
+      env.drain();
+      commit_ok(env, id, prof);
+      for (int i = 0; i < 8; ++i) {
+        const int t = uniform(env.rng, 0, prof.cap);
+        std::vector<int> erasures(rows, 0);
+        if (prof.erasure_en) erasures = random_erasures(env.rng, prof, t, i == 7);
+        env.send(errata_frame(env.rng, id, prof, t, erasures, 0.5));
+      }
+    }
+  }
+  env.drain();
+  print_tally(env, erasures_on ? "hetero_erasures" : "hetero");
+}
+
+void test_hetero(Env& env, const Options&) {
+  hetero(env, false);
+}
+
+void test_hetero_erasures(Env& env, const Options&) {
+  hetero(env, true);
+}
+
+// Row 0 erases c, e and f and has an unflagged error at d, row 1 has one
+// error at c. Lambda from row 1 alone locates c, and row 0 fails the
+// consistency check because its error at d is outside its errata locator.
+void test_consistent(Env& env, const Options&) {
+  require_erasures_built(env);
+  const int lengths[] = {64, 255};
+  for (int n = 0; n < 2; ++n) {
+    const int length = lengths[n];
+    tkm::Profile prof = make_profile(2, length, {length - 4}, 2, n);
+    prof.erasure_en = 1;
+    commit_ok(env, 2 + n, prof);
+    for (int i = 0; i < 30; ++i) {
+      std::vector<int> columns(length);
+      for (int c = 0; c < length; ++c) columns[c] = c;
+      std::shuffle(columns.begin(), columns.end(), env.rng);
+      const int c = columns[0], d = columns[1], e = columns[2], f = columns[3];
+      Frame frame = clean_frame(env.rng, 2 + n, prof);
+      flag_columns(env.rng, frame, 0, {c, e, f}, uniform(env.rng, 0, 1) != 0);
+      corrupt_symbol(env.rng, frame, 0, d);
+      corrupt_symbol(env.rng, frame, 1, c);
+      frame.want_cause = kCauseConsistent;
+      frame.name = "erased " + std::to_string(c) + " " + std::to_string(e) + " " +
+                   std::to_string(f) + ", error " + std::to_string(d) + " in row 0";
+      build_beats(env.rng, frame);
+      env.send(frame);
+    }
+  }
+  env.drain();
+  print_tally(env, "consistent");
+}
+
+// Two error columns shared by both rows, row 1 a multiple of row 0, against
+// three syndromes per row: a second locator of length 2 always exists
+void test_ambiguous(Env& env, const Options& options) {
+  const tkm::Profile prof = make_profile(2, 255, {252}, 2, 0);
+  commit_ok(env, 2, prof);
+  const int frames = options.count > 0 ? options.count : 300;
+  for (int i = 0; i < frames; ++i) {
+    Frame frame = clean_frame(env.rng, 2, prof);
+    add_column_errors(env.rng, frame, 2, {0, 1}, true);
+    frame.want_cause = kCauseAmbiguous;
+    build_beats(env.rng, frame);
+    env.send(frame);
+    if (env.queued() > 20) env.wait_for([&env] { return env.queued() < 10; }, 500000, "ingress");
+  }
+  env.drain();
+  require(env, env.tally.cause[kCauseAmbiguous] == uint64_t(frames),
+          "not every proportional frame failed as ambiguous");
+  print_tally(env, "ambiguous");
+}
+
+// Decodable l = 1 frames under heavy egress backpressure. A slot released
+// before its decode ends would give a frame another frame's corrections.
+void test_backpressure_l1(Env& env, const Options& options) {
+  const tkm::Profile prof = make_profile(1, 255, {223}, 16, 0);
+  commit_ok(env, 1, prof);
+  env.watchdog_limit = 50000;
+  env.dec_out_ready.shape = ReadyShape{0.6, 0.005, 400};
+  env.sts_ready.shape = ReadyShape{0.3, 0.002, 200};
+  const int frames = options.count > 0 ? options.count : 400;
+  for (int i = 0; i < frames; ++i) {
+    env.send(error_frame(env.rng, 1, prof, uniform(env.rng, 1, 16)));
+    if (env.queued() > 20) env.wait_for([&env] { return env.queued() < 10; }, 500000, "ingress");
+  }
+  env.drain(10000000);
+  require(env, env.tally.decoded == uint64_t(frames),
+          "decoded " + std::to_string(env.tally.decoded) + " of " + std::to_string(frames));
+  print_tally(env, "backpressure_l1");
+}
+
+// A sink that takes the data of a frame only after its status record, with
+// runs of more than 16 frames that have no data
+void test_status_first(Env& env, const Options&) {
+  const tkm::Profile drop = make_profile(2, 64, {48}, -1, TK_IRS_POLICY_DROP);
+  const tkm::Profile keep = make_profile(4, 200, {170}, -1, TK_IRS_POLICY_RAW);
+  commit_ok(env, 1, drop);
+  commit_ok(env, 2, keep);
+  env.data_after_status = true;
+  env.watchdog_limit = 50000;
+  env.sts_ready.shape = ReadyShape{0.3, 0.01, 300};
+  env.dec_out_ready.shape = ReadyShape{0.2, 0.0, 0};
+  uint64_t dropped = 0;
+  for (int round = 0; round < 4; ++round) {
+    for (int i = 0; i < 3; ++i) env.send(error_frame(env.rng, 2, keep, uniform(env.rng, 0, keep.cap)));
+    const int run = 20 + 4 * round;
+    for (int i = 0; i < run; ++i) {
+      if (i % 5 == 4) {
+        env.send(noise_frame(env.rng, 9, uniform(env.rng, 1, 3)));
+      } else {
+        Frame frame = error_frame(env.rng, 1, drop, uniform(env.rng, drop.cap + 1, drop.cap + 6));
+        frame.must_fail = true;
+        env.send(frame);
+        ++dropped;
+      }
+    }
+    for (int i = 0; i < 3; ++i) env.send(error_frame(env.rng, 2, keep, uniform(env.rng, 0, keep.cap)));
+  }
+  env.drain(5000000);
+  require(env, env.tally.outcome[tkm::kOutFailed] >= dropped, "fewer failed frames than sent");
+  print_tally(env, "status_first");
 }
 
 void test_random(Env& env, const Options& options) {
@@ -943,42 +1239,60 @@ void test_encoder(Env& env, const Options&) {
 // -----------------------------------------------------------------------------
 // Measurements
 // -----------------------------------------------------------------------------
-void measure_latency(Env& env, const Options&) {
-  const tkm::Profile prof = make_profile(8, 255, {223}, 28, 0);
-  commit_ok(env, 1, prof);
+// Worst and mean of the last ingress beat to last egress beat latency
+void report_latency(Env& env, const std::string& label, int limit) {
+  const std::vector<uint64_t>& latency = env.tally.latency;
+  require(env, !latency.empty(), "no frame left the egress, no latency measured");
   uint64_t worst = 0;
-  for (int t : {0, 1, 8, 16, 20, 24, 28, 29, 33}) {
+  uint64_t sum = 0;
+  for (uint64_t value : latency) {
+    worst = std::max(worst, value);
+    sum += value;
+  }
+  const double mean = double(sum) / double(latency.size());
+  std::printf("LATENCY %s: %zu frames, worst %llu cycles, mean %.1f cycles", label.c_str(),
+              latency.size(), (unsigned long long)worst, mean);
+  if (limit > 0) std::printf(", target %d", limit);
+  std::printf("\n");
+  if (limit > 0) {
+    require(env, worst <= uint64_t(limit),
+            "latency " + std::to_string(worst) + " above " + std::to_string(limit) + " cycles");
+  }
+}
+
+void measure_latency(Env& env, const Options& options) {
+  const int erasures = std::max(0, options.erasures);
+  tkm::Profile prof = make_profile(8, 255, {223}, 28, 0);
+  prof.erasure_en = erasures > 0 ? 1 : 0;
+  if (erasures > 0) require_erasures_built(env);
+  commit_ok(env, 1, prof);
+  std::vector<int> errors = {0, 1, 8, 16, 20, 24, 28, 29, 33};
+  if (erasures > 0) {
+    errors.clear();
+    for (int t = 0; 2 * t + erasures <= 32; t += std::max(1, (32 - erasures) / 8)) errors.push_back(t);
+  }
+  uint64_t worst = 0;
+  for (int t : errors) {
     env.tally.latency.clear();
-    env.send(error_frame(env.rng, 1, prof, t));
+    env.send(errata_frame(env.rng, 1, prof, t, std::vector<int>(8, erasures), 0.5));
     env.drain();
     const uint64_t latency = env.tally.latency.empty() ? 0 : env.tally.latency.back();
-    std::printf("LATENCY l 8 N 255 K 223 t %2d: %llu cycles\n", t, (unsigned long long)latency);
-    if (t > 0) worst = std::max(worst, latency);
+    std::printf("LATENCY l 8 N 255 K 223 t %2d erasures per row %2d: %llu cycles\n", t, erasures,
+                (unsigned long long)latency);
+    if (t > 0 || erasures > 0) worst = std::max(worst, latency);
   }
   std::printf("LATENCY worst %llu cycles, target 1000\n", (unsigned long long)worst);
   require(env, worst <= 1000, "latency " + std::to_string(worst) + " above 1000 cycles");
 }
 
-// Ingress stall at RS(255,223) with the egress always ready. A stall is a
-// clock in which a beat is offered inside the run and not taken.
-void measure_rate(Env& env, const Options& options) {
-  const int rows = options.rows;
-  const int length = options.length;
-  const int t = options.t >= 0 ? options.t : 28;
-  const int t_min = options.t_min >= 0 ? options.t_min : t;
-  const int dim = length - 32;
-  const int cap = std::min(32, (32 * rows) / (rows + 1));
-  const tkm::Profile prof = make_profile(rows, length, {dim}, cap, 0);
-  commit_ok(env, 1, prof);
-  const int frames = options.count > 0 ? options.count : 40;
-  for (int i = 0; i < frames; ++i) {
-    env.send(error_frame(env.rng, 1, prof, uniform(env.rng, t_min, t)));
-  }
+// Counts ingress stalls: clocks in which a beat is offered after the first
+// transfer and not taken
+struct StallCounter {
   uint64_t beats = 0;
   uint64_t stalls = 0;
   uint64_t first = 0;
   uint64_t last = 0;
-  env.sample_hook = [&](const PinsOut& out) {
+  void sample(const Env& env, const PinsOut& out) {
     if (!env.pins_in().dec_in_tvalid) return;
     if (out.dec_in_tready) {
       if (beats == 0) first = env.cycles;
@@ -987,33 +1301,122 @@ void measure_rate(Env& env, const Options& options) {
     } else if (beats > 0) {
       ++stalls;
     }
-  };
+  }
+  uint64_t span() const { return beats == 0 ? 0 : last - first + 1; }
+};
+
+// Terms of the sustained frame period of the architecture specification,
+// section 6, for one frame
+struct PeriodTerms {
+  double beats = 0.0;
+  double engine = 0.0;
+  double slot = 0.0;
+  void add(const tkm::Profile& prof, int engines) {
+    const double frame_beats = std::ceil(prof.rows * prof.length / 16.0);
+    double steps = 0.0;
+    for (int r = 0; r < prof.rows; ++r) steps += prof.length - prof.dim[r];
+    beats += frame_beats;
+    engine += (2.0 * steps + 20.0) / (2.0 * engines);
+    slot += (frame_beats + 2.0 * steps + 60.0) / 8.0;
+  }
+  double period(int frames) const { return std::max(beats, std::max(engine, slot)) / frames; }
+};
+
+// Ingress stall with the egress always ready. A stall is a clock in which a
+// beat is offered inside the run and not taken.
+void measure_rate(Env& env, const Options& options) {
+  const int rows = options.rows;
+  const int length = options.length;
+  const int t = options.t >= 0 ? options.t : 28;
+  const int t_min = options.t_min >= 0 ? options.t_min : t;
+  const int erasures = std::max(0, options.erasures);
+  const int dim = length - 32;
+  const int cap = std::min(32, (32 * rows) / (rows + 1));
+  tkm::Profile prof = make_profile(rows, length, {dim}, cap, 0);
+  prof.erasure_en = erasures > 0 ? 1 : 0;
+  if (erasures > 0) require_erasures_built(env);
+  commit_ok(env, 1, prof);
+  const int frames = options.count > 0 ? options.count : 40;
+  for (int i = 0; i < frames; ++i) {
+    env.send(errata_frame(env.rng, 1, prof, uniform(env.rng, t_min, t),
+                          std::vector<int>(rows, erasures), 0.5));
+  }
+  StallCounter counter;
+  env.sample_hook = [&](const PinsOut& out) { counter.sample(env, out); };
   env.drain(50000000);
   env.sample_hook = nullptr;
-  const uint64_t span = last - first + 1;
-  const double rate = double(beats) / double(span);
-  std::printf("RATE l %d N %d K %d t %d to %d: %d frames, %llu beats in %llu cycles, %.3f beats "
-              "per cycle, %llu stall cycles, %d engines\n",
-              rows, length, dim, t_min, t, frames, (unsigned long long)beats,
-              (unsigned long long)span, rate,
-              (unsigned long long)stalls, env.engines);
+  const uint64_t span = counter.span();
+  const double rate = span ? double(counter.beats) / double(span) : 0.0;
+  std::printf("RATE l %d N %d K %d t %d to %d erasures per row %d: %d frames, %llu beats in %llu "
+              "cycles, %.3f beats per cycle, %llu stall cycles, %d engines\n",
+              rows, length, dim, t_min, t, erasures, frames, (unsigned long long)counter.beats,
+              (unsigned long long)span, rate, (unsigned long long)counter.stalls, env.engines);
+  report_latency(env, "l " + std::to_string(rows) + " N " + std::to_string(length),
+                 options.latency_max);
   if (!options.formula) {
-    require(env, stalls == 0, "ingress stalled " + std::to_string(stalls) + " cycles");
+    require(env, counter.stalls == 0,
+            "ingress stalled " + std::to_string(counter.stalls) + " cycles");
     return;
   }
 
-  // Sustained frame period of the architecture specification, section 6
-  const double frame_beats = std::ceil(rows * length / 16.0);
-  const double steps = double(rows) * (length - dim);
-  const double engine_bound = (2.0 * steps + 20.0) / (2.0 * env.engines);
-  const double slot_bound = (frame_beats + 2.0 * steps + 60.0) / 8.0;
-  const double expected = std::max(frame_beats, std::max(engine_bound, slot_bound));
+  PeriodTerms terms;
+  for (int i = 0; i < frames; ++i) terms.add(prof, env.engines);
+  const double expected = terms.period(frames);
   const double period = double(span) / frames;
   std::printf("PERIOD l %d N %d K %d: %.1f cycles per frame, formula %.1f\n", rows, length, dim,
               period, expected);
   require(env, period <= 1.1 * expected && period >= 0.9 * expected,
           "frame period " + std::to_string(period) + " outside 10 % of " +
           std::to_string(expected));
+}
+
+// N = 255 and K = 223 with l changing from frame to frame, errors within the
+// cap, egress always ready. --depths takes a list of l repeated in turn, or
+// "random" for l drawn from 1 to 8 for every frame.
+void measure_depths(Env& env, const Options& options) {
+  tkm::Profile profs[9];
+  for (int rows = 1; rows <= 8; ++rows) {
+    profs[rows] = make_profile(rows, 255, {223}, -1, 0);
+    commit_ok(env, rows, profs[rows]);
+  }
+  std::vector<int> cycle;
+  const bool random = options.depths.empty() || options.depths == "random";
+  if (!random) {
+    std::stringstream list(options.depths);
+    std::string item;
+    while (std::getline(list, item, ',')) cycle.push_back(std::atoi(item.c_str()));
+    for (int rows : cycle) require(env, rows >= 1 && rows <= 8, "bad --depths " + options.depths);
+  }
+  const int frames = options.count > 0 ? options.count : 1000;
+  PeriodTerms terms;
+  for (int i = 0; i < frames; ++i) {
+    const int rows = random ? uniform(env.rng, 1, 8) : cycle[size_t(i) % cycle.size()];
+    terms.add(profs[rows], env.engines);
+    env.send(error_frame(env.rng, rows, profs[rows], uniform(env.rng, 0, profs[rows].cap)));
+  }
+  StallCounter counter;
+  env.sample_hook = [&](const PinsOut& out) { counter.sample(env, out); };
+  env.drain(50000000);
+  env.sample_hook = nullptr;
+
+  const double period = double(counter.span()) / frames;
+  const bool within = terms.beats >= std::max(terms.engine, terms.slot);
+  std::printf("DEPTHS %s: %d frames, %llu beats in %llu cycles, %llu stall cycles, %.1f cycles per "
+              "frame, formula %.1f (beats %.0f, engines %.0f, slots %.0f)\n",
+              random ? "random" : options.depths.c_str(), frames,
+              (unsigned long long)counter.beats, (unsigned long long)counter.span(),
+              (unsigned long long)counter.stalls, period, terms.period(frames), terms.beats,
+              terms.engine, terms.slot);
+  report_latency(env, "depths " + (random ? std::string("random") : options.depths),
+                 options.latency_max);
+  require(env, env.tally.miscorrected == 0, "miscorrection inside the cap");
+  if (within) {
+    require(env, counter.stalls == 0,
+            "ingress stalled " + std::to_string(counter.stalls) +
+                " cycles on a sequence within the slot and engine rate");
+  } else {
+    std::printf("DEPTHS: sequence bound by the slots or engines, stalls not required to be 0\n");
+  }
 }
 
 void measure_decode(Env& env, const Options& options) {
@@ -1045,6 +1448,8 @@ const std::map<std::string, TestFn>& registry() {
       {"clean", test_clean},
       {"below_tg", test_below_tg},
       {"galois", test_galois},
+      {"galois_hetero", test_galois},
+      {"galois_erasures", test_galois_erasures},
       {"beyond_root", test_beyond_root},
       {"beyond_tg", test_beyond_tg},
       {"reorder", test_reorder},
@@ -1060,12 +1465,20 @@ const std::map<std::string, TestFn>& registry() {
       {"switch_inflight", test_switch_inflight},
       {"stats", test_stats},
       {"erasures", test_erasures},
+      {"erasure_overflow", test_erasure_overflow},
+      {"hetero", test_hetero},
+      {"hetero_erasures", test_hetero_erasures},
+      {"consistent", test_consistent},
+      {"ambiguous", test_ambiguous},
+      {"backpressure_l1", test_backpressure_l1},
+      {"status_first", test_status_first},
       {"random", test_random},
       {"reset_mid", test_reset_mid},
       {"reset_first_cycle", test_reset_first_cycle},
       {"encoder", test_encoder},
       {"measure_latency", measure_latency},
       {"measure_rate", measure_rate},
+      {"measure_depths", measure_depths},
       {"measure_decode", measure_decode},
   };
   return tests;
@@ -1093,6 +1506,12 @@ int main(int argc, char** argv) {
       options.length = std::atoi(value().c_str());
     } else if (arg == "--formula") {
       options.formula = true;
+    } else if (arg == "--erasures") {
+      options.erasures = std::atoi(value().c_str());
+    } else if (arg == "--latency-max") {
+      options.latency_max = std::atoi(value().c_str());
+    } else if (arg == "--depths") {
+      options.depths = value();
     } else if (arg == "--t-min") {
       options.t_min = std::atoi(value().c_str());
     } else if (arg == "--in-gap") {
