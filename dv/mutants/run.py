@@ -78,7 +78,12 @@ def run_one(row, timeout):
                     verdicts.append(handle.read().strip())
     if not verdicts:
         return row, "no-result", "the test left no verdict"
-    failed = [v for v in verdicts if v.startswith("FAIL") or v.startswith("KNOWN")]
+    # A test on the known-issue list fails without the mutant too, so its
+    # failure is no kill
+    known = [v for v in verdicts if v.startswith("KNOWN")]
+    if known:
+        return row, "known-issue", known[0]
+    failed = [v for v in verdicts if v.startswith("FAIL")]
     if not failed:
         return row, "survived", verdicts[-1]
     if any(marker in failed[0] for marker in BUILD_MARKERS):
