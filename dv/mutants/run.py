@@ -78,7 +78,12 @@ def run_one(row, timeout):
                     verdicts.append(handle.read().strip())
     if not verdicts:
         return row, "no-result", "the test left no verdict"
-    failed = [v for v in verdicts if v.startswith("FAIL") or v.startswith("KNOWN")]
+    # A test on the known-issue list fails without the mutant too, so its
+    # failure is no kill
+    known = [v for v in verdicts if v.startswith("KNOWN")]
+    if known:
+        return row, "known-issue", known[0]
+    failed = [v for v in verdicts if v.startswith("FAIL")]
     if not failed:
         return row, "survived", verdicts[-1]
     if any(marker in failed[0] for marker in BUILD_MARKERS):
@@ -99,9 +104,15 @@ def main():
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
 
+    # Top-level rows build the whole design and take longest, so they start
+    # first and the unit rows fill the other workers meanwhile
+    order = sorted(rows, key=lambda r: (not r["test"].startswith("mutant-top"), int(r["id"])))
+
     outcomes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, detail in pool.map(lambda r: run_one(r, args.timeout), rows):
+        done = dict((r["id"], (r, o, d)) for r, o, d in
+                    pool.map(lambda r: run_one(r, args.timeout), order))
+        for row, outcome, detail in (done[r["id"]] for r in rows):
             waived = bool(row.get("waiver", "").strip())
             print(f"mutant {row['id']:>2} {row['file']}:{row['line']} {row['operator']:<18} "
                   f"{outcome}{' (waived)' if waived and outcome != 'killed' else ''}  {detail}")
