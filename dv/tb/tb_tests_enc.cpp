@@ -374,6 +374,7 @@ struct Traffic {
   uint64_t out_beats = 0;
   uint64_t out_first = 0;
   uint64_t out_last = 0;
+  std::vector<std::pair<uint64_t, uint64_t>> out_gaps;  // beat index, empty cycles before it
 
   std::function<void(const PinsOut&)> extra;
 
@@ -426,7 +427,12 @@ struct Traffic {
         dec_next_first = in.dec_in_tlast;
       }
       if (out.enc_out_tvalid && in.enc_out_tready) {
-        if (out_beats == 0) out_first = env.cycles;
+        if (out_beats == 0) {
+          out_first = env.cycles;
+          out_gaps.clear();
+        } else if (env.cycles > out_last + 1) {
+          out_gaps.emplace_back(out_beats, env.cycles - out_last - 1);
+        }
         out_last = env.cycles;
         ++out_beats;
       }
@@ -706,8 +712,16 @@ void test_enc_rate(Env& env, const EncOptions& options) {
                   (unsigned long long)traffic.out_beats, (unsigned long long)span,
                   (unsigned long long)bubbles,
                   double(item.frames) * prof.rows * prof.length / double(span));
-    std::printf("%s\n", text);
-    if (bubbles != 0) slow.push_back(text);
+    std::string where;
+    for (size_t i = 0; i < traffic.out_gaps.size() && i < 4; ++i) {
+      const uint64_t beat = traffic.out_gaps[i].first;
+      const int per_frame = tkm::frame_beats(prof.rows, prof.length);
+      where += (where.empty() ? ", " : " ") + std::to_string(traffic.out_gaps[i].second) +
+               " before frame " + std::to_string(beat / uint64_t(per_frame)) + " beat " +
+               std::to_string(beat % uint64_t(per_frame));
+    }
+    std::printf("%s%s\n", text, where.c_str());
+    if (bubbles != 0) slow.push_back(text + where);
   }
   traffic.detach(env);
   if (!slow.empty()) {
@@ -1245,11 +1259,14 @@ void test_commit_live(Env& env, const EncOptions& options) {
   require(env, dec_straddles > 0, "no commit landed inside a decoder frame");
   if (encoder) require(env, enc_straddles > 0, "no commit landed inside an encoder frame");
 
-  // Reason 8. With the encoder, an encoder frame held at its egress keeps the
-  // bank of its profile in use, so the second commit after it must wait.
+  // An encoder frame held at its egress over two commits to its profile. The
+  // second one takes the bank the frame captured, so it must either wait for
+  // the frame or find it no longer reading the bank. Either way the frame
+  // must come out a codeword of its own entry.
   env.enc_out_ready.shape = ReadyShape{};
   env.dec_out_ready.shape = ReadyShape{};
   const Entry steady_entry = entry_of(env, steady);
+  bool waited = false;
   if (encoder) {
     const tkm::Profile v1 = make_profile(8, 255, {223}, -1, 0);
     const tkm::Profile v2 = make_profile(4, 120, {100, 110, 90, 119}, -1, 0);
@@ -1262,48 +1279,58 @@ void test_commit_live(Env& env, const EncOptions& options) {
     env.run(200);
     require(env, !board.empty(), "held encoder frame finished with its egress held");
     require(env, !env.enc_in.empty(),
-            "the encoder took a whole l = 8 frame with its egress held, so no frame keeps its bank");
+            "the encoder took a whole l = 8 frame with its egress held, so no frame is in flight");
 
-    // v2 goes to the idle bank at once
-    const uint64_t start = env.cycles;
+    // v2 goes to the idle bank
+    uint64_t start = env.cycles;
     commit_ok(env, 1, v2);
-    std::printf("commit_live: commit beside a held frame took %llu cycles\n",
+    std::printf("commit_live: commit of v2 beside the held frame took %llu cycles\n",
                 (unsigned long long)(env.cycles - start));
 
-    // v3 needs the bank of the held frame
+    // v3 goes to the bank of the held frame
+    start = env.cycles;
     stage(env, v3);
     reg_write(env, TK_IRS_COMMIT, 1);
     env.run(100);
     uint32_t status = reg_read(env, TK_IRS_STATUS);
-    require(env, (status & TK_IRS_STATUS_COMMIT_BUSY_MASK) != 0,
-            "commit into the bank of a held encoder frame did not wait (STATUS " + hex32(status) + ")");
-    reg_write(env, TK_IRS_IRQ_STATUS, TK_IRS_IRQ_ALL_MASK);
-    stage(env, make_profile(1, 40, {30}, -1, 0));
-    reg_write(env, TK_IRS_COMMIT, 2);
-    status = reg_read(env, TK_IRS_STATUS);
-    require(env, (status & TK_IRS_STATUS_COMMIT_BUSY_MASK) != 0, "the waiting commit ended early");
-    require(env, (status & TK_IRS_STATUS_REFUSED_MASK) != 0, "COMMIT while busy not refused");
-    require(env, ((status & TK_IRS_STATUS_REASON_MASK) >> TK_IRS_STATUS_REASON_SHIFT) ==
-                     TK_IRS_REASON_BUSY,
-            "COMMIT while busy refused with STATUS " + hex32(status));
-    expect_reg(env, TK_IRS_IRQ_STATUS, TK_IRS_IRQ_REFUSED_MASK, "IRQ_STATUS after reason 8");
-    require(env, read_entry(env, 2) == steady_entry, "reason 8 commit changed PROF(2)");
-    require(env, read_entry(env, 1) == entry_of(env, v2), "PROF(1) is not v2 while v3 waits");
+    waited = (status & TK_IRS_STATUS_COMMIT_BUSY_MASK) != 0;
+    if (waited) {
+      reg_write(env, TK_IRS_IRQ_STATUS, TK_IRS_IRQ_ALL_MASK);
+      stage(env, make_profile(1, 40, {30}, -1, 0));
+      reg_write(env, TK_IRS_COMMIT, 2);
+      status = reg_read(env, TK_IRS_STATUS);
+      require(env, (status & TK_IRS_STATUS_COMMIT_BUSY_MASK) != 0, "the waiting commit ended early");
+      require(env, (status & TK_IRS_STATUS_REFUSED_MASK) != 0, "COMMIT while busy not refused");
+      require(env, ((status & TK_IRS_STATUS_REASON_MASK) >> TK_IRS_STATUS_REASON_SHIFT) ==
+                       TK_IRS_REASON_BUSY,
+              "COMMIT while busy refused with STATUS " + hex32(status));
+      expect_reg(env, TK_IRS_IRQ_STATUS, TK_IRS_IRQ_REFUSED_MASK, "IRQ_STATUS after reason 8");
+      require(env, read_entry(env, 2) == steady_entry, "reason 8 commit changed PROF(2)");
+      require(env, read_entry(env, 1) == entry_of(env, v2), "PROF(1) is not v2 while v3 waits");
+    } else {
+      std::printf("commit_live: commit of v3 into the bank of the held frame took %llu cycles "
+                  "without waiting for it\n", (unsigned long long)(env.cycles - start));
+      require(env, read_entry(env, 1) == entry_of(env, v3), "PROF(1) is not v3");
+    }
 
-    // Release: the held frame ends as a v1 codeword, then v3 lands
+    // The held frame ends as a v1 codeword
     env.enc_out_ready.release();
     status = wait_commit(env, "the release of the held frame");
-    require(env, (status & TK_IRS_STATUS_REFUSED_MASK) &&
-                     ((status & TK_IRS_STATUS_REASON_MASK) >> TK_IRS_STATUS_REASON_SHIFT) ==
-                         TK_IRS_REASON_BUSY,
-            "STATUS " + hex32(status) + " after the waiting commit, reason 8 not kept");
+    if (waited) {
+      require(env, (status & TK_IRS_STATUS_REFUSED_MASK) &&
+                       ((status & TK_IRS_STATUS_REASON_MASK) >> TK_IRS_STATUS_REASON_SHIFT) ==
+                           TK_IRS_REASON_BUSY,
+              "STATUS " + hex32(status) + " after the waiting commit, reason 8 not kept");
+    }
     enc_drain(env, board);
-    require(env, read_entry(env, 1) == entry_of(env, v3), "PROF(1) is not v3 after the wait");
+    require(env, read_entry(env, 1) == entry_of(env, v3), "PROF(1) is not v3 after the held frame");
     commit_ok(env, 1, v3);
     push(env, board, enc_frame(env.rng, 1, v3, true));
     enc_drain(env, board);
-  } else {
-    // Back-to-back COMMIT writes, the second refused only if the first still runs
+  }
+
+  // Back-to-back COMMIT writes, the second refused only if the first still runs
+  if (!waited) {
     stage(env, make_profile(5, 150, {130}, -1, 0));
     env.apb_queue(true, TK_IRS_COMMIT, 1);
     env.apb_queue(false, TK_IRS_STATUS, 0);
@@ -1311,14 +1338,12 @@ void test_commit_live(Env& env, const EncOptions& options) {
     env.wait_for([&env] { return env.apb_idle(); }, 1000, "two commits");
     const uint32_t between = env.last_read();
     const uint32_t status = wait_commit(env, "two commits");
-    if (between & TK_IRS_STATUS_COMMIT_BUSY_MASK) {
-      require(env, ((status & TK_IRS_STATUS_REASON_MASK) >> TK_IRS_STATUS_REASON_SHIFT) ==
-                       TK_IRS_REASON_BUSY,
-              "COMMIT while busy gave STATUS " + hex32(status));
-      require(env, read_entry(env, 2) == steady_entry, "reason 8 commit changed PROF(2)");
-    } else {
-      std::printf("commit_live: commit ended within two clocks, reason 8 not reachable\n");
-    }
+    require(env, (between & TK_IRS_STATUS_COMMIT_BUSY_MASK) != 0,
+            "COMMIT_BUSY clear two clocks after COMMIT, reason 8 cannot be reached");
+    require(env, ((status & TK_IRS_STATUS_REASON_MASK) >> TK_IRS_STATUS_REASON_SHIFT) ==
+                     TK_IRS_REASON_BUSY,
+            "COMMIT while busy gave STATUS " + hex32(status));
+    require(env, read_entry(env, 2) == steady_entry, "reason 8 commit changed PROF(2)");
   }
   traffic.detach(env);
   require(env, env.apb_wait_cycles == 0, "APB wait states seen");
