@@ -1398,7 +1398,7 @@ void clear_sweep(Env& env, const tkm::Profile& prof) {
     require(env, frames == 0 || first_cleared > kLast,
             where + ": frame counted although an earlier clear removed it");
   }
-  std::printf("stats_model: clear sweep, the frame is cleared from offset %d on\n", first_cleared);
+  std::printf("stats_clear: clear sweep, the frame is cleared from offset %d on\n", first_cleared);
   require(env, first_cleared > kFirst && first_cleared <= kLast,
           "the clear sweep never crossed the increment");
   env.write(TK_IRS_CTRL, TK_IRS_CTRL_STATS_CLEAR_MASK);
@@ -1417,6 +1417,7 @@ void test_stats_model(Env& env, const EncOptions& options) {
                               uniform(env.rng, 0, 2));
     if (id == 0) profs[id] = make_profile(2, 255, {223}, -1, 0);
     if (id == 1) profs[id] = make_profile(4, 200, {170}, -1, 1);
+    if (id == 2) profs[id] = make_profile(2, 255, {252}, 2, 0);
     commit_ok(env, id, profs[id]);
   }
   EncBoard board;
@@ -1434,7 +1435,15 @@ void test_stats_model(Env& env, const EncOptions& options) {
     }
     const tkm::Profile& prof = profs[id];
     Frame frame = clean_frame(env.rng, id, prof);
-    const int t = uniform(env.rng, 0, std::min(32, prof.cap + 3));
+    int t = uniform(env.rng, 0, std::min(32, prof.cap + 3));
+
+    // Every eighth frame has two proportional error columns on profile 2,
+    // whose rows hold three syndromes each, so the locator is not unique
+    if (i % 8 == 7) {
+      frame = clean_frame(env.rng, 2, profs[2]);
+      add_column_errors(env.rng, frame, 2, {0, 1}, true);
+      t = 0;
+    }
     if (t > 0) {
       const bool proportional = prof.rows >= 2 && t > t_guaranteed(prof) && uniform(env.rng, 0, 2) == 0;
       std::vector<int> rows_hit;
@@ -1475,6 +1484,7 @@ void test_stats_model(Env& env, const EncOptions& options) {
   }
   std::printf(", encoder frames %llu with %llu short\n", (unsigned long long)enc_frames,
               (unsigned long long)enc_errors);
+  require(env, env.tally.cause[TK_IRS_CAUSE_AMBIGUOUS] > 0, "no frame failed with cause 10");
 
   // A clear empties every counter, the encoder ones included
   env.write(TK_IRS_CTRL, TK_IRS_CTRL_STATS_CLEAR_MASK);
