@@ -94,15 +94,15 @@ module tk_errata_locator
   // ---------------------------------------------------------------------------
   // Frame registers
   // ---------------------------------------------------------------------------
-  eval_job_t [FRAMES-1:0] frame_q;
-  logic      [FRAMES-1:0] frame_valid_q;
-  logic      [FRAMES-1:0] request_pending_q;
-  logic      [FRAMES-1:0] split_pending_q;
-  logic                   accept_ptr_q;
-  logic                   accept;
-  logic                   row_take;
-  errata_row_t            item_q;
-  logic                   item_valid_q;
+  eval_job_t   [FRAMES-1:0] frame_q;
+  logic        [FRAMES-1:0] frame_valid_q;
+  logic        [FRAMES-1:0] request_pending_q;
+  logic        [FRAMES-1:0] split_pending_q;
+  logic                     accept_ptr_q;
+  logic                     accept;
+  logic                     row_take;
+  errata_row_t              item_q;
+  logic                     item_valid_q;
 
   assign eval_ready_o = !frame_valid_q[accept_ptr_q];
   assign accept       = eval_valid_i && eval_ready_o;
@@ -117,38 +117,37 @@ module tk_errata_locator
   // ---------------------------------------------------------------------------
   // Context requests, syndromes then erased columns of each row
   // ---------------------------------------------------------------------------
-  logic                    request_frame_q;
-  logic      [ROWS_W-1:0]  request_row_q;
-  logic                    request_erased_q;
-  logic      [CREDIT_W-1:0] inflight_q;
-  logic                    request_skip;
-  logic      [SLOT_W-1:0]  request_slot;
-  logic      [ROWS_W-1:0]  request_rows;
-  logic      [MAX_ROWS-1:0][LEN_W-1:0] request_erased;
-  logic                    request_active;
-  logic                    request_fire;
-  logic                    request_row_done;
-  logic                    request_frame_done;
-  logic      [ LEN_W-1:0]  request_erasures;
-  logic      [CREDIT_W-1:0] pop_count;
+  logic                           request_frame_q;
+  logic [  ROWS_W-1:0]            request_row_q;
+  logic                           request_erased_q;
+  logic [CREDIT_W-1:0]            inflight_q;
+  logic                           request_skip;
+  logic [  SLOT_W-1:0]            request_slot;
+  logic [  ROWS_W-1:0]            request_rows;
+  logic [MAX_ROWS-1:0][LEN_W-1:0] request_erased;
+  logic                           request_active;
+  logic                           request_fire;
+  logic                           request_row_done;
+  logic                           request_frame_done;
+  logic [   LEN_W-1:0]            request_erasures;
+  logic [CREDIT_W-1:0]            pop_count;
 
-  assign request_slot     = frame_q[request_frame_q].sd.desc.slot;
-  assign request_rows     = frame_q[request_frame_q].sd.desc.prof.rows;
-  assign request_erased   = frame_q[request_frame_q].sd.erased;
-  assign request_skip     = frame_skip(frame_q[request_frame_q].decode, frame_q[request_frame_q].cause);
-  assign request_active   = request_pending_q[request_frame_q];
+  assign request_slot = frame_q[request_frame_q].sd.desc.slot;
+  assign request_rows = frame_q[request_frame_q].sd.desc.prof.rows;
+  assign request_erased = frame_q[request_frame_q].sd.erased;
+  assign request_skip = frame_skip(frame_q[request_frame_q].decode, frame_q[request_frame_q].cause);
+  assign request_active = request_pending_q[request_frame_q];
   assign request_erasures = request_erased[request_row_q[ROW_W-1:0]];
 
   // A request is sent only when its response has a FIFO entry, because the
   // store returns words without backpressure.
-  assign ctx_req_valid_o = request_active && !request_skip
-                        && (inflight_q < CREDIT_W'(CREDITS));
-  assign ctx_req_slot_o  = request_slot;
-  assign ctx_req_row_o   = request_row_q[ROW_W-1:0];
-  assign ctx_req_kind_o  = request_erased_q ? CTX_ERASED : CTX_SYN;
-  assign request_fire    = ctx_req_valid_o && ctx_req_ready_i;
+  assign ctx_req_valid_o = request_active && !request_skip && (inflight_q < CREDIT_W'(CREDITS));
+  assign ctx_req_slot_o = request_slot;
+  assign ctx_req_row_o = request_row_q[ROW_W-1:0];
+  assign ctx_req_kind_o = request_erased_q ? CTX_ERASED : CTX_SYN;
+  assign request_fire = ctx_req_valid_o && ctx_req_ready_i;
 
-  assign request_row_done   = request_fire && (request_erased_q || (request_erasures == '0));
+  assign request_row_done = request_fire && (request_erased_q || (request_erasures == '0));
   assign request_frame_done = (request_active && request_skip)
                            || (request_row_done
                                && (request_row_q == request_rows - ROWS_W'(1)));
@@ -177,12 +176,12 @@ module tk_errata_locator
   // ---------------------------------------------------------------------------
   // Response FIFO
   // ---------------------------------------------------------------------------
-  syn_word_t [CREDITS-1:0] fifo_q;
-  logic      [ FIFO_W-1:0] fifo_wr_q;
-  logic      [ FIFO_W-1:0] fifo_rd_q;
+  syn_word_t [ CREDITS-1:0] fifo_q;
+  logic      [  FIFO_W-1:0] fifo_wr_q;
+  logic      [  FIFO_W-1:0] fifo_rd_q;
   logic      [CREDIT_W-1:0] fifo_count_q;
-  syn_word_t               fifo_first;
-  syn_word_t               fifo_second;
+  syn_word_t                fifo_first;
+  syn_word_t                fifo_second;
 
   assign fifo_first  = fifo_q[fifo_rd_q];
   assign fifo_second = fifo_q[fifo_rd_q+FIFO_W'(1)];
@@ -210,44 +209,44 @@ module tk_errata_locator
   // ---------------------------------------------------------------------------
   // Split: erased columns against located columns
   // ---------------------------------------------------------------------------
-  logic                        split_frame_q;
-  logic      [   ROWS_W-1:0]   split_row_q;
-  logic      [MAX_ROWS-1:0][COL_W-1:0] split_dim;
-  logic      [   COL_W-1:0]   split_length;
-  logic      [  ROWS_W-1:0]   split_rows;
-  logic      [MAX_ROWS-1:0][LEN_W-1:0] split_erased;
-  col_t      [MAX_PARITY-1:0]  split_cols;
-  logic      [    LEN_W-1:0]   split_found;
-  logic                        split_active;
-  logic                        split_skip;
-  logic      [    LEN_W-1:0]   split_erasures;
-  logic      [ CREDIT_W-1:0]   split_words;
-  logic                        split_load;
-  logic                        split_last;
+  logic                                  split_frame_q;
+  logic      [    ROWS_W-1:0]            split_row_q;
+  logic      [  MAX_ROWS-1:0][COL_W-1:0] split_dim;
+  logic      [     COL_W-1:0]            split_length;
+  logic      [    ROWS_W-1:0]            split_rows;
+  logic      [  MAX_ROWS-1:0][LEN_W-1:0] split_erased;
+  col_t      [MAX_PARITY-1:0]            split_cols;
+  logic      [     LEN_W-1:0]            split_found;
+  logic                                  split_active;
+  logic                                  split_skip;
+  logic      [     LEN_W-1:0]            split_erasures;
+  logic      [  CREDIT_W-1:0]            split_words;
+  logic                                  split_load;
+  logic                                  split_last;
 
-  logic                        split_valid_q;
-  row_meta_t                   split_meta_d;
-  row_meta_t                   split_meta_q;
-  sym_t      [MAX_PARITY-1:0]  root_d;
-  sym_t      [MAX_PARITY-1:0]  root_q;
-  logic                        pair_advance;
-  logic                        split_bypass;
-  logic                        split_drain;
+  logic                                  split_valid_q;
+  row_meta_t                             split_meta_d;
+  row_meta_t                             split_meta_q;
+  sym_t      [MAX_PARITY-1:0]            root_d;
+  sym_t      [MAX_PARITY-1:0]            root_q;
+  logic                                  pair_advance;
+  logic                                  split_bypass;
+  logic                                  split_drain;
 
-  assign split_dim      = frame_q[split_frame_q].sd.desc.prof.dim;
-  assign split_length   = frame_q[split_frame_q].sd.desc.prof.length;
-  assign split_rows     = frame_q[split_frame_q].sd.desc.prof.rows;
-  assign split_erased   = frame_q[split_frame_q].sd.erased;
-  assign split_cols     = frame_q[split_frame_q].cols;
-  assign split_found    = frame_q[split_frame_q].found;
-  assign split_active   = split_pending_q[split_frame_q];
-  assign split_skip     = frame_skip(frame_q[split_frame_q].decode, frame_q[split_frame_q].cause);
+  assign split_dim = frame_q[split_frame_q].sd.desc.prof.dim;
+  assign split_length = frame_q[split_frame_q].sd.desc.prof.length;
+  assign split_rows = frame_q[split_frame_q].sd.desc.prof.rows;
+  assign split_erased = frame_q[split_frame_q].sd.erased;
+  assign split_cols = frame_q[split_frame_q].cols;
+  assign split_found = frame_q[split_frame_q].found;
+  assign split_active = split_pending_q[split_frame_q];
+  assign split_skip = frame_skip(frame_q[split_frame_q].decode, frame_q[split_frame_q].cause);
   assign split_erasures = split_erased[split_row_q[ROW_W-1:0]];
-  assign split_words    = (split_erasures == '0) ? CREDIT_W'(1) : CREDIT_W'(2);
-  assign split_last     = split_skip || (split_row_q == split_rows - ROWS_W'(1));
+  assign split_words = (split_erasures == '0) ? CREDIT_W'(1) : CREDIT_W'(2);
+  assign split_last = split_skip || (split_row_q == split_rows - ROWS_W'(1));
   assign split_load     = split_active && (split_skip || (fifo_count_q >= split_words))
                        && (!split_valid_q || split_drain);
-  assign pop_count      = (split_load && !split_skip) ? split_words : '0;
+  assign pop_count = (split_load && !split_skip) ? split_words : '0;
 
   always_comb begin
     logic [MAX_PARITY-1:0]                 entry_valid;
@@ -325,15 +324,15 @@ module tk_errata_locator
   // ---------------------------------------------------------------------------
   // Factor pairs, row counts and the errata check
   // ---------------------------------------------------------------------------
-  logic                           pair_valid_q;
-  row_meta_t                      pair_meta_q;
-  sym_t      [FACTOR_PAIRS-1:0]   pair_sum_q;
-  sym_t      [FACTOR_PAIRS-1:0]   pair_product_q;
-  logic                           pair_errata_d;
-  logic                           pair_errata_q;
-  logic      [     COUNT_W-1:0]   pair_degree_d;
-  logic      [     COUNT_W-1:0]   pair_degree_q;
-  logic                           quad_advance;
+  logic                         pair_valid_q;
+  row_meta_t                    pair_meta_q;
+  sym_t      [FACTOR_PAIRS-1:0] pair_sum_q;
+  sym_t      [FACTOR_PAIRS-1:0] pair_product_q;
+  logic                         pair_errata_d;
+  logic                         pair_errata_q;
+  logic      [     COUNT_W-1:0] pair_degree_d;
+  logic      [     COUNT_W-1:0] pair_degree_q;
+  logic                         quad_advance;
 
   assign pair_advance = split_valid_q && !split_bypass && (!pair_valid_q || quad_advance);
   assign split_drain  = pair_advance || split_bypass;
@@ -374,13 +373,13 @@ module tk_errata_locator
   // ---------------------------------------------------------------------------
   // Factor quads
   // ---------------------------------------------------------------------------
-  logic                   quad_valid_q;
-  row_meta_t              quad_meta_q;
-  quad_t     [QUADS-1:0]  quad_d;
-  quad_t     [QUADS-1:0]  quad_q;
-  logic                   quad_errata_q;
+  logic                    quad_valid_q;
+  row_meta_t               quad_meta_q;
+  quad_t     [  QUADS-1:0] quad_d;
+  quad_t     [  QUADS-1:0] quad_q;
+  logic                    quad_errata_q;
   logic      [COUNT_W-1:0] quad_degree_q;
-  logic                   build_take;
+  logic                    build_take;
 
   assign quad_advance = pair_valid_q && (!quad_valid_q || build_take);
 
@@ -426,7 +425,7 @@ module tk_errata_locator
   build_e                  build_state_d;
   build_e                  build_state_q;
   row_meta_t               build_meta_q;
-  quad_t     [QUADS-1:0]   build_quad_q;
+  quad_t     [  QUADS-1:0] build_quad_q;
   logic                    build_errata_q;
   logic      [COUNT_W-1:0] build_degree_q;
   logic      [QUADS_W-1:0] build_group_q;
@@ -443,20 +442,20 @@ module tk_errata_locator
   logic                    build_free;
   logic                    item_load;
 
-  assign item_free   = !item_valid_q || row_take;
+  assign item_free = !item_valid_q || row_take;
   assign build_free  = (build_state_q == BUILD_IDLE)
                     || ((build_state_q == BUILD_PHASE1) && item_free);
-  assign item_load   = (build_state_q == BUILD_PHASE1) && item_free;
+  assign item_load = (build_state_q == BUILD_PHASE1) && item_free;
 
   // A row without factors skips the pair and quad stages when both are empty
   assign split_bypass = split_valid_q && (split_meta_q.count == '0) && !pair_valid_q
                      && !quad_valid_q && build_free;
-  assign build_take   = (quad_valid_q && build_free) || split_bypass;
-  assign take_meta    = quad_valid_q ? quad_meta_q : split_meta_q;
-  assign take_errata  = quad_valid_q ? quad_errata_q : pair_errata_d;
-  assign take_degree  = quad_valid_q ? quad_degree_q : pair_degree_d;
-  assign take_groups  = QUADS_W'((take_meta.count + LEN_W'(3)) >> 2);
-  assign take_lambda  = frame_q[take_meta.frame].lambda;
+  assign build_take = (quad_valid_q && build_free) || split_bypass;
+  assign take_meta = quad_valid_q ? quad_meta_q : split_meta_q;
+  assign take_errata = quad_valid_q ? quad_errata_q : pair_errata_d;
+  assign take_degree = quad_valid_q ? quad_degree_q : pair_degree_d;
+  assign take_groups = QUADS_W'((take_meta.count + LEN_W'(3)) >> 2);
+  assign take_lambda = frame_q[take_meta.frame].lambda;
 
   // Phase 0 of Omega runs on the take clock when Gamma is Lambda and the
   // array is free
@@ -668,8 +667,8 @@ module tk_errata_locator
   `TK_ASSERT_KNOWN(RowValidKnown_A, row_valid_o)
   `TK_ASSERT_KNOWN(RspValidKnown_A, ctx_rsp_valid_i)
   `TK_ASSERT_HANDSHAKE(EvalOffer_A, eval_valid_i, eval_ready_o, eval_i)
-  `TK_ASSERT_HANDSHAKE(ReqOffer_A, ctx_req_valid_o, ctx_req_ready_i,
-                       {ctx_req_slot_o, ctx_req_row_o, ctx_req_kind_o})
+  `TK_ASSERT_HANDSHAKE(ReqOffer_A, ctx_req_valid_o, ctx_req_ready_i, {
+                       ctx_req_slot_o, ctx_req_row_o, ctx_req_kind_o})
   `TK_ASSERT_HANDSHAKE(RowOffer_A, row_valid_o, row_ready_i, {row_o, frame_o})
   `TK_ASSERT(RspExpected_A, ctx_rsp_valid_i |-> (inflight_q > fifo_count_q))
   `TK_ASSERT(FifoNoOverflow_A, ctx_rsp_valid_i |-> (fifo_count_q < CREDIT_W'(CREDITS)))
@@ -677,14 +676,15 @@ module tk_errata_locator
   `TK_ASSERT(RequestOwnsFrame_A, request_active |-> frame_valid_q[request_frame_q])
   `TK_ASSERT(SplitOwnsFrame_A, split_active |-> frame_valid_q[split_frame_q])
   `TK_ASSERT(RowOwnsFrame_A, row_valid_o |-> frame_valid_q[row_o.frame])
-  `TK_ASSERT(SplitFollowsRequest_A,
-             (split_load && !split_skip) |-> (!request_active || (request_frame_q != split_frame_q)
-                                               || (request_row_q > split_row_q)))
-  `TK_ASSERT(GammaWithinTaps_A, (row_valid_o && !row_o.skip && !row_o.errata)
-                                |-> (row_o.degree <= COUNT_W'(row_o.parity)))
   `TK_ASSERT(
-    DecodeNeedsSyndromes_A,
-    (accept && eval_i.decode) |-> ((eval_i.sd.desc.verdict == ING_OK) && !eval_i.sd.fast && !eval_i.sd.overflow))
+      SplitFollowsRequest_A,
+      (split_load && !split_skip) |-> (!request_active || (request_frame_q != split_frame_q) || (request_row_q > split_row_q)))
+  `TK_ASSERT(
+      GammaWithinTaps_A,
+      (row_valid_o && !row_o.skip && !row_o.errata) |-> (row_o.degree <= COUNT_W'(row_o.parity)))
+  `TK_ASSERT(
+      DecodeNeedsSyndromes_A,
+      (accept && eval_i.decode) |-> ((eval_i.sd.desc.verdict == ING_OK) && !eval_i.sd.fast && !eval_i.sd.overflow))
   `TK_COVER(TwoFramesHeld_C, frame_valid_q == '1)
   `TK_COVER(ErasedRowOut_C, row_take && (row_o.count != '0) && !row_o.skip)
 

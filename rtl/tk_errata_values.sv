@@ -71,54 +71,54 @@ module tk_errata_values
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
-  state_e                                      state_d;
-  state_e                                      state_q;
-  col_t            [  MAX_PARITY-1:0]          frame_cols_q;
-  logic            [       LEN_W-1:0]          frame_found_q;
-  logic            [       LEN_W-1:0]          frame_len_q;
-  cause_e                                      frame_cause_q;
-  logic                                        frame_decode_q;
-  syn_desc_t                                   frame_sd_q;
-  logic                                        take;
-  logic                                        row_inconsistent;
+  state_e                             state_d;
+  state_e                             state_q;
+  col_t            [  MAX_PARITY-1:0] frame_cols_q;
+  logic            [       LEN_W-1:0] frame_found_q;
+  logic            [       LEN_W-1:0] frame_len_q;
+  cause_e                             frame_cause_q;
+  logic                               frame_decode_q;
+  syn_desc_t                          frame_sd_q;
+  logic                               take;
+  logic                               row_inconsistent;
 
   // Active row
-  syn_word_t                                   omega_q;
-  sym_t            [MAX_PARITY/2-1:0]          gamma_odd_q;
-  col_t            [  MAX_PARITY-1:0]          erased_q;
-  logic            [  MAX_PARITY-1:0]          located_erased_q;
-  logic            [       ROW_W-1:0]          row_q;
-  logic                                        last_q;
-  logic            [       COL_W-1:0]          exponent_q;
-  logic            [     ISSUE_W-1:0]          issue_q;
-  logic            [     ISSUE_W-1:0]          located_groups_q;
-  logic            [     ISSUE_W-1:0]          total_groups_q;
-  logic            [     ISSUE_W-1:0]          take_located;
-  logic            [     ISSUE_W-1:0]          take_total;
-  logic            [       LEN_W-1:0]          count_q;
-  logic                                        issue;
-  logic                                        issue_last;
+  syn_word_t                          omega_q;
+  sym_t            [MAX_PARITY/2-1:0] gamma_odd_q;
+  col_t            [  MAX_PARITY-1:0] erased_q;
+  logic            [  MAX_PARITY-1:0] located_erased_q;
+  logic            [       ROW_W-1:0] row_q;
+  logic                               last_q;
+  logic            [       COL_W-1:0] exponent_q;
+  logic            [     ISSUE_W-1:0] issue_q;
+  logic            [     ISSUE_W-1:0] located_groups_q;
+  logic            [     ISSUE_W-1:0] total_groups_q;
+  logic            [     ISSUE_W-1:0] take_located;
+  logic            [     ISSUE_W-1:0] take_total;
+  logic            [       LEN_W-1:0] count_q;
+  logic                               issue;
+  logic                               issue_last;
 
   // Accumulators
-  fix_t            [  MAX_PARITY-1:0]          fixes_q;
-  erasure_values_t                             erasure_values_q;
-  logic            [  MAX_PARITY-1:0]          nonzero_q;
-  logic            [      CNT9_W-1:0]          corrected_q;
-  logic                                        errata_any_q;
-  logic                                        inconsistent_any_q;
-  logic            [       LEN_W-1:0]          count_out_q;
-  logic            [       LEN_W-1:0]          t_q;
-  cause_e                                      cause_q;
-  outcome_e                                    outcome_q;
-  logic                                        zero_fail;
-  logic                                        lanes_busy;
+  fix_t            [  MAX_PARITY-1:0] fixes_q;
+  erasure_values_t                    erasure_values_q;
+  logic            [  MAX_PARITY-1:0] nonzero_q;
+  logic            [      CNT9_W-1:0] corrected_q;
+  logic                               errata_any_q;
+  logic                               inconsistent_any_q;
+  logic            [       LEN_W-1:0] count_out_q;
+  logic            [       LEN_W-1:0] t_q;
+  cause_e                             cause_q;
+  outcome_e                           outcome_q;
+  logic                               zero_fail;
+  logic                               lanes_busy;
 
   // The frame register index and Lambda are used by the errata locator only
-  logic unused_inputs;
+  logic                               unused_inputs;
   assign unused_inputs = row_i.frame ^ (^frame_i.lambda);
 
-  assign row_ready_o = (state_q == ST_TAKE);
-  assign take        = row_valid_i && row_ready_o;
+  assign row_ready_o   = (state_q == ST_TAKE);
+  assign take          = row_valid_i && row_ready_o;
 
   // ---------------------------------------------------------------------------
   // Row take
@@ -180,13 +180,13 @@ module tk_errata_values
     end
   end
 
-  logic     [   SPAN-1:0] issue_valid_d;
-  logic                   issue_erased_d;
-  logic     [GROUP_W-1:0] issue_group_d;
-  sym_t     [   SPAN-1:0] issue_y_d;
-  sym_t     [   SPAN-1:0] issue_square_d;
-  sym_t     [   SPAN-1:0] issue_fourth_d;
-  col_t     [   SPAN-1:0] issue_col_d;
+  logic [   SPAN-1:0] issue_valid_d;
+  logic               issue_erased_d;
+  logic [GROUP_W-1:0] issue_group_d;
+  sym_t [   SPAN-1:0] issue_y_d;
+  sym_t [   SPAN-1:0] issue_square_d;
+  sym_t [   SPAN-1:0] issue_fourth_d;
+  col_t [   SPAN-1:0] issue_col_d;
 
   always_comb begin
     logic [LEN_W-1:0] index;
@@ -210,49 +210,49 @@ module tk_errata_values
   // ---------------------------------------------------------------------------
   // Value lanes: Omega(X^-1), Gamma'(X^-1), scale, divide
   // ---------------------------------------------------------------------------
-  logic     [   SPAN-1:0]       i_valid_q;
-  logic                         i_erased_q;
-  logic     [GROUP_W-1:0]       i_group_q;
-  logic     [  ROW_W-1:0]       i_row_q;
-  sym_t     [   SPAN-1:0]       i_y_q;
-  sym_t     [   SPAN-1:0]       i_square_q;
-  sym_t     [   SPAN-1:0]       i_fourth_q;
-  col_t     [   SPAN-1:0]       i_col_q;
+  logic     [   SPAN-1:0]      i_valid_q;
+  logic                        i_erased_q;
+  logic     [GROUP_W-1:0]      i_group_q;
+  logic     [  ROW_W-1:0]      i_row_q;
+  sym_t     [   SPAN-1:0]      i_y_q;
+  sym_t     [   SPAN-1:0]      i_square_q;
+  sym_t     [   SPAN-1:0]      i_fourth_q;
+  col_t     [   SPAN-1:0]      i_col_q;
 
-  logic     [   SPAN-1:0]       a_valid_q;
-  logic                         a_erased_q;
-  logic     [GROUP_W-1:0]       a_group_q;
-  logic     [  ROW_W-1:0]       a_row_q;
-  sym_t     [   SPAN-1:0]       a_fourth_q;
-  sym_t     [   SPAN-1:0]       a_eighth_q;
-  sym_t     [   SPAN-1:0]       a_sixteenth_q;
-  sym_t     [   SPAN-1:0][ 7:0] a_part_q;
-  sym_t     [   SPAN-1:0][ 3:0] a_slope_q;
-  product_t [   SPAN-1:0]       a_product_q;
+  logic     [   SPAN-1:0]      a_valid_q;
+  logic                        a_erased_q;
+  logic     [GROUP_W-1:0]      a_group_q;
+  logic     [  ROW_W-1:0]      a_row_q;
+  sym_t     [   SPAN-1:0]      a_fourth_q;
+  sym_t     [   SPAN-1:0]      a_eighth_q;
+  sym_t     [   SPAN-1:0]      a_sixteenth_q;
+  sym_t     [   SPAN-1:0][7:0] a_part_q;
+  sym_t     [   SPAN-1:0][3:0] a_slope_q;
+  product_t [   SPAN-1:0]      a_product_q;
 
-  logic     [   SPAN-1:0]       b_valid_q;
-  logic                         b_erased_q;
-  logic     [GROUP_W-1:0]       b_group_q;
-  logic     [  ROW_W-1:0]       b_row_q;
-  sym_t     [   SPAN-1:0]       b_sixteenth_q;
-  sym_t     [   SPAN-1:0][ 1:0] b_part_q;
-  sym_t     [   SPAN-1:0]       b_slope_q;
-  sym_t     [   SPAN-1:0]       b_scale_q;
+  logic     [   SPAN-1:0]      b_valid_q;
+  logic                        b_erased_q;
+  logic     [GROUP_W-1:0]      b_group_q;
+  logic     [  ROW_W-1:0]      b_row_q;
+  sym_t     [   SPAN-1:0]      b_sixteenth_q;
+  sym_t     [   SPAN-1:0][1:0] b_part_q;
+  sym_t     [   SPAN-1:0]      b_slope_q;
+  sym_t     [   SPAN-1:0]      b_scale_q;
 
-  logic     [   SPAN-1:0]       c_valid_q;
-  logic                         c_erased_q;
-  logic     [GROUP_W-1:0]       c_group_q;
-  logic     [  ROW_W-1:0]       c_row_q;
-  sym_t     [   SPAN-1:0]       c_numerator_q;
-  sym_t     [   SPAN-1:0]       c_inverse_q;
+  logic     [   SPAN-1:0]      c_valid_q;
+  logic                        c_erased_q;
+  logic     [GROUP_W-1:0]      c_group_q;
+  logic     [  ROW_W-1:0]      c_row_q;
+  sym_t     [   SPAN-1:0]      c_numerator_q;
+  sym_t     [   SPAN-1:0]      c_inverse_q;
 
   // Stage A: Omega to eight terms in y^4, Gamma' to four terms in y^8
-  sym_t     [   SPAN-1:0][ 7:0] a_part_d;
-  sym_t     [   SPAN-1:0][ 3:0] a_slope_d;
+  sym_t     [   SPAN-1:0][7:0] a_part_d;
+  sym_t     [   SPAN-1:0][3:0] a_slope_d;
   always_comb begin
-    sym_t       y;
-    sym_t       y2;
-    sym_t       y4;
+    sym_t        y;
+    sym_t        y2;
+    sym_t        y4;
     sym_t [15:0] pairs;
     sym_t [ 7:0] slope_pairs;
     for (int p = 0; p < SPAN; p++) begin
@@ -566,8 +566,8 @@ module tk_errata_values
   `TK_ASSERT(FoundFitsList_A, (state_q == ST_ISSUE) |-> (frame_found_q <= LEN_W'(MAX_PARITY)))
   `TK_ASSERT(ErasuresFitList_A, (state_q == ST_ISSUE) |-> (count_q <= LEN_W'(MAX_PARITY)))
   `TK_ASSERT(
-    CorrectedCount_A,
-    (verdict_valid_o && (verdict_o.outcome == OUT_CORRECTED)) |-> (verdict_o.count == verdict_o.t))
+      CorrectedCount_A,
+      (verdict_valid_o && (verdict_o.outcome == OUT_CORRECTED)) |-> (verdict_o.count == verdict_o.t))
   `TK_ASSERT(FailedCarriesNoFixes_A,
              (verdict_valid_o && (verdict_o.outcome != OUT_CORRECTED)) |-> (verdict_o.fixes == '0))
   `TK_COVER(ConsistencyFail_C, verdict_valid_o && (verdict_o.cause == CAUSE_CONSISTENCY))

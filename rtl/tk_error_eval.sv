@@ -35,37 +35,37 @@ module tk_error_eval
   // Errata locator and Omega per row
   // ---------------------------------------------------------------------------
   tk_errata_locator u_locator (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .eval_valid_i   (eval_valid_i),
-    .eval_ready_o   (eval_ready_o),
-    .eval_i         (eval_i),
-    .ctx_req_valid_o(ctx_req_valid_o),
-    .ctx_req_ready_i(ctx_req_ready_i),
-    .ctx_req_slot_o (ctx_req_slot_o),
-    .ctx_req_row_o  (ctx_req_row_o),
-    .ctx_req_kind_o (ctx_req_kind_o),
-    .ctx_rsp_valid_i(ctx_rsp_valid_i),
-    .ctx_rsp_word_i (ctx_rsp_word_i),
-    .row_valid_o    (row_valid),
-    .row_ready_i    (row_ready),
-    .row_o          (row),
-    .frame_o        (frame)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .eval_valid_i   (eval_valid_i),
+      .eval_ready_o   (eval_ready_o),
+      .eval_i         (eval_i),
+      .ctx_req_valid_o(ctx_req_valid_o),
+      .ctx_req_ready_i(ctx_req_ready_i),
+      .ctx_req_slot_o (ctx_req_slot_o),
+      .ctx_req_row_o  (ctx_req_row_o),
+      .ctx_req_kind_o (ctx_req_kind_o),
+      .ctx_rsp_valid_i(ctx_rsp_valid_i),
+      .ctx_rsp_word_i (ctx_rsp_word_i),
+      .row_valid_o    (row_valid),
+      .row_ready_i    (row_ready),
+      .row_o          (row),
+      .frame_o        (frame)
   );
 
   // ---------------------------------------------------------------------------
   // Values and verdict
   // ---------------------------------------------------------------------------
   tk_errata_values u_values (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .row_valid_i    (row_valid),
-    .row_ready_o    (row_ready),
-    .row_i          (row),
-    .frame_i        (frame),
-    .verdict_valid_o(verdict_valid_o),
-    .verdict_ready_i(verdict_ready_i),
-    .verdict_o      (verdict_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .row_valid_i    (row_valid),
+      .row_ready_o    (row_ready),
+      .row_i          (row),
+      .frame_i        (frame),
+      .verdict_valid_o(verdict_valid_o),
+      .verdict_ready_i(verdict_ready_i),
+      .verdict_o      (verdict_o)
   );
 
   // ---------------------------------------------------------------------------
@@ -73,7 +73,8 @@ module tk_error_eval
   // ---------------------------------------------------------------------------
   `TK_ASSERT_HANDSHAKE(RowOffer_A, row_valid, row_ready, {row, frame})
   `TK_ASSERT(SkipRowsAlone_A, (row_valid && row.skip) |-> (row.first && row.last))
-  `TK_ASSERT(CorrectedHasNoCause_A,
-             (verdict_valid_o && (verdict_o.outcome == OUT_CORRECTED)) |-> (verdict_o.cause == CAUSE_NONE))
+  `TK_ASSERT(
+      CorrectedHasNoCause_A,
+      (verdict_valid_o && (verdict_o.outcome == OUT_CORRECTED)) |-> (verdict_o.cause == CAUSE_NONE))
 
 endmodule

@@ -406,14 +406,13 @@ module tk_root_search
   `TK_ASSERT(SearchOnlyWhenBusy_A, (flag_valid_q || rank_valid_q) |-> !locate_ready_o)
   `TK_ASSERT(BypassClean_A, (eval_valid_o && !eval_o.decode) |-> (eval_o.cause == CAUSE_NONE))
   `TK_ASSERT(
-    AmbiguousFails_A,
-    (eval_valid_o && eval_o.decode && job_q.ambiguous && !job_q.capacity) |-> (eval_o.cause != CAUSE_NONE))
+      AmbiguousFails_A,
+      (eval_valid_o && eval_o.decode && job_q.ambiguous && !job_q.capacity) |-> (eval_o.cause != CAUSE_NONE))
   `TK_ASSERT(
-    LocatedMatchesLength_A,
-    (eval_valid_o && eval_o.decode && (eval_o.cause == CAUSE_NONE)) |-> (eval_o.found == eval_o.len))
+      LocatedMatchesLength_A,
+      (eval_valid_o && eval_o.decode && (eval_o.cause == CAUSE_NONE)) |-> (eval_o.found == eval_o.len))
   `TK_ASSERT(
-    RootsWithinDegree_A,
-    (eval_valid_o && eval_o.decode && ((eval_o.cause == CAUSE_BEYOND) || (eval_o.cause == CAUSE_ROOTS)))
-        |-> (eval_o.found <= eval_o.len))
+      RootsWithinDegree_A,
+      (eval_valid_o && eval_o.decode && ((eval_o.cause == CAUSE_BEYOND) || (eval_o.cause == CAUSE_ROOTS))) |-> (eval_o.found <= eval_o.len))
 
 endmodule
