@@ -54,7 +54,9 @@ tk_ctx_store           per-slot syndromes for the engine load and the evaluator
 tk_frame_tracker       in-order queue, dispatch, per-slot results, bypass
 tk_synth_engine        multi-sequence synthesis, two frame contexts
 tk_root_search         root search and validity checks
-tk_error_eval          error values, zero-column check, final verdict
+tk_error_eval          errata evaluation: locator and value units, final verdict
+tk_errata_locator      per-row errata locator, Omega, errata check
+tk_errata_values       errata values, consistency and zero checks, verdict
 tk_egress              read-ahead, status FIFO, slot release
 tk_egress_pack         fixes, parity removal, packing, failure policy
 tk_fifo, tk_ram_1p     flop FIFO and single-port RAM wrapper
@@ -165,16 +167,39 @@ syndrome word, where ``steps`` is the sum of the sequence lengths.
 
 ``tk_root_search`` takes one ``locate_job_t`` at a time, evaluates Lambda at
 32 columns per clock over columns 254 down to 0, applies the validity checks
-of Section 5.3 except the zero-value check, and offers an ``eval_job_t``. A
-bypass job passes in a few clocks.
+of Section 5.3 from capacity to roots, and offers an ``eval_job_t`` with the
+located columns in descending order. A bypass job passes in a few clocks.
 
-``tk_error_eval`` reads each decoded frame's syndromes from the context
-store, computes the error values at the located columns of every row
-(Section 5.4), applies the zero-column check and offers the ``verdict_t``
-with the final outcome, cause, ``t`` and count of corrected symbols. It also
-forms the verdict of bypass frames: clean for ``fast``, failed with cause
-overflow for ``overflow``, and short, long or profile from the ingress
-verdict.
+``tk_error_eval`` is made of two units joined by a valid/ready handshake that
+carries one ``errata_row_t`` per row. ``tk_errata_locator`` holds up to two
+frames. For every decoded frame it reads the CTX_SYN word of each row, and
+the CTX_ERASED word of each row with erasures, with at most four words in
+flight. It forms each row's errata locator and Omega and applies the errata
+check. ``tk_errata_values`` takes one row at a time, evaluates its errata
+values four columns per clock, applies the consistency and zero checks and
+offers the ``verdict_t`` with the final outcome, cause, ``t``, count of
+corrected symbols, fixes and erasure values. It also forms the verdict of
+frames that are not evaluated: clean for ``fast``, failed with cause overflow
+for ``overflow``, failed with the cause of the root search, and short, long
+or profile from the ingress verdict. Such a frame travels as a single row
+item without data, so verdicts keep the arrival order.
+
+The locator works on one frame while the value unit finishes the previous
+one, so the frame period of the evaluator is set by the slower unit. The
+figures of the evaluator's designer test, run without backpressure and with
+context words two clocks after the request, are listed in the next table.
+The model-based unit test measures 83 clocks at l = 8 with 32 located
+columns.
+
+================================  ======================  =======  ======
+Frame, N = 255, K = 223           Figure                  Reached  Target
+================================  ======================  =======  ======
+l = 1, 16 errors                  job to verdict          16       16
+l = 8, 28 errors                  job to verdict          75       100
+l = 1, 16 errors                  frame period            11       16
+l = 1, 32 erasures, L = 0         frame period            15       16
+l = 8, 32 erasures a row, L = 0   frame period            78       128
+================================  ======================  =======  ======
 
 ``tk_egress`` receives the order stream and reads the info beats of the head
 frames into a read-ahead buffer before their verdict, requesting beats of a
@@ -304,6 +329,16 @@ With a column erased in row ``r`` and located through another row, the least
 common multiple frees one equation of row ``r`` per such column, and a row
 that is not a codeword after correction would otherwise pass.
 
+The root search applies the checks from capacity to roots. The errata,
+consistent and zero checks need the erased columns or the values, so the
+evaluator applies them, and a frame that failed in the root search is not
+evaluated. Row ``r`` fails the errata check when ``e_r`` plus the located
+columns missing from its CTX_ERASED list exceeds ``N - K_r``. Once the roots
+check has passed, ``L`` equals the number of located columns, so a row that
+passes the errata check has ``deg Gamma_r <= N - K_r`` and Gamma_r fits the
+33 taps of ``poly_t``. When rows fail different checks, the frame carries the
+first cause in the interface order, whatever the row.
+
 The profile's cap never exceeds ``t_max = min(floor(l(N - Kbar)/(l+1)), N - Khat)``,
 which the register unit checks at commit as ``cap * (l + 1) <= sum(N - K_r)``
 and ``cap <= N - max K_r``.
@@ -338,6 +373,28 @@ in the order the symbols arrived. The egress counts the erasure flags of
 each row as it reads the stored frame (flags in padding lanes, and every
 flag of a profile without erasures, are not counted), and adds the value
 of the row's ``k``-th flagged symbol to it.
+
+The locator compares the erased columns of a row with the located columns in
+a 32 by 32 comparator matrix, which marks both the located columns erased in
+the row and the erased columns that are already roots of Lambda. Such an
+erased column enters Gamma_r as the factor 1. Two pipeline stages combine the
+factors in pairs and then in groups of four into the coefficients of a
+polynomial of degree 4. Gamma_r starts from Lambda and takes one group per
+clock, one multiply and a five-input sum per tap, so 32 erasures take 8
+clocks. Omega_r then takes two clocks on the 8 x 33 multiplier array, which
+computes coefficients 0 to 31 of ``S_r * Gamma_r``. A row without factors
+passes the pair and group stages when they are empty and starts Omega on the
+clock it is taken. Coefficients of the syndrome word at and above ``N - K_r``
+never reach coefficients below ``N - K_r``, so their content does not matter.
+
+The value unit evaluates Omega_r and Gamma_r' (from the odd coefficients of
+Gamma_r) at ``X^-1`` of four columns per clock in a four-stage pipeline,
+first over the located columns and then over the erased columns of the row.
+A located column erased in the row is skipped in the first pass, so its
+fixes entry stays 0 and its value goes to the erasure values. A row takes
+``ceil(L/4) + ceil(e_r/4)`` issue clocks and one clock to take the next row.
+The consistency check reads the row item before Omega is cut to ``N - K_r``
+coefficients.
 
 6. Budgets
 ==========
