@@ -81,6 +81,8 @@ module tk_errata_values
   syn_desc_t                          frame_sd_q;
   logic                               take;
   logic                               row_inconsistent;
+  logic                               row_silent;
+  logic                               silent_all_q;
 
   // Active row
   syn_word_t                          omega_q;
@@ -134,6 +136,14 @@ module tk_errata_values
     end
     if (row_i.skip) begin
       row_inconsistent = 1'b0;
+    end
+
+    // Gamma_0 is 1, so Omega is zero below N - K_r exactly when S_r is
+    row_silent = 1'b1;
+    for (int k = 0; k < MAX_PARITY; k++) begin
+      if ((LEN_W'(k) < row_i.parity) && (row_i.omega[k] != '0)) begin
+        row_silent = 1'b0;
+      end
     end
     take_located = ISSUE_W'((frame_i.found + LEN_W'(SPAN - 1)) >> SPAN_W);
     take_total   = take_located + ISSUE_W'((row_i.count + LEN_W'(SPAN - 1)) >> SPAN_W);
@@ -390,7 +400,13 @@ module tk_errata_values
     end
   end
 
+  // A frame whose raw syndromes are all zero is clean, whatever its erasures.
+  // The engine gives such a frame L = 0, and a longer locator is left to the
+  // validity checks.
+  logic frame_clean;
   logic frame_failed;
+  assign frame_clean  = silent_all_q && frame_decode_q && (frame_cause_q == CAUSE_NONE)
+                     && (frame_len_q == '0);
   assign frame_failed = errata_any_q || inconsistent_any_q || zero_fail;
 
   always_ff @(posedge clk_i) begin
@@ -403,7 +419,7 @@ module tk_errata_values
           fixes_q[j].col <= frame_i.cols[j];
         end
       end
-    end else if ((state_q == ST_FINISH) && frame_failed) begin
+    end else if ((state_q == ST_FINISH) && (frame_failed || frame_clean)) begin
       fixes_q          <= '0;
       erasure_values_q <= '0;
     end else begin
@@ -431,7 +447,8 @@ module tk_errata_values
     end else if (take && row_i.first) begin
       corrected_q <= '0;
     end else if ((state_q == ST_FINISH)
-                 && (!frame_decode_q || (frame_cause_q != CAUSE_NONE) || frame_failed)) begin
+                 && (!frame_decode_q || (frame_cause_q != CAUSE_NONE) || frame_failed
+                     || frame_clean)) begin
       corrected_q <= '0;
     end else begin
       corrected_q <= corrected_q + CNT9_W'($countones(value_nonzero));
@@ -440,6 +457,7 @@ module tk_errata_values
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      silent_all_q       <= 1'b0;
       errata_any_q       <= 1'b0;
       inconsistent_any_q <= 1'b0;
       count_out_q        <= '0;
@@ -448,9 +466,11 @@ module tk_errata_values
       outcome_q          <= OUT_CLEAN;
     end else if (take) begin
       if (row_i.first) begin
+        silent_all_q       <= row_silent;
         errata_any_q       <= row_i.errata;
         inconsistent_any_q <= row_inconsistent;
       end else begin
+        silent_all_q       <= silent_all_q && row_silent;
         errata_any_q       <= errata_any_q || row_i.errata;
         inconsistent_any_q <= inconsistent_any_q || row_inconsistent;
       end
@@ -474,6 +494,9 @@ module tk_errata_values
         if (frame_cause_q != CAUSE_NONE) begin
           outcome_q <= OUT_FAILED;
           cause_q   <= frame_cause_q;
+        end else if (frame_clean) begin
+          outcome_q <= OUT_CLEAN;
+          t_q       <= '0;
         end else if (errata_any_q) begin
           outcome_q <= OUT_FAILED;
           cause_q   <= CAUSE_ERRATA;

@@ -266,6 +266,8 @@ def eval_case(name, prof, pattern, extra_roots=(), erased=None, hidden=None, **f
         expect.update(failed, outcome="OUT_CLEAN", t=0)
     elif job["cause"] != "CAUSE_NONE":
         expect.update(failed, cause=job["cause"])
+    elif not any(any(words[r]) for r in range(rows)) and not located:
+        expect.update(failed, outcome="OUT_CLEAN", t=0)
     elif errata:
         expect.update(failed, cause="CAUSE_ERRATA")
     elif not consistent:
@@ -343,6 +345,10 @@ def evaluator_cases(rng):
                            {70: [0x01, 0x02], 30: [0x03, 0x00]},
                            erased=[{}, {99: 0x01, 98: 0x02, 97: 0x03, 96: 0x04, 95: 0x05,
                                         94: 0x06, 93: 0x07, 92: 0x08, 91: 0x09}], slot=0))
+    cases.append(eval_case("erased symbols all correct", profile(2, 255, [223, 230], 16), {},
+                           erased=[{200: 0x00, 3: 0x00}, {77: 0x00}], slot=3))
+    cases.append(eval_case("zero syndromes, longer locator", profile(1, 255, [223], 16), {},
+                           extra_roots=[44], erased=[{10: 0x00}], slot=4))
     cases.append(eval_case("row without errata", profile(2, 64, [48, 40], 4), {33: [0x0A, 0x00]},
                            erased=[{}, {1: 0x00}], slot=5))
     for n in range(6):
