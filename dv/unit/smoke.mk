@@ -1,6 +1,8 @@
-# ======================================================================# smoke.mk : unit tests of the ingress, store, syndrome, root search, egress,
+# =============================================================================
+# smoke.mk : unit tests of the ingress, store, syndrome, root search, egress,
 #            encoder
-# ======================================================================SMOKE_BUILD := $(BUILD_DIR)/smoke
+# =============================================================================
+SMOKE_BUILD := $(BUILD_DIR)/smoke
 
 # $(1) target, $(2) script, $(3) time limit in seconds, $(4) script argument
 define SMOKE_TEST_RULE
