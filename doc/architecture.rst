@@ -219,7 +219,8 @@ one, so the frame period of the evaluator is set by the slower unit. The
 figures of the evaluator's designer test, run without backpressure and with
 context words two clocks after the request, are listed in the next table.
 The model-based unit test measures 83 clocks at l = 8 with 32 located
-columns.
+columns. At the top level, frames with 32 erasures in every row keep one
+beat per clock at l = 8 and at l = 1.
 
 ================================  ======================  =======  ======
 Frame, N = 255, K = 223           Figure                  Reached  Target
@@ -375,6 +376,13 @@ check has passed, ``L`` equals the number of located columns, so a row that
 passes the errata check has ``deg Gamma_r <= N - K_r`` and Gamma_r fits the
 33 taps of ``poly_t``. When rows fail different checks, the frame carries the
 first cause in the interface order, whatever the row.
+
+A decoded frame whose raw syndromes are all zero in every row, and whose
+locator has ``L = 0``, is given the outcome clean with ``t = 0``. The
+tracker sends such a frame as ``fast`` in normal operation, and a longer
+locator on zero syndromes is left to the checks above. The value unit sees
+zero syndromes as an Omega that is zero below ``N - K_r``, because
+``Gamma_0 = 1``.
 
 The profile's cap never exceeds ``t_max = min(floor(l(N - Kbar)/(l+1)), N - Khat)``,
 which the register unit checks at commit as ``cap * (l + 1) <= sum(N - K_r)``
