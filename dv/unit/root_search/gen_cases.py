@@ -4,8 +4,10 @@
 # =============================================================================
 """Write the smoke cases of tk_root_search and tk_error_eval as SV includes.
 
-Expected values come from the injected error patterns and from a direct
-evaluation of the locator over every column, never from the RTL.
+Root search expectations come from a direct evaluation of the locator over
+every column. Evaluator expectations come from a direct computation of each
+row's errata locator, Omega and Forney values, which is checked against the
+injected pattern whenever the frame is decodable. None comes from the RTL.
 """
 
 import argparse
