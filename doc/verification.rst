@@ -47,7 +47,17 @@ declared success is near the input      harness: each row, re-encoded from its o
 Lambda generates every sequence         engine unit testbench, model self-test, and
                                         the harness on every decoded frame, through
                                         a read-only probe of the tracker's hand-over
-                                        to the root search
+                                        to the root search (frames with erasures
+                                        inside the radius of every row, against
+                                        the modified syndromes)
+probe field positions                   harness start-up, positions found in the
+                                        shared package at elaboration
+decoding inside the radius              harness: with ``t`` columns holding an
+                                        error not erased in its row, a frame with
+                                        ``2t + e_r <= N - K_r`` in every row and
+                                        ``t <= cap`` is decoded, T = t
+ERASURES and overflow                   harness: flags taken, at most ``N - K_r``
+                                        per row, cause 9 beyond that
 engine finishes within 2 steps + 8      engine assertion, engine unit testbench
 handshake stability, FIFO bounds        concurrent assertions in every module
 ======================================  =================================================
@@ -104,6 +114,10 @@ irq                  interrupt status, enable, write one to clear
 clean                clean frames at every l, fast path
 below_tg             t up to t_g at several profiles
 galois               generator frames, rows compared with galois decodes
+galois_hetero        generator frames whose rows differ in redundancy (2 to 32, 1
+                     beside 32) at l = 2, 3, 5, 6, 7, 8, rows against galois
+galois_erasures      generator frames with erasures, rows against reedsolo
+                     errors-and-erasures decodes
 beyond_root          a locator root beyond a shortened N must fail
 beyond_tg            collaborative decoding, t_g < t <= cap (l = 8, 28 columns)
 reorder              l = 8 frames each followed by four l = 1 frames, whose synthesis
@@ -112,14 +126,28 @@ contention           l = 4 frames back to back with more frames in flight than t
                      engine contexts (the test checks that peak)
 above_cap            t above cap must fail
 proportional         proportional error vectors in two rows beyond t_g must fail
+ambiguous            l = 2, N - K = 3, cap 2, two shared error columns with row 1 a
+                     multiple of row 0, 300 frames, every one fails with cause 10
+consistent           l = 2, N - K = 4, cap 2: row 0 erases c, e, f with an unflagged
+                     error at d, row 1 has one error at c, cause 11
 bad_frames           short, long and uncommitted-profile frames among good ones
 policy               forward raw, forward marked and drop
 backpressure         long stalls on the data and status streams
+backpressure_l1      decodable l = 1 frames with the data stream ready 40 % of the
+                     time, every frame checked
 status_held          status stream held until its FIFO is full
+status_first         a sink that takes a frame's data only after its status record,
+                     runs of more than 16 frames without data
 switch               frames switching l and K around a profile write
 switch_inflight      a commit to the profile of frames in flight
 stats                statistics counters and histogram
-erasures             erasure decoding
+erasures             errors and erasures at every l, rows at their erasure limit, a
+                     fully erased row beside a row with one error (DR-2), a column
+                     erased in one row and in error in another (DR-1), flags with
+                     erasures off and in padding lanes
+erasure_overflow     more erasures than N - K in one row, cause 9, every policy
+hetero               every l, rows of redundancy 1 and 32 in one frame
+hetero_erasures      the same with erasures on
 reset_mid            reset in mid-traffic, ports quiet in reset, profiles lost
 reset_first_cycle    an access on every port in the first cycle after reset
 encoder              encoder streams
@@ -144,6 +172,16 @@ same profile: fewer than one miscorrection in 20,000        measure-decode (redu
 frames for t from 26 to 32                                  measure-decode-full
 ==========================================================  ==========================
 
+The ingress stall runs also print the worst and mean latency over all their
+frames, which must stay at most 1,000 cycles at l = 8 and l = 1. Further runs
+cover what the review found: every row at its erasure limit of 32
+(``test-measure-rate-l8_era`` with 500 frames, ``-l1_era`` with 1,000, DR-7,
+no stall), the latency at l = 8 with 16 erasures per row
+(``test-measure-latency-era``), and N = 255 with l drawn from 1 to 8 for
+every frame or alternating between 8 and 1 (``test-measure-depths-random``,
+``-l8_l1``, ``-l1_l8``). A depth sequence whose beat count is at least its
+engine and slot terms of the frame-period formula must not stall.
+
 ``make test`` runs the latency and ingress stall measurements in full, and
 the decode measurement with 500 frames per t (``test-measure-decode``, two
 shards of 250). At that count the miscorrection target cannot be shown, so
@@ -167,13 +205,18 @@ that reach each one are named.
 ======================================================  ===========================
 Cover point                                             Reached by
 ======================================================  ===========================
-every l from 1 to 8, depths 3, 5, 6, 7 straddle beats   random_s1 to s3, galois
+every l from 1 to 8, depths 3, 5, 6, 7 straddle beats   random_s1 to s3, galois, hetero
+rows of redundancy 1 and 32 in one frame                hetero, hetero_erasures
+l changing between frames at full ingress rate          test-measure-depths-*
+erasures at a row's limit, overflow, flags ignored      erasures, erasure_overflow
 N not a multiple of 16, N = 32 and N = 255              galois, random
 clean frame on the fast path                            clean
 t = 0 to t_g                                            below_tg, galois
 t_g < t <= cap                                          beyond_tg, measure-decode
 t > cap                                                 above_cap
 each failure cause 1 to 8                               test-root-search, test-eval
+causes 9, 10 and 11 at the ports                        erasure_overflow, ambiguous,
+                                                        consistent
 proportional rows                                       proportional
 root beyond a shortened N                               beyond_root
 short, long, profile-error frames back to back          bad_frames

@@ -663,6 +663,19 @@ void Env::check_locate() {
   bool any_erased = false;
   const Errata errata = errata_of(pending->frame, prof, erasures_on);
   if (errata.overflow) fail(where + " decodes a frame with an erasure overflow");
+
+  // The uniqueness flag follows the model's synthesis of the same sequences.
+  // It decides nothing in a frame that fails an earlier check, so it is
+  // compared only where the model's verdict depends on it.
+  const tkm::FrameOut& model = pending->expected;
+  const int model_cause = tkm::unpack_status(model.status).cause;
+  const bool earlier_cause = model_cause == tkm::kCauseCapacity ||
+                             model_cause == tkm::kCauseRadius ||
+                             model_cause == tkm::kCauseEquation;
+  if (!earlier_cause && model.L == job.len && model.ambiguous != job.ambiguous) {
+    fail(where + " has ambiguous " + std::to_string(job.ambiguous) + ", the model says " +
+         std::to_string(model.ambiguous));
+  }
   for (int r = 0; r < kProbeRows; ++r) {
     const int want = r < prof.rows ? errata.erased[r] : 0;
     if (r < prof.rows && job.erased[r] != want) {

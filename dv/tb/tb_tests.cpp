@@ -46,8 +46,8 @@ struct Options {
 using TestFn = std::function<void(Env&, const Options&)>;
 
 // Failure causes of the uniqueness and consistency checks
-constexpr int kCauseAmbiguous  = 10;
-constexpr int kCauseConsistent = 11;
+constexpr int kCauseAmbiguous  = tkm::kCauseAmbiguous;
+constexpr int kCauseConsistent = tkm::kCauseConsistent;
 
 void require(Env& env, bool condition, const std::string& what) {
   if (!condition) env.fail(what);
