@@ -843,15 +843,28 @@ void test_erasures(Env& env, const Options&) {
     env.send(frame);
   }
 
-  // A fully erased row beside a row with one error, and beside a clean row
+  // A fully erased row beside a clean row, and beside a row with one error.
+  // An error at a column row 0 has not erased gives row 0 33 errata symbols
+  // for 32 syndromes, so that frame must fail the errata check.
   tkm::Profile l2 = make_profile(2, 255, {223}, -1, 0);
   l2.erasure_en = 1;
   commit_ok(env, 2, l2);
-  for (int i = 0; i < 8; ++i) {
+  for (int i = 0; i < 12; ++i) {
     Frame frame = clean_frame(env.rng, 2, l2);
     add_row_erasures(env.rng, frame, 0, 32, 0.8);
-    if (i & 1) corrupt_symbol(env.rng, frame, 1, uniform(env.rng, 0, 254));
-    frame.must_decode = true;
+    std::vector<int> erased;
+    std::vector<int> kept;
+    for (int c = 0; c < l2.length; ++c) (frame.flags[0][c] ? erased : kept).push_back(c);
+    if (i % 3 == 0) {
+      frame.must_decode = true;
+    } else if (i % 3 == 1) {
+      corrupt_symbol(env.rng, frame, 1, erased[size_t(uniform(env.rng, 0, 31))]);
+      frame.must_decode = true;
+    } else {
+      corrupt_symbol(env.rng, frame, 1, kept[size_t(uniform(env.rng, 0, int(kept.size()) - 1))]);
+      frame.want_cause = tkm::kCauseErrata;
+    }
+    frame.name = "row 0 fully erased";
     build_beats(env.rng, frame);
     env.send(frame);
   }
@@ -1390,15 +1403,42 @@ void measure_depths(Env& env, const Options& options) {
   }
   const int frames = options.count > 0 ? options.count : 1000;
   PeriodTerms terms;
+  std::vector<int> depth;
   for (int i = 0; i < frames; ++i) {
     const int rows = random ? uniform(env.rng, 1, 8) : cycle[size_t(i) % cycle.size()];
+    depth.push_back(rows);
     terms.add(profs[rows], env.engines);
     env.send(error_frame(env.rng, rows, profs[rows], uniform(env.rng, 0, profs[rows].cap)));
   }
+  // Stalls are charged to the frame whose first beat waits, so each one
+  // belongs to the change of l in front of that frame
   StallCounter counter;
-  env.sample_hook = [&](const PinsOut& out) { counter.sample(env, out); };
+  std::vector<uint64_t> waited(size_t(frames) + 1, 0);
+  size_t started = 0;
+  env.sample_hook = [&](const PinsOut& out) {
+    const uint64_t before = counter.stalls;
+    counter.sample(env, out);
+    if (counter.stalls != before) ++waited[std::min(started, size_t(frames))];
+    if (env.pins_in().dec_in_tvalid && out.dec_in_tready && env.pins_in().dec_in_tlast) ++started;
+  };
   env.drain(50000000);
   env.sample_hook = nullptr;
+
+  uint64_t changes[9][9] = {};
+  uint64_t cycles[9][9] = {};
+  for (int i = 1; i < frames; ++i) {
+    ++changes[depth[size_t(i - 1)]][depth[size_t(i)]];
+    cycles[depth[size_t(i - 1)]][depth[size_t(i)]] += waited[size_t(i)];
+  }
+  for (int from = 1; from <= 8; ++from) {
+    for (int to = 1; to <= 8; ++to) {
+      if (cycles[from][to] == 0) continue;
+      std::printf("DEPTHS stall l %d to l %d: %llu cycles over %llu changes, %.1f per change\n",
+                  from, to, (unsigned long long)cycles[from][to],
+                  (unsigned long long)changes[from][to],
+                  double(cycles[from][to]) / double(changes[from][to]));
+    }
+  }
 
   const double period = double(counter.span()) / frames;
   const bool within = terms.beats >= std::max(terms.engine, terms.slot);
