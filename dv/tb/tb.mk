@@ -180,7 +180,8 @@ TB_OPTION_BIN      = $(TB_BUILD)/obj_$(1)/tb_top
 TB_OPTION_VFLAGS   = $(subst --Mdir $(TB_OBJ),--Mdir $(TB_BUILD)/obj_$(1),$(subst \
                      -f $(TB_FILELIST),-f $(TB_ROOT)/rtl/tk_irs_$(1).f,$(TB_VFLAGS)))
 
-$(TB_BUILD)/obj_%/tb_top: $(TB_CXX_SRCS) $(TB_CXX_HDRS) $(TB_RTL) $(TB_VLT) $(TB_ROOT)/rtl/tk_irs_%.f
+$(TB_BUILD)/obj_%/tb_top: $(TB_CXX_SRCS) $(TB_CXX_HDRS) $(TB_RTL) $(TB_VLT) $(TB_LAYOUT) \
+                          $(TB_ROOT)/rtl/tk_irs_%.f
 	@mkdir -p $(@D)
 	cd $(TB_ROOT) && $(TB_VERILATOR) $(call TB_OPTION_VFLAGS,$*) $(TB_CXX_SRCS) > $(@D)/verilate.log 2>&1 \
 	  || (tail -n 40 $(@D)/verilate.log; exit 1)

@@ -150,6 +150,8 @@ void flag_columns(Rng& rng, Frame& frame, int row, const std::vector<int>& colum
 }
 
 void add_row_erasures(Rng& rng, Frame& frame, int row, int count, double corrupt) {
+  // No draw at all for zero, so frames without erasures keep their random stream
+  if (count <= 0) return;
   std::vector<int> free;
   for (int c = 0; c < frame.prof.length; ++c) {
     if (!frame.flags[row][c]) free.push_back(c);

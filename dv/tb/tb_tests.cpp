@@ -1058,6 +1058,12 @@ void test_status_first(Env& env, const Options&) {
   env.sts_ready.shape = ReadyShape{0.3, 0.01, 300};
   env.dec_out_ready.shape = ReadyShape{0.2, 0.0, 0};
   uint64_t dropped = 0;
+  uint64_t run_without_data = 0;
+  uint64_t longest_run = 0;
+  env.on_frame_done = [&](const Pending& pending) {
+    run_without_data = pending.beats.empty() ? run_without_data + 1 : 0;
+    longest_run = std::max(longest_run, run_without_data);
+  };
   for (int round = 0; round < 4; ++round) {
     for (int i = 0; i < 3; ++i) env.send(error_frame(env.rng, 2, keep, uniform(env.rng, 0, keep.cap)));
     const int run = 20 + 4 * round;
@@ -1074,7 +1080,11 @@ void test_status_first(Env& env, const Options&) {
     for (int i = 0; i < 3; ++i) env.send(error_frame(env.rng, 2, keep, uniform(env.rng, 0, keep.cap)));
   }
   env.drain(5000000);
+  env.on_frame_done = nullptr;
   require(env, env.tally.outcome[tkm::kOutFailed] >= dropped, "fewer failed frames than sent");
+  std::printf("status_first: at most %llu frames in a row without data\n",
+              (unsigned long long)longest_run);
+  require(env, longest_run > 16, "no run of more than 16 frames without data");
   print_tally(env, "status_first");
 }
 
