@@ -382,19 +382,32 @@ void make_erasure_case(Case& c) {
     return;
   } else {
     const bool only = c.kind == "erasure_only";
+    const bool budget = c.kind == "budget8e";
     int min_parity = 32;
     for (int r = 0; r < p.rows; r++) min_parity = std::min(min_parity, p.length - p.dim[r]);
-    const int t = only ? 0 : uniform(0, std::min(p.cap, min_parity / 2));
+    const int t = only ? 0 : budget ? 8 : uniform(0, std::min(p.cap, min_parity / 2));
     const std::vector<int> cols = distinct_columns(t, p.length);
     rows.assign(p.rows, std::vector<uint8_t>(p.length, 0));
     flagged.assign(p.rows, {});
     for (int r = 0; r < p.rows; r++) {
-      const bool hit = chance(70);
+      const bool hit = budget || chance(70);
       for (int col : cols) rows[r][col] = hit ? nonzero_symbol() : 0;
       const int room = p.length - p.dim[r] - 2 * t;
-      const int e = room > 0 ? uniform(0, room) : 0;
-      flagged[r] = distinct_columns(e, p.length);
-      for (int col : flagged[r]) rows[r][col] = chance(80) ? any_symbol() : 0;
+      const int e = budget ? room : room > 0 ? uniform(0, room) : 0;
+      if (budget) {
+        // Erasures off the error columns, so every row has 24 errata values
+        std::vector<int> free_cols;
+        for (int col = 0; col < p.length; col++) {
+          if (std::find(cols.begin(), cols.end(), col) == cols.end()) free_cols.push_back(col);
+        }
+        std::shuffle(free_cols.begin(), free_cols.end(), rng);
+        free_cols.resize(e);
+        std::sort(free_cols.rbegin(), free_cols.rend());
+        flagged[r] = free_cols;
+      } else {
+        flagged[r] = distinct_columns(e, p.length);
+      }
+      for (int col : flagged[r]) rows[r][col] = budget || chance(80) ? any_symbol() : 0;
     }
   }
 
@@ -435,13 +448,14 @@ Case make_case(int id, int slot, const std::string& forced = "") {
                        : "profile";
   }
   c.kind = kind;
-  c.prof = kind == "budget8" ? budget_profile(8) : kind == "budget1" ? budget_profile(1)
+  c.prof = kind == "budget8" || kind == "budget8e" ? budget_profile(8)
+           : kind == "budget1"                     ? budget_profile(1)
                                                                     : random_profile();
   const tkm::Profile& p = c.prof;
   c.erasures.cols.assign(p.rows, {});
 
   if (kind == "erasure" || kind == "erasure_only" || kind == "consistent" ||
-      kind == "erasure_zero") {
+      kind == "erasure_zero" || kind == "budget8e") {
     make_erasure_case(c);
     return c;
   }
@@ -830,6 +844,9 @@ int main(int argc, char** argv) {
   for (int i = 0; i < 8; i++) {
     cases.push_back(make_case(opt.jobs + i, i, i % 2 ? "budget1" : "budget8"));
   }
+  if (opt.erasures) {
+    for (int i = 0; i < 4; i++) cases.push_back(make_case(opt.jobs + 8 + i, i, "budget8e"));
+  }
   if (bench.errors() == 0) bench.run(cases, true, true);
 
   const double seconds =
@@ -854,6 +871,14 @@ int main(int argc, char** argv) {
   if (l8 > 100) budget_fail = "256 values took " + std::to_string(l8) + " clocks, budget 100";
   if (l1 > 16 && budget_fail.empty()) {
     budget_fail = "l = 1 with 16 values took " + std::to_string(l1) + " clocks, budget 16";
+  }
+  const long l8e = bench.worst_latency["budget8e quiet"];
+  if (opt.erasures && bench.errors() == 0 && l8e <= 0 && budget_fail.empty()) {
+    budget_fail = "erasure budget cases did not run";
+  }
+  if (l8e > 100 && budget_fail.empty()) {
+    budget_fail = "l = 8 with 8 errors and 16 erasures per row took " + std::to_string(l8e) +
+                  " clocks, budget 100";
   }
   if (bench.errors()) {
     std::printf("TEST eval: FAIL %d errors, first: %s\n", bench.errors(),
