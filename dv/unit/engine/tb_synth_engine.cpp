@@ -72,7 +72,7 @@ uint8_t nonzero_symbol() { return static_cast<uint8_t>(uniform(1, 255)); }
 // -----------------------------------------------------------------------------
 void error_pattern_job(Job& job, bool full_parity) {
   const int n = uniform(32, 255);
-  const int t = uniform(1, 33);
+  const int t = uniform(1, std::min(33, n));
   std::vector<int> cols;
   while (static_cast<int>(cols.size()) < t) {
     const int c = uniform(0, n - 1);

@@ -273,6 +273,10 @@ void expect_decode(Case& c, const Rows& syn, const std::vector<uint8_t>& lambda,
   c.check_fixes = true;
 }
 
+// The root search leaves the errata check to the evaluator, which has the
+// erased columns
+int search_cause(int cause) { return cause == tkm::kCauseErrata ? tkm::kCauseNone : cause; }
+
 // Context store words of a frame with erasures, and its expected verdict
 // from the model's decision
 void erasure_store(Case& c, const Rows& syn, bool filler) {
@@ -299,7 +303,7 @@ void expect_erasure_decode(Case& c, const Rows& syn) {
   const int cause = tkm::check_locator(p, dec.synth, &located, &dec.erased);
   std::vector<int> found;
   if (cause == tkm::kCauseNone || cause == tkm::kCauseErrata) found = located;
-  write_locator(c, dec.synth.lambda, dec.synth.L, cause, found);
+  write_locator(c, dec.synth.lambda, dec.synth.L, search_cause(cause), found);
   c.t = dec.t;
   c.outcome = dec.outcome;
   c.cause = dec.cause;
@@ -415,6 +419,16 @@ void make_erasure_case(Case& c) {
         flagged[r] = distinct_columns(e, p.length);
       }
       for (int col : flagged[r]) rows[r][col] = budget || chance(80) ? any_symbol() : 0;
+    }
+
+    // A frame without errata is clean and bypasses the decode, so draw again
+    bool any = false;
+    for (const auto& row : rows) {
+      for (uint8_t v : row) any = any || v;
+    }
+    if (!any) {
+      make_erasure_case(c);
+      return;
     }
   }
 
@@ -535,8 +549,8 @@ Case make_case(int id, int slot, const std::string& forced = "") {
     const int cause = tkm::check_locator(p, synth, &located);
     std::vector<int> found;
     if (cause == tkm::kCauseNone || cause == tkm::kCauseErrata) found = located;
-    write_locator(c, synth.lambda, synth.L, cause, found);
-    expect_decode(c, syn, synth.lambda, synth.L, cause, found);
+    write_locator(c, synth.lambda, synth.L, search_cause(cause), found);
+    expect_decode(c, syn, synth.lambda, synth.L, search_cause(cause), found);
   } else if (kind == "zero") {
     // One located column carries no error in any row
     int extra;
