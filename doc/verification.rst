@@ -146,6 +146,7 @@ erasures             errors and erasures at every l, rows at their erasure limit
                      erased in one row and in error in another (DR-1), flags with
                      erasures off and in padding lanes
 erasure_overflow     more erasures than N - K in one row, cause 9, every policy
+random_erasures      random profiles and traffic, most with erasures on
 hetero               every l, rows of redundancy 1 and 32 in one frame
 hetero_erasures      the same with erasures on
 reset_mid            reset in mid-traffic, ports quiet in reset, profiles lost

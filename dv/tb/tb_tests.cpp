@@ -909,6 +909,31 @@ void test_erasures(Env& env, const Options&) {
   print_tally(env, "erasures");
 }
 
+// Random profiles, most with erasures on, random errata and flow control
+void test_random_erasures(Env& env, const Options& options) {
+  require_erasures_built(env);
+  env.dec_in_gaps = GapShape{0.02, 8};
+  env.dec_out_ready.shape = ReadyShape{0.1, 0.001, 500};
+  env.sts_ready.shape = ReadyShape{0.1, 0.001, 500};
+  env.watchdog_limit = 30000;
+  tkm::Profile profs[16];
+  for (int id = 0; id < 16; ++id) {
+    profs[id] = random_profile(env.rng, uniform(env.rng, 1, 8), uniform(env.rng, 32, 255),
+                               uniform(env.rng, 0, 1) != 0, uniform(env.rng, 0, 2));
+    profs[id].erasure_en = id < 12 ? 1 : 0;
+    commit_ok(env, id, profs[id]);
+  }
+  const int frames = options.count > 0 ? options.count : 300;
+  for (int i = 0; i < frames; ++i) {
+    const int id = uniform(env.rng, 0, 15);
+    erasure_mix(env, id, profs[id], 1);
+    if (env.queued() > 20) env.wait_for([&env] { return env.queued() < 10; }, 500000, "ingress");
+  }
+  env.drain(10000000);
+  env.check_stats();
+  print_tally(env, "random_erasures");
+}
+
 // A row with more erasures than its redundancy, under every policy
 void test_erasure_overflow(Env& env, const Options&) {
   require_erasures_built(env);
@@ -1517,6 +1542,7 @@ const std::map<std::string, TestFn>& registry() {
       {"stats", test_stats},
       {"erasures", test_erasures},
       {"erasure_overflow", test_erasure_overflow},
+      {"random_erasures", test_random_erasures},
       {"hetero", test_hetero},
       {"hetero_erasures", test_hetero_erasures},
       {"consistent", test_consistent},
