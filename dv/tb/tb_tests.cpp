@@ -298,9 +298,11 @@ void test_regs_commit(Env& env, const Options&) {
   require(env, (env.read(TK_IRS_STATUS) & TK_IRS_STATUS_REFUSED_MASK) == 0,
           "REFUSED still set after a good commit");
 
-  // Two commits in a row, staged while the first runs
+  // Commits written while one runs are refused, and staging writes after a
+  // COMMIT never reach the profile it commits
   const tkm::Profile first = make_profile(3, 90, {70, 72, 74}, 10, 0);
   const tkm::Profile second = make_profile(6, 200, {180}, 17, 2);
+  env.write(TK_IRS_IRQ_STATUS, TK_IRS_IRQ_REFUSED_MASK);
   env.apb_queue(true, TK_IRS_STAGE_CFG, cfg_word(first));
   env.apb_queue(true, TK_IRS_STAGE_DIM0, dim_word(first, 0));
   env.apb_queue(true, TK_IRS_STAGE_DIM1, dim_word(first, 1));
@@ -313,6 +315,20 @@ void test_regs_commit(Env& env, const Options&) {
   env.wait_for([&env] { return env.apb_idle(); }, 10000, "queued commits");
   env.wait_for([&env] { return !(env.read(TK_IRS_STATUS) & TK_IRS_STATUS_COMMIT_BUSY_MASK); },
                10000, "COMMIT_BUSY to clear");
+  const uint32_t busy_status = env.read(TK_IRS_STATUS);
+  require(env, (busy_status & TK_IRS_STATUS_REFUSED_MASK) != 0, "COMMIT while busy not refused");
+  require(env, ((busy_status & TK_IRS_STATUS_REASON_MASK) >> TK_IRS_STATUS_REASON_SHIFT) ==
+                   TK_IRS_REASON_BUSY,
+          "COMMIT while busy: reason " + hex32(busy_status));
+  require(env, (env.read(TK_IRS_IRQ_STATUS) & TK_IRS_IRQ_REFUSED_MASK) != 0,
+          "COMMIT while busy: IRQ_STATUS.REFUSED clear");
+  expect_read(env, TK_IRS_PROF_CFG(9), cfg_word(first) | TK_IRS_CFG_VALID_MASK, "PROF_CFG(9)");
+  expect_read(env, TK_IRS_PROF_DIM0(9), dim_word(first, 0), "PROF_DIM0(9)");
+  expect_read(env, TK_IRS_PROF_CFG(10), 0, "PROF_CFG(10) after a refused commit");
+
+  // The same commits one after the other, polling COMMIT_BUSY between them
+  commit_ok(env, 9, second);
+  commit_ok(env, 10, second);
   expect_read(env, TK_IRS_PROF_CFG(9), cfg_word(second) | TK_IRS_CFG_VALID_MASK, "PROF_CFG(9)");
   expect_read(env, TK_IRS_PROF_DIM1(9), dim_word(second, 1), "PROF_DIM1(9)");
   expect_read(env, TK_IRS_PROF_CFG(10), cfg_word(second) | TK_IRS_CFG_VALID_MASK, "PROF_CFG(10)");
