@@ -47,7 +47,7 @@ TB_TESTS     := regs_reset regs_rw regs_commit irq clean below_tg galois galois_
                 galois_erasures beyond_root beyond_tg reorder contention above_cap proportional \
                 ambiguous consistent bad_frames bad_back_to_back policy backpressure \
                 backpressure_l1 status_held status_first switch switch_inflight stats erasures \
-                erasure_overflow hetero hetero_erasures reset_mid reset_first_cycle encoder random_s1 random_s2 \
+                erasure_overflow random_erasures hetero hetero_erasures reset_mid reset_first_cycle encoder random_s1 random_s2 \
                 random_s3 \
                 enc_codeword enc_loopback enc_rate enc_backpressure enc_length enc_reset \
                 regs_fields regs_refuse regs_staging commit_live stats_model stats_clear \
@@ -180,7 +180,8 @@ TB_OPTION_BIN      = $(TB_BUILD)/obj_$(1)/tb_top
 TB_OPTION_VFLAGS   = $(subst --Mdir $(TB_OBJ),--Mdir $(TB_BUILD)/obj_$(1),$(subst \
                      -f $(TB_FILELIST),-f $(TB_ROOT)/rtl/tk_irs_$(1).f,$(TB_VFLAGS)))
 
-$(TB_BUILD)/obj_%/tb_top: $(TB_CXX_SRCS) $(TB_CXX_HDRS) $(TB_RTL) $(TB_VLT) $(TB_ROOT)/rtl/tk_irs_%.f
+$(TB_BUILD)/obj_%/tb_top: $(TB_CXX_SRCS) $(TB_CXX_HDRS) $(TB_RTL) $(TB_VLT) $(TB_LAYOUT) \
+                          $(TB_ROOT)/rtl/tk_irs_%.f
 	@mkdir -p $(@D)
 	cd $(TB_ROOT) && $(TB_VERILATOR) $(call TB_OPTION_VFLAGS,$*) $(TB_CXX_SRCS) > $(@D)/verilate.log 2>&1 \
 	  || (tail -n 40 $(@D)/verilate.log; exit 1)
