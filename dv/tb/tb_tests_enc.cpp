@@ -191,10 +191,6 @@ Rows info_rows(const tkm::Profile& prof, const std::vector<uint8_t>& stream) {
   return info;
 }
 
-int enc_in_beats(const tkm::Profile& prof) {
-  return (info_symbols(prof) + kLanes - 1) / kLanes;
-}
-
 void set_output(EncFrame& frame, const Rows& info) {
   Rows words(frame.prof.rows);
   for (int r = 0; r < frame.prof.rows; ++r) {
@@ -370,7 +366,6 @@ struct Traffic {
   bool dec_offered = false;
   bool dec_next_first = true;
 
-  uint64_t enc_in_beats = 0;
   uint64_t out_beats = 0;
   uint64_t out_first = 0;
   uint64_t out_last = 0;
@@ -417,7 +412,6 @@ struct Traffic {
       if (in.enc_in_tvalid && out.enc_in_tready) {
         enc_offered = false;
         enc_next_first = in.enc_in_tlast;
-        ++enc_in_beats;
         if (enc_gap > 0.0 && chance(env.rng, enc_gap)) {
           enc_gap_left = uniform(env.rng, 1, std::max(1, enc_gap_max));
         }
@@ -1418,6 +1412,10 @@ void test_stats_model(Env& env, const EncOptions& options) {
     if (id == 0) profs[id] = make_profile(2, 255, {223}, -1, 0);
     if (id == 1) profs[id] = make_profile(4, 200, {170}, -1, 1);
     if (id == 2) profs[id] = make_profile(2, 255, {252}, 2, 0);
+    if (id == 3) {
+      profs[id] = make_profile(2, 64, {60}, 2, 0);
+      profs[id].erasure_en = env.erasure_built ? 1 : 0;
+    }
     commit_ok(env, id, profs[id]);
   }
   EncBoard board;
@@ -1442,6 +1440,20 @@ void test_stats_model(Env& env, const EncOptions& options) {
     if (i % 8 == 7) {
       frame = clean_frame(env.rng, 2, profs[2]);
       add_column_errors(env.rng, frame, 2, {0, 1}, true);
+      t = 0;
+    }
+
+    // With erasures, row 0 erased at three columns and wrong at a fourth,
+    // row 1 wrong at one of the erased columns: no errata locator of row 0
+    // generates its syndromes (cause 11)
+    if (i % 8 == 3 && env.erasure_built) {
+      frame = clean_frame(env.rng, 3, profs[3]);
+      std::vector<int> columns(size_t(profs[3].length));
+      for (int c = 0; c < profs[3].length; ++c) columns[size_t(c)] = c;
+      std::shuffle(columns.begin(), columns.end(), env.rng);
+      for (int k : {0, 2, 3}) frame.flags[0][size_t(columns[size_t(k)])] = 1;
+      frame.rx[0][size_t(columns[1])] ^= uint8_t(uniform(env.rng, 1, 255));
+      frame.rx[1][size_t(columns[0])] ^= uint8_t(uniform(env.rng, 1, 255));
       t = 0;
     }
     if (t > 0) {
@@ -1485,6 +1497,9 @@ void test_stats_model(Env& env, const EncOptions& options) {
   std::printf(", encoder frames %llu with %llu short\n", (unsigned long long)enc_frames,
               (unsigned long long)enc_errors);
   require(env, env.tally.cause[TK_IRS_CAUSE_AMBIGUOUS] > 0, "no frame failed with cause 10");
+  if (env.erasure_built) {
+    require(env, env.tally.cause[TK_IRS_CAUSE_CONSISTENT] > 0, "no frame failed with cause 11");
+  }
 
   // A clear empties every counter, the encoder ones included
   env.write(TK_IRS_CTRL, TK_IRS_CTRL_STATS_CLEAR_MASK);
