@@ -10,9 +10,10 @@ Design Review
 ===========
 
 The architecture was reviewed before design work by reviewers who had no part
-in it, working concrete cases through it. Each finding, its fix and the test
-or run that covers it are listed in the next table. A row whose test does not
-exist yet says so.
+in it, working concrete cases through it (DR-1 to DR-9). A second reading of
+the plan against the requirements added DR-10 to DR-14, and a review of the
+decode path as built added DR-15 and DR-16. Each finding, its fix and the
+test or run that covers it are listed in the next table.
 
 .. list-table::
    :header-rows: 1
@@ -31,17 +32,19 @@ exist yet says so.
      - medium
      - Per row, erasures plus located columns not erased in that row are
        checked against N - K after the root search (errata check).
-     - Not yet: erasure decoding is not built. The errata check exists
-       without erasures.
+     - test-top-erasures (this case, which must be corrected) and
+       test-top-random_erasures, with the model's directed case in
+       test-model.
    * - DR-2
      - Row 0 fully erased (length 0), row 1 with one error. The equation count
        L <= floor(sum len / (l+1)) counts row 0 as negative and rejects a
        decodable frame.
      - medium
      - The equation check is sum over rows of max(0, len - L) >= L.
-     - The equation check with unequal lengths in test-model and test-root-search.
-       The directed case with a fully erased row does not exist yet, because
-       erasure decoding is not built.
+     - The equation check with unequal lengths in test-model and
+       test-root-search, and the fully erased row in test-top-erasures (row
+       1's error on a column that row 0 erased is corrected, elsewhere the
+       errata check fails the frame).
    * - DR-3
      - A commit to a profile that the encoder is streaming rewrites the
        generator under a frame in flight.
@@ -49,14 +52,17 @@ exist yet says so.
      - Two generator banks per profile with a bank bit captured per encoder
        frame. The next commit waits while a frame uses the bank it would
        overwrite.
-     - Not yet: the encoder is not built.
+     - test-regs (the switch waits while the idle bank is read) and
+       test-top-commit_live (commits to the profile in use at the decoder
+       and the encoder, every frame checked against the profile it captured).
    * - DR-4
      - The encoder LFSR at 16 symbols of one row per clock chains 15 general
        multiplies in a one-clock loop.
      - medium
      - Lookahead coefficients derived per frame, so the loop holds one
        multiply and one XOR tree.
-     - Not yet: the encoder is not built.
+     - test-encoder-smoke and test-top-enc_rate (16 output symbols per clock
+       at l = 1 and l = 3, N = 255), and make synth for the loop.
    * - DR-5
      - At l = 1 the slot budget leaves no room for the evaluator on decodable
        frames.
@@ -81,7 +87,8 @@ exist yet says so.
      - medium
      - Psi at two or more factors per clock during ingress, overlapped with
        the next frame.
-     - Not yet: erasure decoding is not built.
+     - test-measure-rate-l8_era and test-measure-rate-l1_era (every row at
+       32 erasures, no ingress stall), test-measure-latency-era.
    * - DR-8
      - A profile with K = 0 is legal by the limits but has no information
        symbols.
@@ -98,3 +105,68 @@ exist yet says so.
      - test-measure-decode in CI (500 frames per t) and measure-decode-full
        outside it (149,000 frames in 10 minutes on 5 cores at about 3,700
        cycles per second, slower than the estimate).
+   * - DR-10
+     - l = 2, N - K = 4, cap 2. Row 0 has columns c, e and f erased and an
+       unflagged error at d, row 1 one error at c. L = 1, and every check
+       passes, but the least common multiple frees one equation of row 0 that
+       nothing tests, so row 0 leaves uncorrected as "corrected".
+     - high
+     - Consistency check: in every row the coefficients from the degree of
+       the errata locator to N - K - 1 of its product with the raw syndromes
+       must be zero (cause 11).
+     - test-top-consistent, the directed case in test-model and
+       test-eval-smoke, and erasure jobs in test-eval.
+   * - DR-11
+     - l = 2, N = 255, N - K = 3, cap 2. Both rows have errors in the same
+       two columns, row 1 a multiple of row 0. One independent equation
+       remains for two unknowns, and about half of such frames were
+       "corrected" to a wrong codeword.
+     - high
+     - The engine flags a locator that is not the only one of its length, by
+       the rule of the architecture specification (Section 5.2), and the frame
+       fails with cause 10.
+     - test-top-ambiguous (every such frame fails), test-engine (flag against
+       the model) and test-model (rule against the rank of the stacked
+       equations on 100,050 sets).
+   * - DR-12
+     - l = 1, N = 255. A slot released when its data has been read ahead,
+       before the verdict, can be reused while its frame is still in an
+       engine, so the frame is evaluated with another frame's syndromes.
+     - high
+     - The slot is released only once its beats are read and its verdict is
+       taken, which the slot budget allows with the read-ahead.
+     - Assertions in tk_irs_top that no slot in decode is allocated or
+       written, run in every top-level test, and test-top-backpressure_l1.
+   * - DR-13
+     - A sink that takes a frame's data before its status record waits
+       forever once 16 frames without data (dropped, short, long, profile
+       error) have filled the status FIFO.
+     - medium
+     - The interface specification (Section 3.4) requires the sink to accept
+       status records without waiting for data.
+     - test-top-status_first (a sink that holds data until the record has
+       arrived, with more than 16 dropped frames in a row).
+   * - DR-14
+     - A commit that waits for an encoder frame while software stages the
+       next profile could take the new staging values, which were never
+       validated.
+     - medium
+     - The COMMIT write copies the staging registers, STATUS.COMMIT_BUSY shows
+       the commit, and a COMMIT written while it is set is refused with
+       reason 8, so no access waits.
+     - test-regs, test-top-regs_commit and test-top-regs_staging.
+   * - DR-15
+     - The engine load path (tracker job register to the engine's row and
+       length selection) missed 425 MHz by 62 ps.
+     - medium
+     - The engine registers the job before the selection. The completion
+       bound of 2 * steps + 8 clocks and its assertion are unchanged.
+     - make synth, test-engine and test-engine-smoke.
+   * - DR-16
+     - A frame that followed a deeper frame waited for the syndrome writes of
+       the earlier one, so the ingress stalled between frames of different l.
+     - medium
+     - Fixed in the syndrome unit and context store (architecture
+       specification, Section 6).
+     - test-measure-depths-random, test-measure-depths-l8_l1 and
+       test-measure-depths-l1_l8 (no stall).
