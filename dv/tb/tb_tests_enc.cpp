@@ -1238,12 +1238,17 @@ void test_commit_live(Env& env, const EncOptions& options) {
                  (!encoder || enc_live_started == round + 1);
         },
         400000, "profile 1 frames at both ingresses");
+    // Two commits in a row, so the second one targets the bank of the frames
+    // in flight
     traffic.hold(env);
-    live = mixed_profile(env.rng, uniform(env.rng, 2, 8), uniform(env.rng, 150, 255),
-                         uniform(env.rng, 0, 1));
-    commit_ok(env, 1, live);
-    if (encoder && enc_frame_beats > 0 && enc_profile == 1) ++enc_straddles;
-    if (dec_frame_beats > 0 && dec_profile == 1) ++dec_straddles;
+    for (int commit = 0; commit < 2; ++commit) {
+      live = mixed_profile(env.rng, uniform(env.rng, 2, 8), uniform(env.rng, 150, 255),
+                           uniform(env.rng, 0, 1));
+      commit_ok(env, 1, live);
+      if (commit > 0) continue;
+      if (encoder && enc_frame_beats > 0 && enc_profile == 1) ++enc_straddles;
+      if (dec_frame_beats > 0 && dec_profile == 1) ++dec_straddles;
+    }
     traffic.hold_starts = false;
   }
   env.drain(5000000);
