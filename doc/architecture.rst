@@ -471,15 +471,15 @@ redundancy are bound by the engines (l = 8, N = 128: 89 clocks for 64 beats)
 or by the slots (l = 1, N = 64: 16 clocks for 4 beats). The formula holds
 within 10% for frames that decode, and failing frames leave the slots earlier.
 
-At N = 255 the syndrome unit never lowers ``start_ready`` for a sequence of
-frames whose average period is at least ``P``, whatever the depth and the
-erasure count of each frame, back to back and in any order of depths. Every
-such frame lasts at least 16 clocks, a frame's accumulator set is free
-``l + 3 <= 11`` clocks after its last beat, and its erasure products take
-at most 8 clocks per row while the frame took 16 per row to arrive. With
-shorter frames the drain or the erasure jobs of a deep frame can still be
-busy when the next-but-one frame starts, and ``start_ready`` can drop
-for a few clocks.
+At N = 255 the syndrome unit keeps ``start_ready`` high for frames back to
+back at any mix of depths and erasure counts, so in a sequence whose
+average period is at least ``P`` a drop of ``dec_in_tready_o`` can come
+only from the slots or the engines. Every such frame lasts at least 16
+clocks, a frame's accumulator set is free ``l + 3 <= 11`` clocks after its
+last beat, and its erasure products take at most 8 clocks per row against
+the 16 per row it took to arrive. With shorter frames the drain or the
+erasure jobs of a deep frame can still be busy when the next-but-one frame
+starts, and ``start_ready`` can then drop for a few clocks.
 
 Timing follows one stage rule: a pipeline stage holds no more than one
 general GF(2^8) multiply and one 33-input XOR tree, or two multiplies in
