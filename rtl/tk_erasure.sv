@@ -39,7 +39,7 @@ module tk_erasure
   // Parameters and types
   // ---------------------------------------------------------------------------
   localparam int unsigned JOBS = 8;
-  localparam int unsigned JOB_W = 3;
+  localparam int unsigned JOB_W = $clog2(JOBS);
   localparam int unsigned FACTORS = 4;
   localparam int unsigned GROUP_W = 3;
 
@@ -168,8 +168,8 @@ module tk_erasure
   // ---------------------------------------------------------------------------
   assign issue_count = job_meta_q[issue_q].count;
   assign last_group  = GROUP_W'((issue_count - 1'b1) >> 2);
-  assign issue_fire = advance && (waiting_q != '0);
-  assign issue_last = (group_q == last_group);
+  assign issue_fire  = advance && (waiting_q != '0);
+  assign issue_last  = (group_q == last_group);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
