@@ -60,6 +60,7 @@ struct PinsOut {
   bool     enc_in_tready  = false;
   bool     enc_out_tvalid = false;
   Lanes    enc_out_tdata{};
+  uint32_t enc_out_tuser  = 0;
   bool     enc_out_tlast  = false;
 };
 
@@ -73,8 +74,9 @@ constexpr int kProbeRows = 8;
 struct LocateProbe {
   bool     valid    = false;
   bool     ready    = false;
-  bool     decode   = false;
-  bool     capacity = false;
+  bool     decode    = false;
+  bool     ambiguous = false;
+  bool     capacity  = false;
   int      len      = 0;
   uint16_t seq      = 0;
   std::array<uint8_t, kProbeTaps> lambda{};
