@@ -481,6 +481,11 @@ the 16 per row it took to arrive. With shorter frames the drain or the
 erasure jobs of a deep frame can still be busy when the next-but-one frame
 starts, and ``start_ready`` can then drop for a few clocks.
 
+The slot term assumes that a frame leaves its slot after its own decode.
+Because decoding is in order, a frame at l = 1 that follows one at l = 8
+keeps its slot until the deeper frame is through, so sequences that
+alternate depths are bound by the slots below the rate of the formula.
+
 Timing follows one stage rule: a pipeline stage holds no more than one
 general GF(2^8) multiply and one 33-input XOR tree, or two multiplies in
 series. Arrays over 4,096 bits are SRAM macros behind ``tk_ram_1p``.
