@@ -47,11 +47,11 @@ TB_TESTS     := regs_reset regs_rw regs_commit irq clean below_tg galois galois_
                 galois_erasures beyond_root beyond_tg reorder contention above_cap proportional \
                 ambiguous consistent bad_frames bad_back_to_back policy backpressure \
                 backpressure_l1 status_held status_first switch switch_inflight stats erasures \
-                erasure_overflow hetero hetero_erasures reset_mid reset_first_cycle encoder random_s1 random_s2 \
+                erasure_overflow random_erasures hetero hetero_erasures reset_mid reset_first_cycle encoder random_s1 random_s2 \
                 random_s3 \
                 enc_codeword enc_loopback enc_rate enc_backpressure enc_length enc_reset \
-                regs_fields regs_refuse regs_staging commit_live stats_model irq_all \
-                build_options
+                regs_fields regs_refuse regs_staging commit_live stats_model stats_clear \
+                irq_all build_options enc_selfcheck
 
 # Frame sets from the generator, kept in dv/tests/cases because the generator
 # takes about half a minute per set. tb-cases-refresh writes them again.
@@ -174,16 +174,20 @@ $(foreach seed,1 2 3,$(eval $(call TB_TEST_RULE,random_s$(seed),random,$(seed)))
 # One binary per source list, shared by its runs. Each run is a target
 # test-top-<build>-<test>.
 TB_OPTION_BUILDS  := enc0_era1 enc1_era0 enc0_era0
-TB_OPTION_TESTS   := build_options random
+TB_OPTION_TESTS   := build_options commit_live random
 TB_OPTION_TESTS_enc1_era0 := enc_loopback enc_length
 TB_OPTION_BIN      = $(TB_BUILD)/obj_$(1)/tb_top
 TB_OPTION_VFLAGS   = $(subst --Mdir $(TB_OBJ),--Mdir $(TB_BUILD)/obj_$(1),$(subst \
                      -f $(TB_FILELIST),-f $(TB_ROOT)/rtl/tk_irs_$(1).f,$(TB_VFLAGS)))
 
-$(TB_BUILD)/obj_%/tb_top: $(TB_CXX_SRCS) $(TB_CXX_HDRS) $(TB_RTL) $(TB_VLT) $(TB_ROOT)/rtl/tk_irs_%.f
+$(TB_BUILD)/obj_%/tb_top: $(TB_CXX_SRCS) $(TB_CXX_HDRS) $(TB_RTL) $(TB_VLT) $(TB_LAYOUT) \
+                          $(TB_ROOT)/rtl/tk_irs_%.f
 	@mkdir -p $(@D)
 	cd $(TB_ROOT) && $(TB_VERILATOR) $(call TB_OPTION_VFLAGS,$*) $(TB_CXX_SRCS) > $(@D)/verilate.log 2>&1 \
 	  || (tail -n 40 $(@D)/verilate.log; exit 1)
+
+tb-build-%: $(TB_BUILD)/obj_%/tb_top
+	@:
 
 define TB_OPTION_RULE
 .PHONY: test-top-$(1)-$(2)
