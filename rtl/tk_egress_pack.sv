@@ -60,6 +60,7 @@ module tk_egress_pack
   typedef logic [SEEN_W-1:0] seen_t;
   typedef logic [RANK_W-1:0] rank_t;
   typedef sym_t [MAX_PARITY-1:0] row_values_t;
+  typedef logic [LANES-1:0][LANES-1:0] lane_pairs_t;
 
   typedef struct packed {
     logic valid;
@@ -216,15 +217,16 @@ module tk_egress_pack
 
   localparam int unsigned EV_ENTRIES = window_base(MAX_ROWS);
 
-  logic                     erasure_q;
-  erasure_values_t          values_q;
-  seen_t [MAX_ROWS-1:0]     seen_q;
+  logic                       erasure_q;
+  erasure_values_t            values_q;
+  seen_t [MAX_ROWS-1:0]       seen_q;
+  lane_pairs_t                same_row_q;
 
-  logic [LANES-1:0]         lane_erased;
-  rank_t [LANES-1:0]        lane_rank;
-  seen_t [MAX_ROWS-1:0]     row_erased;
+  logic [LANES-1:0]           lane_erased;
+  rank_t [LANES-1:0]          lane_rank;
+  seen_t [MAX_ROWS-1:0]       row_erased;
   row_values_t [MAX_ROWS-1:0] row_ahead;
-  sym_t [EV_ENTRIES-1:0]    value_window;
+  sym_t [EV_ENTRIES-1:0]      value_window;
 
   // Flags outside padding lanes, for frames that apply erasure values
   always_comb begin
@@ -233,22 +235,34 @@ module tk_egress_pack
     end
   end
 
-  always_comb begin
-    for (int k = 0; k < LANES; k++) begin
-      lane_rank[k] = '0;
-      for (int j = 0; j < k; j++) begin
-        if (lane_erased[j] && (lane_row[j] == lane_row[k])) begin
-          lane_rank[k] = lane_rank[k] + 1'b1;
+  // Lanes j and k of one beat hold the same row exactly when l divides k - j,
+  // whatever the row of lane 0. The relation is registered with the frame, so
+  // the rank counts start from flops and not from the geometry table.
+  function automatic lane_pairs_t same_row_pairs(input logic [ROWS_W-1:0] rows);
+    lane_pairs_t pairs;
+    pairs = '0;
+    for (int l = 1; l <= MAX_ROWS; l++) begin
+      if (rows == ROWS_W'(l)) begin
+        for (int k = 0; k < LANES; k++) begin
+          for (int j = 0; j < k; j++) begin
+            pairs[k][j] = ((k - j) % l) == 0;
+          end
         end
       end
     end
+    return pairs;
+  endfunction
+
+  always_comb begin
+    logic [LANES-1:0] row_lanes;
+    for (int k = 0; k < LANES; k++) begin
+      lane_rank[k] = rank_t'($countones(lane_erased & same_row_q[k]));
+    end
     for (int r = 0; r < MAX_ROWS; r++) begin
-      row_erased[r] = '0;
       for (int k = 0; k < LANES; k++) begin
-        if (lane_erased[k] && (lane_row[k] == ROW_W'(r))) begin
-          row_erased[r] = row_erased[r] + 1'b1;
-        end
+        row_lanes[k] = lane_erased[k] && (lane_row[k] == ROW_W'(r));
       end
+      row_erased[r] = seen_t'($countones(row_lanes));
     end
   end
 
@@ -289,7 +303,8 @@ module tk_egress_pack
 
   always_ff @(posedge clk_i) begin
     if (start_valid_i) begin
-      values_q <= start_values_i;
+      values_q   <= start_values_i;
+      same_row_q <= same_row_pairs(start_rows_i);
     end
   end
 
