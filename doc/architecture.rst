@@ -149,16 +149,24 @@ egress order port, so the egress can read ahead. A frame that needs decoding
 engine with ``load_ready``. The tracker sends the ``engine_job_t``
 (``load_valid``/``load_ready``) and then, on the following clocks, the
 syndrome words of rows 0 to ``l-1`` in order (``syn_valid``, ``syn_row``,
-``syn_word``), read from the context store. The engine takes them without
-backpressure. An engine result (``result_valid``/``result_ready``) is
-stored per slot. The head of the queue is released to the root search
+``syn_word``), read from the context store. The sequence length of row ``r``
+is ``N - K_r - e_r``, with ``e_r`` from the ``erased`` field of the
+``syn_desc_t``, and the words are the modified syndromes (CTX_MOD). The
+engine takes them without backpressure. An engine result
+(``result_valid``/``result_ready``) is stored per slot, with its capacity
+and ambiguous flags. The head of the queue is released to the root search
 (``locate_job_t``) once its result is present, or at once for a bypass frame
 (``decode`` low). Every unit after the tracker takes one frame at a
 time and passes its results on in arrival order.
 
 An engine holds two frame contexts and alternates stages between them on
-every clock. A context finishes within ``2 * steps + 8`` clocks of its last
-syndrome word, where ``steps`` is the sum of the sequence lengths.
+every clock. The engine registers the job when it is loaded and selects the
+first row and the longest length from that register on the next clock, which
+is no later than the first syndrome word can arrive. A context finishes
+within ``2 * steps + 8`` clocks of its last syndrome word, where ``steps`` is
+the sum of the sequence lengths. The ambiguous flag of the result is set
+when the uniqueness rule of Section 5.2 fails. The engine keeps the largest
+``T - L_T`` of the context while it steps, so the flag costs no clock.
 
 3.4 Root search, evaluator and egress
 -------------------------------------
@@ -184,9 +192,23 @@ It releases a slot (``release_valid``, ``release_slot``) once it has read
 every beat it needs and has taken the frame's verdict. The verdict is the
 last use of the slot tag outside the egress, because the context store and
 the tracker's result table are indexed by slot, so the slot can be reused
-while the frame's data still waits in the read-ahead buffer. It writes the status record into the status FIFO no
-later than the first data beat, applies the fixes and the failure policy, and
-packs the information symbols.
+while the frame's data still waits in the read-ahead buffer. The buffer holds
+24 beats, and its pointers wrap at 24. The egress writes the status record
+into the status FIFO no later than the first data beat, applies the fixes and
+the failure policy, and packs the information symbols.
+
+For a corrected frame whose build and profile enable erasures, the egress
+also applies the erasure values of the verdict. It counts the flags of every
+row in stream order over the beats it reads, leaving out padding lanes, and
+adds the row's ``k``-th erasure value to the row's ``k``-th flagged symbol.
+The count of each row is kept across beats, and the values that the next
+beat can use are cut out on the clock the beat is taken, one window per row
+of ``ceil(16/(r+1))`` values. Each flagged lane then picks its value from
+its row's window in the next stage, alongside the fix of its column. A
+located column has value 0 in the rows where it is erased, so the two
+corrections never meet on one symbol. The values of a frame are replaced
+when its verdict is taken, on the clock that takes the last beat of the
+previous frame, so back-to-back frames keep one beat per clock.
 
 4. Frame Store
 ==============
