@@ -38,8 +38,8 @@ shared error locator and the t-valid test.
 ---------
 
 The modules of the decode path are listed in the next table. The top level
-has three synthesis engines (``NUM_ENGINES = 3``), and the encoder and the
-erasure arithmetic are not built yet.
+has three synthesis engines (``NUM_ENGINES = 3``). The encoder is described
+in Section 8.
 
 =====================  ==========================================================
 Module                 Job
@@ -50,6 +50,8 @@ tk_stats               statistics counters and histogram of t
 tk_ingress             beat intake, profile capture, length check, lane steering
 tk_frame_store         8 slots in SRAM macros, slot allocation and release
 tk_syndrome            syndromes of every row with its own K, fast path
+tk_erasure_capture     erased columns and erasure counts of every row
+tk_erasure             modified syndromes of the rows with erasures
 tk_ctx_store           per-slot syndromes for the engine load and the evaluator
 tk_frame_tracker       in-order queue, dispatch, per-slot results, bypass
 tk_synth_engine        multi-sequence synthesis, two frame contexts
@@ -96,14 +98,17 @@ unused entries are 0.
 ``tk_ingress`` takes a slot from ``tk_frame_store`` (``alloc_valid_o``,
 ``alloc_slot_o``, ``alloc_take_i``) on the first beat of a frame. It starts a
 frame only when a slot is free and the syndrome unit can start a frame
-(``start_ready``). It writes each accepted beat of a good frame to the store
+(``start_ready``), which needs a free accumulator set and a free entry in
+its frame queue. It writes each accepted beat of a good frame to the store
 (``wr_valid``, ``wr_slot``, ``wr_beat``, ``wr_data``, ``wr_flags``), at most
 one per clock, without backpressure.
 
 Towards the syndrome unit it drives one beat per clock without backpressure:
 ``beat_valid``, ``beat_first`` (with ``beat_desc``, the frame descriptor),
 ``beat_data``, ``beat_flags`` and ``beat_lane`` (row and column of every lane,
-``valid`` low in padding lanes). A frame ends with ``close_valid`` and
+``valid`` low in padding lanes). A flag counts as an erasure of its lane's
+row and column only when the lane is valid, the build has ERASURE_EN and the
+frame's profile has erasure_en. A frame ends with ``close_valid`` and
 ``close_desc``, whose ``verdict`` is final. For a good frame the close comes
 with its last beat. A short frame closes with its ``tlast`` beat, a long frame
 with its ``tlast`` beat (the discarded beats are not sent), and a
@@ -113,11 +118,29 @@ are sent.
 3.2 Syndrome unit to tracker and context store
 ----------------------------------------------
 
-For every closed frame, in arrival order, ``tk_syndrome`` writes the
-syndromes of rows 0 to ``l-1`` into ``tk_ctx_store`` (one ``syn_word_t`` per
-row, address slot and row), then offers the ``syn_desc_t`` to the tracker.
-``fast`` is set when every syndrome of the frame is zero. Short, long and
-profile-error frames write nothing and are offered with their verdict.
+For every closed frame, in arrival order, ``tk_syndrome`` drains the raw
+syndromes of rows 0 to ``l-1`` into ``tk_ctx_store``, one CTX_SYN word per
+clock, and passes every row with erasures to ``tk_erasure`` as a job. The
+job writes the row's CTX_MOD and CTX_ERASED words (Section 5.5). Raw
+writes take the store's write port ahead of job writes. The ``syn_desc_t``
+is offered to the tracker, in arrival order, once every word of the frame
+is written. Short, long and profile-error frames write nothing and are
+offered with their verdict.
+
+The drain does not wait for the descriptor. It moves on to the next frame
+once the last raw word of a frame is written, which frees the frame's
+accumulator set, so the erasure work of one frame overlaps the ingress of
+the frames behind it. The frame queue has one entry per slot. The
+descriptor fields are listed in the next table.
+
+==========  ====================================================================
+Field       Value
+==========  ====================================================================
+erased      per row, its erasure count capped at ``N - K_r`` (``e_r``)
+erasures    sum of ``erased`` over the rows
+overflow    some row has more than ``N - K_r`` erasures
+fast        every raw syndrome of the frame is zero and there is no overflow
+==========  ====================================================================
 
 ``tk_ctx_store`` holds one ``fakeram7_256x256`` behind ``tk_ram_1p``. A
 word holds 32 symbols, and its address is region, slot and row. The regions
@@ -138,6 +161,13 @@ engine loads, which always reads CTX_MOD, and evaluator, which names the
 region), each a request handshake with slot and row, and an in-order
 response with valid and no backpressure. Writes take priority, then the
 evaluator, then the tracker.
+
+A row without erasures is written once. The store keeps a flag per slot
+and row, which a CTX_MOD write sets and a CTX_SYN write clears. A read of
+CTX_MOD for a row whose flag is clear is served from CTX_SYN, and a read of
+CTX_ERASED for such a row returns 0. The syndrome unit writes CTX_SYN
+before the other two regions of a row. A build without erasures has no
+flags and serves every row this way.
 
 3.3 Tracker and engines
 -----------------------
@@ -236,6 +266,13 @@ scaled by ``alpha^(K_r * c)`` (a registered twiddle multiply), and the
 syndrome array then uses constants that do not depend on the profile. The unit
 takes one beat per clock for every profile, including ``N`` not a multiple of
 16, so a frame costs exactly ``ceil(l*N/16)`` clocks.
+
+The beat pipeline has three stages (twiddle exponent, twiddle multiply and
+row sort, Horner step) and two accumulator sets, one for the frame being
+received and one for the frame before it. A set is final 3 clocks after
+its frame's last beat and is drained in the next ``l`` clocks. Without
+erasures the descriptor of a frame whose set is drained at once follows
+its last beat by ``l + 3`` clocks.
 
 5.2 Multi-sequence shift-register synthesis
 -------------------------------------------
@@ -361,6 +398,67 @@ each row as it reads the stored frame (flags in padding lanes, and every
 flag of a profile without erasures, are not counted), and adds the value
 of the row's ``k``-th flagged symbol to it.
 
+5.5 Erasures
+------------
+
+Row ``r``'s erasures are its flagged columns ``c`` in stream order,
+``Psi_r(x)`` is the product of ``(1 - alpha^c x)`` over its first ``e_r``
+erased columns and
+
+``T_i = sum over m of Psi_m * S_(i+e_r-m)``, ``i = 0`` to ``len_r - 1``,
+
+with ``len_r = N - K_r - e_r``. ``T_i`` is coefficient ``e_r + i`` of
+``Psi_r(x) * S_r(x)``, which depends on ``S_0`` to ``S_(N-K_r-1)`` alone. A
+row without erasures has ``T = S``. An overflow row is treated the same
+way with its first ``N - K_r`` columns.
+
+``tk_erasure_capture`` runs beside the syndrome pipeline. It sorts the
+counted flags of a beat by row and column offset and appends the erased
+columns of each row to a list of 32 per accumulator set, the highest column
+of the beat first, with up to 16 appends per clock for one row. The count
+saturates at 33, so an overflow stays visible. The drain caps each count
+at ``N - K_r``, clears the list past the capped count and hands the row's
+syndromes and list to ``tk_erasure``.
+
+``tk_erasure`` holds 8 jobs, each held until both of its words are written.
+It applies four erasure factors per clock directly to the syndrome
+polynomial, in a pipeline whose only loop is one multiply deep:
+
+1. Issue: four columns of the head job, and a factor of 1 for each
+   position at or above ``e_r``.
+2. ``alpha^c`` of the four columns and two quadratics
+   ``1 + (a + b) x + ab x^2``.
+3. The quartic ``1 + c_1 x + c_2 x^2 + c_3 x^3 + c_4 x^4`` of the two
+   quadratics.
+4. ``v_i = v_i + c_1 v_(i-1) + c_2 v_(i-2) + c_3 v_(i-3) + c_4 v_(i-4)`` for
+   the 32 low coefficients, starting from ``v = S`` on the first group of
+   the row.
+
+After the last group the writer shifts ``v`` down by ``e_r``, clears it from
+``len_r`` on, and writes CTX_MOD, then the list to CTX_ERASED. A row takes
+``ceil(e_r/4)`` clocks in the multiply, and the groups of consecutive rows
+follow one another without a gap. A frame at l = 8 with every row at 32
+erasures needs 64 clocks against its 128 beats, and one at l = 1 needs 8
+against 16.
+
+The descriptor latencies measured in the syndrome unit test at N = 255,
+K = 223, frames back to back, are listed in the next table.
+
+==============================================  ========  ========
+Last beat to descriptor                         l = 8     l = 1
+==============================================  ========  ========
+no erasures                                     11        4
+every row at 32 erasures                        73        17
+==============================================  ========  ========
+
+The erasure path adds 134 general GF(2^8) multipliers (128 in the product
+stage, 6 in the quadratic and quartic stages), four 256-entry ``alpha^c``
+tables, and about 10,600 flops: 4,096 for the two sets of column lists,
+4,096 for the job syndromes and columns, 1,300 for the frame queue at 8
+entries, and the rest in the pipeline, the product register and the
+writer. A build without erasures leaves out both modules and the store's
+flags.
+
 6. Budgets
 ==========
 
@@ -371,6 +469,7 @@ table, with the stage budgets that hold them.
 Stage                                         l = 8, N = 255   l = 1, N = 255
 ============================================  ===============  ===============
 last beat to syndromes ready                  <= 16            <= 4
+same, every row at its erasure limit          <= 100           <= 20
 tracker dispatch and engine load              <= 8             <= 4
 engine, ``2 * steps + 8``                     <= 520           <= 72
 tracker release and root search               <= 16            <= 12
@@ -394,6 +493,16 @@ redundancy are bound by the engines (l = 8, N = 128: 89 clocks for 64 beats)
 or by the slots (l = 1, N = 64: 16 clocks for 4 beats). The formula holds
 within 10% for frames that decode, and failing frames leave the slots earlier.
 
+At N = 255 the syndrome unit never lowers ``start_ready`` for a sequence of
+frames whose average period is at least ``P``, whatever the depth and the
+erasure count of each frame, back to back and in any order of depths. Every
+such frame lasts at least 16 clocks, a frame's accumulator set is free
+``l + 3 <= 11`` clocks after its last beat, and its erasure products take
+at most 8 clocks per row while the frame took 16 per row to arrive. With
+shorter frames the drain or the erasure jobs of a deep frame can still be
+busy when the next-but-one frame starts, and ``start_ready`` can drop
+for a few clocks.
+
 Timing follows one stage rule: a pipeline stage holds no more than one
 general GF(2^8) multiply and one 33-input XOR tree, or two multiplies in
 series. Arrays over 4,096 bits are SRAM macros behind ``tk_ram_1p``.
@@ -413,3 +522,152 @@ per-slot syndromes               fakeram7_256x256       1       address slot and
 ===============================  =====================  ======  ===========================
 
 A build without erasures leaves out the two flag macros.
+
+8. Encoder
+==========
+
+The encoder turns information symbols in the decoder egress format into
+complete frames in the decoder ingress format. Every row is encoded
+systematically, ``c(x) = u(x) x^p + (u(x) x^p mod g_r(x))`` with
+``p = N - K_r``, by one LFSR per row. The LFSRs of all rows advance together
+on every output beat, each by the lanes its row holds in that beat, so the
+parity of a row is emitted while other rows still take information.
+
+::
+
+  enc_in -> tk_enc_intake --(enc_desc_t)--> FIFO -> tk_enc_plan --(enc_plan_t)--> tk_enc_lfsr -> FIFO -> enc_out
+                 |     \------------------- information beats ------------------------^   ^
+                 v                                                                         |
+           tk_enc_lookahead <---- tk_gen_table             vectors (two buffers) ----------+
+
+8.1 Units
+---------
+
+The modules of the encoder are listed in the next table. The shared types
+are in ``tk_enc_pkg``.
+
+=================  ===============================================================
+Module             Job
+=================  ===============================================================
+tk_encoder         unit wiring, descriptor FIFO, output FIFO and credits
+tk_enc_intake      input handshake, profile capture, length check, buffer tags
+tk_enc_lookahead   lookahead vectors from the generator table, two buffers
+tk_enc_plan        row, column and role of every lane of every output beat
+tk_enc_lfsr        input window, lookahead LFSR per row, output assembly
+=================  ===============================================================
+
+8.2 Lookahead LFSR
+------------------
+
+The state of row ``r`` is its remainder, held top aligned in 32 symbols: index
+``31 - i`` holds coefficient ``p - 1 - i``, and the indices below ``32 - p``
+stay zero. With this alignment no index in the loop depends on ``p``. When a
+beat gives ``a`` information symbols ``u_0`` (first) to ``u_(a-1)`` to the
+row, the state becomes
+
+``R' = shift_a(R) + sum over i < a of (R[31-i] + u_i) * V_(a-1-i)``
+
+where ``shift_a`` moves every symbol ``a`` places up and drops the top ``a``,
+and ``V_j`` is ``x^(p+j) mod g_r``, top aligned. The loop therefore holds one
+XOR per lane, one general multiply per lane and coefficient, and one XOR tree
+of up to 17 terms per state symbol. The state symbol a lane meets is taken by
+a one-hot select of at most 26 candidates whose select comes from flops, and
+the lane's vector is chosen in the stage before the loop and registered.
+
+A lane belongs to row ``(phi + k) mod l`` and has index ``k / l`` among the
+row's lanes of the beat, where ``phi`` is the beat's first stream symbol
+modulo ``l``. The index does not depend on ``phi``. A beat that ends the
+information of a row (its transition beat) leaves the final remainder in the
+state, and the parity lanes of that beat read it from the top down. On the
+following beats the state first moves up by the parity lanes already
+emitted, so the next parity symbols are again at the top. A frame's first
+beat starts every row from zero.
+
+The datapath holds 512 general GF(2^8) multipliers (16 lanes of 32
+coefficients) and the lookahead unit 32 more, 544 in all.
+
+8.3 Lookahead vectors
+---------------------
+
+``tk_enc_lookahead`` reads both words of each row's generator, aligns
+``g_r`` without its leading 1 as ``V_0 = x^p mod g_r``, and forms
+``V_(j+1) = shift_1(V_j) + V_j[31] * V_0`` once per clock, for ``j`` up to
+``D - 1`` with ``D = ceil(16/l)``, the most lanes a row takes in a beat. The
+``l * D`` vectors (at most 21) fill slots ``r * D + j`` of one of two vector
+buffers. A frame takes ``l * (D + 2)`` clocks to derive, at most 35 (l = 7).
+
+Each buffer carries a tag (profile, bank) and a count of the frames that use
+it. A frame whose captured profile and bank match a live tag uses that
+buffer without reading the table. Any other frame derives into a buffer
+that no frame uses. A tag dies when the bank or the commit state of its
+profile changes, because every commit switches the bank. A stream of one
+profile, or of two profiles in turn, therefore reads the table only on its
+first frames.
+
+The first beat of a frame is accepted only when the lookahead unit is idle
+and one buffer is unused, so the generator reads start on the next clock.
+``gen_busy_o`` is high from that clock to the response of the last row's
+second word. That is ``(l - 1) * (D + 2) + 3`` clocks, at most 33 (l = 7),
+while the table takes every read, whatever the state of the output.
+
+8.4 Flow control and rate
+-------------------------
+
+The planner prepares one beat plan per clock from the frame descriptor. A
+plan is issued to the datapath when its information symbols are in the input
+window (four beats), its vectors are ready, and the output FIFO (six beats)
+has room for it and for every beat already in the pipeline. After issue the
+pipeline never stalls, and the beat reaches the output FIFO three clocks
+later. The information symbols of a beat are taken from the window at the
+position given by a running pointer plus the lane's count of earlier
+information lanes, and the input beat that holds a frame's last information
+symbol is dropped together with its padding.
+
+The rates measured by the unit test with source and sink always ready are
+listed in the next table.
+
+===============================================  ==========================
+Stream                                           Output symbols per clock
+===============================================  ==========================
+l = 1, N = 255, one profile, 24 frames           16.00
+l = 3, N = 255, one profile, 12 frames           16.00
+l = 1, N = 255, two profiles in turn, 40 frames  15.66
+===============================================  ==========================
+
+A frame with a new profile waits for its vectors. At l = 1, N = 255 the
+derivation (18 clocks) is longer than the frame (16 beats), so a stream that
+changes profile on every frame among more than two profiles runs below
+16 symbols per clock.
+
+8.5 Wrong length and reset
+--------------------------
+
+The intake counts the input beats of a frame against
+``ceil(sum K_r / 16)``. A frame with an early ``tlast`` ends its information
+at that beat, and the datapath supplies zeros for the rest. A frame without
+``tlast`` on the expected beat is cut there, and its further beats are
+dropped up to ``tlast``. A frame of an uncommitted profile is dropped whole.
+Each case raises ``len_err_o`` for one clock, and ``frame_done_o`` pulses on
+the clock after the last output beat of every frame. A reset empties every
+queue and buffer tag, and ``enc_in_tready_o`` stays low until the clock
+after its release.
+
+8.6 Storage
+-----------
+
+The encoder holds its arrays in flops, as listed in the next table. The
+vector buffers exceed 4,096 bits but are read in full on every clock, which
+no single-port macro can serve.
+
+=============================  ===========  ====================================
+Array                          Bits         Use
+=============================  ===========  ====================================
+vector buffers                 2 x 5,376    21 vectors of 32 symbols each
+lane vectors, stage 1          4,096        vector of each lane for the loop
+LFSR state                     2,048        8 rows of 32 symbols
+input window                   4 x 129      information beats and end flags
+output FIFO                    6 x 133      beats, profile and last flag
+=============================  ===========  ====================================
+
+The encoder has not been synthesized. The loop and stage depths above are by
+construction and have not been checked against the 425 MHz target.

@@ -105,6 +105,9 @@ class Env {
   ReadyGen   enc_out_ready;
   uint64_t   watchdog_limit = 20000;
 
+  // Sink that takes no data of a frame before its status record
+  bool       data_after_status = false;
+
   // Build options read after power-on
   uint32_t build = 0;
   unsigned field_poly = 0x11d;
@@ -138,6 +141,7 @@ class Env {
   void     write(uint32_t addr, uint32_t data);
   uint32_t last_read() const { return apb_last_read_; }
   int      last_waits() const { return apb_wait_; }
+  uint64_t apb_wait_cycles = 0;
   int      commit(int id, const tkm::Profile& prof);
   void     check_stats();
 

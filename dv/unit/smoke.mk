@@ -1,7 +1,6 @@
-# =============================================================================
-# smoke.mk : unit tests of the ingress, store, syndrome, root search, egress
-# =============================================================================
-SMOKE_BUILD := $(BUILD_DIR)/smoke
+# ======================================================================# smoke.mk : unit tests of the ingress, store, syndrome, root search, egress,
+#            encoder
+# ======================================================================SMOKE_BUILD := $(BUILD_DIR)/smoke
 
 # $(1) target, $(2) script, $(3) time limit in seconds, $(4) script argument
 define SMOKE_TEST_RULE
@@ -20,3 +19,5 @@ $(eval $(call SMOKE_TEST_RULE,eval-smoke,dv/unit/root_search/run.sh,600,error_ev
 $(eval $(call SMOKE_TEST_RULE,egress,dv/unit/egress/run.sh,900,))
 $(eval $(call SMOKE_TEST_RULE,stats,dv/unit/stats/run.sh,600,))
 $(eval $(call SMOKE_TEST_RULE,tracker,dv/unit/tracker/run.sh,900,))
+$(eval $(call SMOKE_TEST_RULE,regs,dv/unit/regs/run.sh,900,))
+$(eval $(call SMOKE_TEST_RULE,encoder-smoke,dv/unit/encoder/run.sh,1200,))
