@@ -77,10 +77,10 @@ frame_desc_t     tk_ingress, tk_syndrome       slot, ingress verdict, sequence n
 lane_t           tk_ingress, tk_syndrome       per lane: valid (not padding), row, column
 syn_desc_t       tk_syndrome, tk_frame_tracker frame_desc_t, fast path, erasure counts, overflow
 engine_job_t     tk_frame_tracker, engine      slot, l, sequence length per row
-engine_result_t  engine, tk_frame_tracker      slot, Lambda (33 coefficients), L, capacity flag
-locate_job_t     tk_frame_tracker, root search syn_desc_t, Lambda, L, capacity, decode flag
+engine_result_t  engine, tk_frame_tracker      slot, Lambda (33 coefficients), L, capacity and ambiguous flags
+locate_job_t     tk_frame_tracker, root search syn_desc_t, Lambda, L, capacity, ambiguous, decode flag
 eval_job_t       root search, evaluator        locate_job_t content, cause, located columns
-verdict_t        evaluator, tk_egress          outcome, cause, t, corrected count, fixes
+verdict_t        evaluator, tk_egress          outcome, cause, t, corrected count, fixes, erasure values
 status_t         tk_egress, status stream      the status record
 ===============  ============================  ==================================================
 
