@@ -15,8 +15,8 @@ is synthesized for the ASAP7 RVT cells at the slow corner (SS, 0.63 V,
 ``fakeram7_256x32`` macros are black boxes timed by their Liberty models.
 The units stay as modules, each timed in place with the whole design, so
 that cells and area can be given per top-level instance. Every figure in
-this document was printed by ``make synth`` on the tree as it stands, and the
-reports are kept in ``build/synth/``.
+this document was printed by ``make synth`` on the design named in Section 2,
+and the reports are kept in ``build/synth/``.
 
 1.1 Constraints
 ---------------
@@ -49,7 +49,10 @@ by up to 122 ps in the register, evaluator and syndrome units, and the second
 by 62 ps on the engine load. The figures below are from the third run, after
 the engine took its job into a register of its own and the egress gained the
 erasure values. The erasure front end, the errata evaluator and the
-pipelined encoder were not yet part of the design in that run.
+pipelined encoder were not yet part of the design in that run. With them,
+``make synth`` stops before timing, because the generator table of the
+encoder (``fakeram_256x128``, 32,768 bits) is not among the macros the flow
+takes as black boxes and is refused as a flop array.
 
 ==============================  ==========================================
 Figure                          Value
