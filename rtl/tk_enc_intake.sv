@@ -7,32 +7,32 @@ module tk_enc_intake
   import tk_pkg::*;
   import tk_enc_pkg::*;
 (
-  input  logic                               clk_i,
-  input  logic                               rst_ni,
-  input  profile_t  [NUM_PROFILES-1:0]       profiles_i,
-  input  logic      [NUM_PROFILES-1:0]       profile_valid_i,
-  input  logic      [NUM_PROFILES-1:0]       gen_bank_i,
-  input  logic                               in_valid_i,
-  output logic                               in_ready_o,
-  input  logic      [      DATA_W-1:0]       in_data_i,
-  input  logic      [      PROF_W-1:0]       in_user_i,
-  input  logic                               in_last_i,
-  input  logic                               derive_idle_i,
-  output logic                               derive_valid_o,
-  output profile_t                           derive_prof_o,
-  output logic      [      PROF_W-1:0]       derive_profile_id_o,
-  output logic                               derive_bank_o,
-  output logic                               derive_buffer_o,
-  input  logic                               release_valid_i,
-  input  logic                               release_buffer_i,
-  output logic                               desc_valid_o,
-  input  logic                               desc_ready_i,
-  output enc_desc_t                          desc_o,
-  output logic                               beat_valid_o,
-  input  logic                               beat_ready_i,
-  output logic      [      DATA_W-1:0]       beat_data_o,
-  output logic                               beat_end_o,
-  output logic                               len_err_o
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+  input  profile_t  [NUM_PROFILES-1:0] profiles_i,
+  input  logic      [NUM_PROFILES-1:0] profile_valid_i,
+  input  logic      [NUM_PROFILES-1:0] gen_bank_i,
+  input  logic                         in_valid_i,
+  output logic                         in_ready_o,
+  input  logic      [      DATA_W-1:0] in_data_i,
+  input  logic      [      PROF_W-1:0] in_user_i,
+  input  logic                         in_last_i,
+  input  logic                         derive_idle_i,
+  output logic                         derive_valid_o,
+  output profile_t                     derive_prof_o,
+  output logic      [      PROF_W-1:0] derive_profile_id_o,
+  output logic                         derive_bank_o,
+  output logic                         derive_buffer_o,
+  input  logic                         release_valid_i,
+  input  logic                         release_buffer_i,
+  output logic                         desc_valid_o,
+  input  logic                         desc_ready_i,
+  output enc_desc_t                    desc_o,
+  output logic                         beat_valid_o,
+  input  logic                         beat_ready_i,
+  output logic      [      DATA_W-1:0] beat_data_o,
+  output logic                         beat_end_o,
+  output logic                         len_err_o
 );
 
   localparam logic [REF_W-1:0] REF_MAX = '1;
@@ -40,93 +40,101 @@ module tk_enc_intake
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  logic                                   run_q;
-  logic                                   expect_first_q;
+  logic                                      run_q;
+  logic                                      expect_first_q;
 
-  logic                                   hold_valid_q;
-  logic                                   hold_first_q;
-  logic                                   hold_last_q;
-  logic      [DATA_W-1:0]                 hold_data_q;
+  logic                                      hold_valid_q;
+  logic                                      hold_first_q;
+  logic                                      hold_last_q;
+  logic       [      DATA_W-1:0]             hold_data_q;
 
-  profile_t                               frame_prof_q;
-  logic      [PROF_W-1:0]                 frame_profile_id_q;
-  logic                                   frame_committed_q;
-  logic                                   frame_buffer_q;
-  logic                                   discard_q;
-  logic      [BEATS_W-1:0]                count_q;
-  logic      [BEATS_W-1:0]                count_d;
+  profile_t                                  frame_prof_q;
+  logic       [      PROF_W-1:0]             frame_profile_id_q;
+  logic                                      frame_committed_q;
+  logic                                      frame_buffer_q;
+  logic                                      discard_q;
+  logic       [     BEATS_W-1:0]             count_q;
+  logic       [     BEATS_W-1:0]             count_d;
 
-  logic      [VEC_BUFFERS-1:0]            tag_valid_q;
-  logic      [VEC_BUFFERS-1:0][PROF_W-1:0] tag_profile_q;
-  logic      [VEC_BUFFERS-1:0]            tag_bank_q;
-  logic      [VEC_BUFFERS-1:0][REF_W-1:0] refs_q;
-  logic                                   victim_q;
-  logic      [NUM_PROFILES-1:0]           bank_seen_q;
-  logic      [NUM_PROFILES-1:0]           valid_seen_q;
+  logic       [ VEC_BUFFERS-1:0]             tag_valid_q;
+  logic       [ VEC_BUFFERS-1:0][PROF_W-1:0] tag_profile_q;
+  logic       [ VEC_BUFFERS-1:0]             tag_bank_q;
+  enc_shape_t [ VEC_BUFFERS-1:0]             tag_shape_q;
+  logic       [ VEC_BUFFERS-1:0][ REF_W-1:0] refs_q;
+  logic                                      victim_q;
+  logic       [NUM_PROFILES-1:0]             bank_seen_q;
+  logic       [NUM_PROFILES-1:0]             valid_seen_q;
 
-  logic                                   len_err_q;
+  logic                                      len_err_q;
 
   // ---------------------------------------------------------------------------
   // Admission
   // ---------------------------------------------------------------------------
-  logic                                   accept;
-  logic                                   accept_first;
-  logic                                   hold_drain;
-  logic                                   admit_ok;
-  logic      [NUM_PROFILES-1:0]           entry_changed;
-  logic      [VEC_BUFFERS-1:0]            tag_live;
-  logic      [VEC_BUFFERS-1:0]            tag_hit;
-  logic                                   hit;
-  logic                                   hit_buffer;
-  logic                                   free_buffer;
-  logic                                   capture_committed;
-  logic                                   capture_bank;
-  logic                                   capture_buffer;
+  logic                                      accept;
+  logic                                      accept_first;
+  logic                                      hold_drain;
+  logic                                      admit_ok;
+  logic       [NUM_PROFILES-1:0]             entry_changed;
+  logic       [ VEC_BUFFERS-1:0]             tag_live;
+  logic       [ VEC_BUFFERS-1:0]             tag_hit;
+  logic                                      hit;
+  logic                                      hit_buffer;
+  logic                                      free_buffer;
+  logic                                      capture_committed;
+  logic                                      capture_bank;
+  logic                                      capture_buffer;
+  profile_t                                  capture_prof;
+  enc_shape_t                                capture_shape;
 
-  assign entry_changed = (gen_bank_i ^ bank_seen_q) | (profile_valid_i ^ valid_seen_q);
+  assign capture_prof         = profiles_i[in_user_i];
+  assign capture_shape.dim    = capture_prof.dim;
+  assign capture_shape.length = capture_prof.length;
+  assign capture_shape.rows   = capture_prof.rows;
+
+  assign entry_changed        = (gen_bank_i ^ bank_seen_q) | (profile_valid_i ^ valid_seen_q);
 
   always_comb begin
     for (int b = 0; b < int'(VEC_BUFFERS); b++) begin
       tag_live[b] = tag_valid_q[b] && !entry_changed[tag_profile_q[b]];
       tag_hit[b]  = tag_live[b] && (tag_profile_q[b] == in_user_i)
-                    && (tag_bank_q[b] == gen_bank_i[in_user_i]);
+                    && (tag_bank_q[b] == gen_bank_i[in_user_i])
+                    && (tag_shape_q[b] == capture_shape);
     end
   end
 
-  assign hit               = |tag_hit;
-  assign hit_buffer        = tag_hit[1];
-  assign free_buffer       = ((refs_q[0] == '0) && (refs_q[1] == '0)) ? victim_q
-                             : (refs_q[0] != '0);
+  assign hit = |tag_hit;
+  assign hit_buffer = tag_hit[1];
+  assign free_buffer = ((refs_q[0] == '0) && (refs_q[1] == '0)) ? victim_q : (refs_q[0] != '0);
   assign capture_committed = profile_valid_i[in_user_i];
-  assign capture_bank      = gen_bank_i[in_user_i];
-  assign capture_buffer    = hit ? hit_buffer : free_buffer;
+  assign capture_bank = gen_bank_i[in_user_i];
+  assign capture_buffer = hit ? hit_buffer : free_buffer;
 
   // A first beat waits for an idle lookahead unit and a free vector buffer, so
   // that its generator reads start at once and never wait for the output.
   assign admit_ok = derive_idle_i && ((refs_q[0] == '0) || (refs_q[1] == '0));
 
-  assign in_ready_o   = run_q && (!hold_valid_q || hold_drain) && (!expect_first_q || admit_ok);
-  assign accept       = in_valid_i && in_ready_o;
+  assign in_ready_o = run_q && (!hold_valid_q || hold_drain) && (!expect_first_q || admit_ok);
+  assign accept = in_valid_i && in_ready_o;
   assign accept_first = accept && expect_first_q;
 
-  assign derive_valid_o      = accept_first && capture_committed && !hit;
-  assign derive_prof_o       = profiles_i[in_user_i];
+  assign derive_valid_o = accept_first && capture_committed && !hit;
+  assign derive_prof_o = capture_prof;
   assign derive_profile_id_o = in_user_i;
-  assign derive_bank_o       = capture_bank;
-  assign derive_buffer_o     = capture_buffer;
+  assign derive_bank_o = capture_bank;
+  assign derive_buffer_o = capture_buffer;
 
   // ---------------------------------------------------------------------------
   // Length check of the held beat
   // ---------------------------------------------------------------------------
-  logic      [INFO_W-1:0]                 info_total;
-  logic      [BEATS_W-1:0]                expected;
-  logic      [BEATS_W-1:0]                position;
-  logic                                   dropping;
-  logic                                   at_expected;
-  logic                                   frame_short;
-  logic                                   frame_long;
-  logic                                   push_beat;
-  logic                                   push_desc;
+  logic [ INFO_W-1:0] info_total;
+  logic [BEATS_W-1:0] expected;
+  logic [BEATS_W-1:0] position;
+  logic               dropping;
+  logic               at_expected;
+  logic               frame_short;
+  logic               frame_long;
+  logic               push_beat;
+  logic               push_desc;
 
   always_comb begin
     info_total = '0;
@@ -137,27 +145,27 @@ module tk_enc_intake
     end
   end
 
-  assign expected    = BEATS_W'((info_total + INFO_W'(15)) >> 4);
-  assign position    = hold_first_q ? BEATS_W'(1) : count_q + 1'b1;
-  assign dropping    = hold_first_q ? !frame_committed_q : discard_q;
+  assign expected = BEATS_W'((info_total + INFO_W'(15)) >> 4);
+  assign position = hold_first_q ? BEATS_W'(1) : count_q + 1'b1;
+  assign dropping = hold_first_q ? !frame_committed_q : discard_q;
   assign at_expected = (position == expected);
   assign frame_short = !dropping && hold_last_q && !at_expected;
-  assign frame_long  = !dropping && !hold_last_q && at_expected;
+  assign frame_long = !dropping && !hold_last_q && at_expected;
 
-  assign push_beat  = hold_valid_q && !dropping;
-  assign push_desc  = hold_valid_q && hold_first_q && frame_committed_q;
+  assign push_beat = hold_valid_q && !dropping;
+  assign push_desc = hold_valid_q && hold_first_q && frame_committed_q;
   assign hold_drain = hold_valid_q && (!push_beat || beat_ready_i) && (!push_desc || desc_ready_i);
 
   assign beat_valid_o = push_beat && (!push_desc || desc_ready_i);
-  assign beat_data_o  = hold_data_q;
-  assign beat_end_o   = hold_last_q || at_expected;
+  assign beat_data_o = hold_data_q;
+  assign beat_end_o = hold_last_q || at_expected;
 
-  assign desc_valid_o          = push_desc && beat_ready_i;
-  assign desc_o.prof           = frame_prof_q;
-  assign desc_o.profile_id     = frame_profile_id_q;
-  assign desc_o.buffer         = frame_buffer_q;
-  assign desc_o.info           = info_total;
-  assign desc_o.beats          = frame_beats(frame_prof_q.rows, frame_prof_q.length);
+  assign desc_valid_o = push_desc && beat_ready_i;
+  assign desc_o.prof = frame_prof_q;
+  assign desc_o.profile_id = frame_profile_id_q;
+  assign desc_o.buffer = frame_buffer_q;
+  assign desc_o.info = info_total;
+  assign desc_o.beats = frame_beats(frame_prof_q.rows, frame_prof_q.length);
 
   always_comb begin
     count_d = count_q;
@@ -180,8 +188,8 @@ module tk_enc_intake
       count_q        <= '0;
       len_err_q      <= 1'b0;
     end else begin
-      run_q     <= 1'b1;
-      count_q   <= count_d;
+      run_q <= 1'b1;
+      count_q <= count_d;
       len_err_q <= hold_drain && ((hold_first_q && !frame_committed_q) || frame_short
                                   || frame_long);
 
@@ -221,7 +229,7 @@ module tk_enc_intake
         hold_data_q <= in_data_i;
       end
       if (accept_first) begin
-        frame_prof_q       <= profiles_i[in_user_i];
+        frame_prof_q       <= capture_prof;
         frame_profile_id_q <= in_user_i;
         frame_committed_q  <= capture_committed;
         frame_buffer_q     <= capture_buffer;
@@ -237,6 +245,7 @@ module tk_enc_intake
       tag_valid_q   <= '0;
       tag_profile_q <= '0;
       tag_bank_q    <= '0;
+      tag_shape_q   <= '0;
       refs_q        <= '0;
       victim_q      <= 1'b0;
       bank_seen_q   <= '0;
@@ -250,14 +259,17 @@ module tk_enc_intake
         tag_valid_q[capture_buffer]   <= 1'b1;
         tag_profile_q[capture_buffer] <= in_user_i;
         tag_bank_q[capture_buffer]    <= capture_bank;
+        tag_shape_q[capture_buffer]   <= capture_shape;
       end
       if (accept_first && capture_committed) begin
         victim_q <= !capture_buffer;
       end
 
       for (int b = 0; b < int'(VEC_BUFFERS); b++) begin
-        case ({accept_first && capture_committed && (capture_buffer == 1'(b)),
-               release_valid_i && (release_buffer_i == 1'(b))})
+        case ({
+          accept_first && capture_committed && (capture_buffer == 1'(b)),
+          release_valid_i && (release_buffer_i == 1'(b))
+        })
           2'b10:   refs_q[b] <= refs_q[b] + 1'b1;
           2'b01:   refs_q[b] <= refs_q[b] - 1'b1;
           default: refs_q[b] <= refs_q[b];
@@ -279,8 +291,8 @@ module tk_enc_intake
   `TK_ASSERT(ExpectedInRange_A, hold_valid_q && frame_committed_q |-> expected != '0)
   `TK_ASSERT(DeriveWhenIdle_A, derive_valid_o |-> derive_idle_i)
   `TK_ASSERT(VictimFree_A, derive_valid_o |-> refs_q[derive_buffer_o] == '0)
-  `TK_ASSERT(RefsNoOverflow_A, accept_first && capture_committed
-             |-> refs_q[capture_buffer] != REF_MAX)
+  `TK_ASSERT(RefsNoOverflow_A,
+             accept_first && capture_committed |-> refs_q[capture_buffer] != REF_MAX)
   `TK_ASSERT(RefsNoUnderflow_A, release_valid_i |-> refs_q[release_buffer_i] != '0)
   `TK_ASSERT(SingleHit_A, !(&tag_hit))
 

@@ -7,28 +7,28 @@ module tk_enc_lfsr
   import tk_pkg::*;
   import tk_enc_pkg::*;
 (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
-  input  logic                         plan_valid_i,
-  output logic                         plan_ready_o,
-  input  enc_plan_t                    plan_i,
-  input  logic                         beat_valid_i,
-  output logic                         beat_ready_o,
-  input  logic         [ DATA_W-1:0]   beat_data_i,
-  input  logic                         beat_end_i,
-  input  vec_buffers_t                 vectors_i,
+  input  logic                           clk_i,
+  input  logic                           rst_ni,
+  input  logic                           plan_valid_i,
+  output logic                           plan_ready_o,
+  input  enc_plan_t                      plan_i,
+  input  logic                           beat_valid_i,
+  output logic                           beat_ready_o,
+  input  logic         [     DATA_W-1:0] beat_data_i,
+  input  logic                           beat_end_i,
+  input  vec_buffers_t                   vectors_i,
   input  logic         [VEC_BUFFERS-1:0] vectors_ready_i,
-  input  logic                         credit_i,
-  output logic                         issue_o,
-  output logic                         release_valid_o,
-  output logic                         release_buffer_o,
-  output logic                         out_valid_o,
-  output logic         [ DATA_W-1:0]   out_data_o,
-  output logic         [ PROF_W-1:0]   out_profile_id_o,
-  output logic                         out_last_o
+  input  logic                           credit_i,
+  output logic                           issue_o,
+  output logic                           release_valid_o,
+  output logic                           release_buffer_o,
+  output logic                           out_valid_o,
+  output logic         [     DATA_W-1:0] out_data_o,
+  output logic         [     PROF_W-1:0] out_profile_id_o,
+  output logic                           out_last_o
 );
 
-  localparam int unsigned WINDOW   = 4;
+  localparam int unsigned WINDOW = 4;
   localparam int unsigned WINDOW_W = 2;
 
   typedef sym_t [LANES-1:0] beat_t;
@@ -36,24 +36,24 @@ module tk_enc_lfsr
   // ---------------------------------------------------------------------------
   // Input beat window
   // ---------------------------------------------------------------------------
-  beat_t                 window_data_q[WINDOW];
-  logic  [WINDOW-1:0]    window_end_q;
-  logic  [WINDOW_W-1:0]  window_read_q;
-  logic  [WINDOW_W-1:0]  window_write_q;
-  logic  [WINDOW_W:0]    window_count_q;
-  logic                  push;
-  logic  [1:0]           pops;
-  beat_t                 head;
-  beat_t                 next;
-  logic                  head_end;
-  logic                  next_end;
+  beat_t                window_data_q  [WINDOW];
+  logic  [  WINDOW-1:0] window_end_q;
+  logic  [WINDOW_W-1:0] window_read_q;
+  logic  [WINDOW_W-1:0] window_write_q;
+  logic  [  WINDOW_W:0] window_count_q;
+  logic                 push;
+  logic  [         1:0] pops;
+  beat_t                head;
+  beat_t                next;
+  logic                 head_end;
+  logic                 next_end;
 
-  assign beat_ready_o = (window_count_q != (WINDOW_W+1)'(WINDOW));
+  assign beat_ready_o = (window_count_q != (WINDOW_W + 1)'(WINDOW));
   assign push         = beat_valid_i && beat_ready_o;
   assign head         = window_data_q[window_read_q];
-  assign next         = window_data_q[window_read_q + 1'b1];
+  assign next         = window_data_q[window_read_q+1'b1];
   assign head_end     = window_end_q[window_read_q];
-  assign next_end     = window_end_q[window_read_q + 1'b1];
+  assign next_end     = window_end_q[window_read_q+1'b1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -67,7 +67,7 @@ module tk_enc_lfsr
         window_write_q               <= window_write_q + 1'b1;
       end
       window_read_q  <= window_read_q + WINDOW_W'(pops);
-      window_count_q <= window_count_q + (WINDOW_W+1)'(push) - (WINDOW_W+1)'(pops);
+      window_count_q <= window_count_q + (WINDOW_W + 1)'(push) - (WINDOW_W + 1)'(pops);
     end
   end
 
@@ -80,35 +80,35 @@ module tk_enc_lfsr
   // ---------------------------------------------------------------------------
   // Issue
   // ---------------------------------------------------------------------------
-  logic [LANE_W-1:0]  pointer_q;
-  logic               done_q;
-  logic [INFO_W-1:0]  remaining_q;
-  logic               frame_open_q;
+  logic [  LANE_W-1:0]              pointer_q;
+  logic                             done_q;
+  logic [  INFO_W-1:0]              remaining_q;
+  logic                             frame_open_q;
   logic [MAX_ROWS-1:0][COUNT_W-1:0] pending_q;
 
-  logic [LANE_W-1:0]  pointer;
-  logic               done;
-  logic [INFO_W-1:0]  remaining;
-  logic [COUNT_W-1:0] count;
-  logic [5:0]         reach;
-  logic               need_head;
-  logic               need_next;
-  logic               final_info;
-  logic               available;
-  logic               issue;
-  logic               done_next;
+  logic [  LANE_W-1:0]              pointer;
+  logic                             done;
+  logic [  INFO_W-1:0]              remaining;
+  logic [ COUNT_W-1:0]              count;
+  logic [         5:0]              reach;
+  logic                             need_head;
+  logic                             need_next;
+  logic                             final_info;
+  logic                             available;
+  logic                             issue;
+  logic                             done_next;
 
-  assign pointer    = plan_i.first ? '0 : pointer_q;
-  assign done       = plan_i.first ? 1'b0 : done_q;
-  assign remaining  = plan_i.first ? plan_i.info_total : remaining_q;
-  assign count      = plan_i.info_count;
-  assign reach      = 6'(pointer) + 6'(count);
-  assign need_head  = (count != '0) && !done;
-  assign need_next  = need_head && (reach > 6'(LANES)) && !head_end;
+  assign pointer = plan_i.first ? '0 : pointer_q;
+  assign done = plan_i.first ? 1'b0 : done_q;
+  assign remaining = plan_i.first ? plan_i.info_total : remaining_q;
+  assign count = plan_i.info_count;
+  assign reach = 6'(pointer) + 6'(count);
+  assign need_head = (count != '0) && !done;
+  assign need_next = need_head && (reach > 6'(LANES)) && !head_end;
   assign final_info = need_head && (INFO_W'(count) == remaining);
 
   assign available = (!need_head || (window_count_q >= 1)) && (!need_next || (window_count_q >= 2));
-  assign issue     = plan_valid_i && available && credit_i && vectors_ready_i[plan_i.buffer];
+  assign issue = plan_valid_i && available && credit_i && vectors_ready_i[plan_i.buffer];
 
   // The beat that holds the last information symbol of a frame is popped with
   // it, together with its padding.
@@ -123,7 +123,7 @@ module tk_enc_lfsr
     end
   end
 
-  assign done_next = done || ((pops != 2'd0) && head_end) || ((pops == 2'd2) && next_end);
+  assign done_next        = done || ((pops != 2'd0) && head_end) || ((pops == 2'd2) && next_end);
 
   assign plan_ready_o     = issue;
   assign issue_o          = issue;
@@ -149,18 +149,18 @@ module tk_enc_lfsr
   // ---------------------------------------------------------------------------
   // Stage 1: information symbols and lookahead vectors per lane
   // ---------------------------------------------------------------------------
-  logic                              s1_valid_q;
-  logic                              s1_first_q;
-  logic                              s1_last_q;
-  logic [PROF_W-1:0]                 s1_profile_id_q;
-  enc_lane_t [LANES-1:0]             s1_lanes_q;
-  beat_t                             s1_symbols_q;
-  vec_t [LANES-1:0]                  s1_vectors_q;
-  logic [MAX_ROWS-1:0][COUNT_W-1:0]  s1_shift_q;
+  logic                                  s1_valid_q;
+  logic                                  s1_first_q;
+  logic                                  s1_last_q;
+  logic      [  PROF_W-1:0]              s1_profile_id_q;
+  enc_lane_t [   LANES-1:0]              s1_lanes_q;
+  beat_t                                 s1_symbols_q;
+  vec_t      [   LANES-1:0]              s1_vectors_q;
+  logic      [MAX_ROWS-1:0][COUNT_W-1:0] s1_shift_q;
 
-  beat_t                             symbols;
-  vec_t [LANES-1:0]                  vectors;
-  vec_bank_t                         bank;
+  beat_t                                 symbols;
+  vec_t      [   LANES-1:0]              vectors;
+  vec_bank_t                             bank;
 
   assign bank = vectors_i[plan_i.buffer];
 
@@ -249,8 +249,8 @@ module tk_enc_lfsr
 
   logic                   s2_valid_q;
   logic                   s2_last_q;
-  logic [PROF_W-1:0]      s2_profile_id_q;
-  enc_lane_t [LANES-1:0]  s2_lanes_q;
+  logic      [PROF_W-1:0] s2_profile_id_q;
+  enc_lane_t [ LANES-1:0] s2_lanes_q;
   beat_t                  s2_symbols_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -314,8 +314,8 @@ module tk_enc_lfsr
     end
   end
 
-  `TK_ASSERT(WindowCountInRange_A, window_count_q <= (WINDOW_W+1)'(WINDOW))
-  `TK_ASSERT(WindowNoUnderflow_A, (WINDOW_W+1)'(pops) <= window_count_q)
+  `TK_ASSERT(WindowCountInRange_A, window_count_q <= (WINDOW_W + 1)'(WINDOW))
+  `TK_ASSERT(WindowNoUnderflow_A, (WINDOW_W + 1)'(pops) <= window_count_q)
   `TK_ASSERT(PointerAdvance_A, issue && (reach > 6'(LANES)) && !final_info |-> pops <= 2'd1)
   `TK_ASSERT(RemainingInRange_A, issue |-> INFO_W'(count) <= remaining)
   `TK_ASSERT(EndBeatAtLastInfo_A, issue && final_info |-> done_next)

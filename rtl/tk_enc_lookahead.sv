@@ -7,23 +7,23 @@ module tk_enc_lookahead
   import tk_pkg::*;
   import tk_enc_pkg::*;
 (
-  input  logic                                  clk_i,
-  input  logic                                  rst_ni,
-  input  logic                                  start_i,
-  input  profile_t                              start_prof_i,
-  input  logic         [      PROF_W-1:0]       start_profile_id_i,
-  input  logic                                  start_bank_i,
-  input  logic                                  start_buffer_i,
-  output logic                                  idle_o,
-  output logic         [NUM_PROFILES-1:0][1:0]  gen_busy_o,
-  output logic                                  gen_rd_valid_o,
-  input  logic                                  gen_rd_ready_i,
-  output logic                                  gen_rd_bank_o,
-  output logic         [  GEN_ADDR_W-1:0]       gen_rd_addr_o,
-  input  logic                                  gen_rsp_valid_i,
-  input  logic         [       GEN_W-1:0]       gen_rsp_data_i,
-  output logic         [ VEC_BUFFERS-1:0]       ready_o,
-  output vec_buffers_t                          vectors_o
+  input  logic                                 clk_i,
+  input  logic                                 rst_ni,
+  input  logic                                 start_i,
+  input  profile_t                             start_prof_i,
+  input  logic         [      PROF_W-1:0]      start_profile_id_i,
+  input  logic                                 start_bank_i,
+  input  logic                                 start_buffer_i,
+  output logic                                 idle_o,
+  output logic         [NUM_PROFILES-1:0][1:0] gen_busy_o,
+  output logic                                 gen_rd_valid_o,
+  input  logic                                 gen_rd_ready_i,
+  output logic                                 gen_rd_bank_o,
+  output logic         [  GEN_ADDR_W-1:0]      gen_rd_addr_o,
+  input  logic                                 gen_rsp_valid_i,
+  input  logic         [       GEN_W-1:0]      gen_rsp_data_i,
+  output logic         [ VEC_BUFFERS-1:0]      ready_o,
+  output vec_buffers_t                         vectors_o
 );
 
   typedef enum logic [2:0] {
@@ -34,46 +34,46 @@ module tk_enc_lookahead
     LA_CHAIN     = 3'd4
   } la_state_e;
 
-  la_state_e                state_q;
-  la_state_e                state_d;
-  profile_t                 prof_q;
-  logic [PROF_W-1:0]        profile_id_q;
-  logic                     bank_q;
-  logic                     buffer_q;
-  logic [ROW_W-1:0]         row_q;
-  logic [VEC_SLOT_W-1:0]    slot_q;
-  logic [COUNT_W-1:0]       step_q;
-  logic [COUNT_W-1:0]       depth_q;
-  logic                     rsp_high_q;
-  logic [GEN_W-1:0]         low_q;
-  vec_t                     seed_q;
-  vec_t                     work_q;
-  logic [VEC_BUFFERS-1:0]   ready_q;
-  vec_buffers_t             vectors_q;
+  la_state_e                      state_q;
+  la_state_e                      state_d;
+  profile_t                       prof_q;
+  logic         [     PROF_W-1:0] profile_id_q;
+  logic                           bank_q;
+  logic                           buffer_q;
+  logic         [      ROW_W-1:0] row_q;
+  logic         [ VEC_SLOT_W-1:0] slot_q;
+  logic         [    COUNT_W-1:0] step_q;
+  logic         [    COUNT_W-1:0] depth_q;
+  logic                           rsp_high_q;
+  logic         [      GEN_W-1:0] low_q;
+  vec_t                           seed_q;
+  vec_t                           work_q;
+  logic         [VEC_BUFFERS-1:0] ready_q;
+  vec_buffers_t                   vectors_q;
 
-  logic                     last_row;
-  logic                     last_step;
-  logic                     rd_fire;
-  logic                     rsp_high;
-  logic [COL_W-1:0]         parity;
-  logic [5:0]               align;
-  logic [2*GEN_W-1:0]       generator;
-  vec_t                     seed;
-  vec_t                     chained;
-  logic                     write;
-  vec_t                     write_data;
+  logic                           last_row;
+  logic                           last_step;
+  logic                           rd_fire;
+  logic                           rsp_high;
+  logic         [      COL_W-1:0] parity;
+  logic         [            5:0] align;
+  logic         [    2*GEN_W-1:0] generator;
+  vec_t                           seed;
+  vec_t                           chained;
+  logic                           write;
+  vec_t                           write_data;
 
-  assign last_row  = (row_q == ROW_W'(prof_q.rows - 1'b1));
+  assign last_row = (row_q == ROW_W'(prof_q.rows - 1'b1));
   assign last_step = (step_q == depth_q - 1'b1);
-  assign rd_fire   = gen_rd_valid_o && gen_rd_ready_i;
-  assign rsp_high  = gen_rsp_valid_i && rsp_high_q;
+  assign rd_fire = gen_rd_valid_o && gen_rd_ready_i;
+  assign rsp_high = gen_rsp_valid_i && rsp_high_q;
 
   // ---------------------------------------------------------------------------
   // Generator read
   // ---------------------------------------------------------------------------
   assign gen_rd_valid_o = (state_q == LA_READ_LOW) || (state_q == LA_READ_HIGH);
-  assign gen_rd_bank_o  = bank_q;
-  assign gen_rd_addr_o  = {profile_id_q, row_q, state_q == LA_READ_HIGH};
+  assign gen_rd_bank_o = bank_q;
+  assign gen_rd_addr_o = {profile_id_q, row_q, state_q == LA_READ_HIGH};
 
   // Busy from capture to the last read response of the frame
   always_comb begin
@@ -215,13 +215,14 @@ module tk_enc_lookahead
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `TK_ASSERT_HANDSHAKE(GenReadHold_A, gen_rd_valid_o, gen_rd_ready_i,
-                       {gen_rd_bank_o, gen_rd_addr_o})
+  `TK_ASSERT_HANDSHAKE(GenReadHold_A, gen_rd_valid_o, gen_rd_ready_i, {gen_rd_bank_o, gen_rd_addr_o
+                       })
   `TK_ASSERT(StartWhenIdle_A, start_i |-> state_q == LA_IDLE)
-  `TK_ASSERT(ResponseExpected_A, gen_rsp_valid_i |-> (state_q == LA_READ_HIGH)
-             || (state_q == LA_WAIT))
+  `TK_ASSERT(ResponseExpected_A,
+             gen_rsp_valid_i |-> (state_q == LA_READ_HIGH) || (state_q == LA_WAIT))
   `TK_ASSERT(SlotInRange_A, write |-> slot_q < VEC_SLOT_W'(VEC_SLOTS))
-  `TK_ASSERT(ParityInRange_A, state_q != LA_IDLE |-> (parity >= 1) && (parity <= COL_W'(MAX_PARITY)))
+  `TK_ASSERT(ParityInRange_A,
+             state_q != LA_IDLE |-> (parity >= 1) && (parity <= COL_W'(MAX_PARITY)))
   `TK_ASSERT(DepthInRange_A, state_q != LA_IDLE |-> (depth_q >= 2) && (depth_q <= COUNT_W'(LANES)))
   `TK_ASSERT(BufferNotReadyWhileWritten_A, state_q != LA_IDLE |-> !ready_q[buffer_q])
   `TK_COVER(ChainStep_C, state_q == LA_CHAIN)

@@ -9,13 +9,13 @@ package tk_enc_pkg;
   // Sizes
   // ---------------------------------------------------------------------------
   // Lookahead vectors of one frame: l * ceil(16 / l) is at most 21 (l = 7)
-  localparam int unsigned VEC_SLOTS   = 21;
-  localparam int unsigned VEC_SLOT_W  = 5;
+  localparam int unsigned VEC_SLOTS = 21;
+  localparam int unsigned VEC_SLOT_W = 5;
   localparam int unsigned VEC_BUFFERS = 2;
-  localparam int unsigned LANE_W      = 4;
-  localparam int unsigned COUNT_W     = 5;
-  localparam int unsigned INFO_W      = 11;
-  localparam int unsigned REF_W       = 3;
+  localparam int unsigned LANE_W = 4;
+  localparam int unsigned COUNT_W = 5;
+  localparam int unsigned INFO_W = 11;
+  localparam int unsigned REF_W = 3;
 
   // Coefficient p-1-i of a remainder or vector at index 31-i (top aligned)
   typedef sym_t [MAX_PARITY-1:0] vec_t;
@@ -33,29 +33,36 @@ package tk_enc_pkg;
     logic [BEATS_W-1:0] beats;
   } enc_desc_t;
 
+  // Profile fields the lookahead vectors depend on
+  typedef struct packed {
+    logic [MAX_ROWS-1:0][COL_W-1:0] dim;
+    logic [COL_W-1:0]               length;
+    logic [ROWS_W-1:0]              rows;
+  } enc_shape_t;
+
   // ---------------------------------------------------------------------------
   // Beat plan, planner to datapath
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic                                valid;
-    logic                                info;
-    logic [ROW_W-1:0]                    row;
-    logic [LANE_W-1:0]                   index;
-    logic [LANE_W-1:0]                   prefix;
-    logic [VEC_SLOT_W-1:0]               slot;
-    logic [LANE_W-1:0]                   parity;
+    logic                  valid;
+    logic                  info;
+    logic [ROW_W-1:0]      row;
+    logic [LANE_W-1:0]     index;
+    logic [LANE_W-1:0]     prefix;
+    logic [VEC_SLOT_W-1:0] slot;
+    logic [LANE_W-1:0]     parity;
   } enc_lane_t;
 
   typedef struct packed {
-    enc_lane_t [LANES-1:0]               lanes;
-    logic      [MAX_ROWS-1:0][COUNT_W-1:0] row_info;
-    logic      [MAX_ROWS-1:0][COUNT_W-1:0] row_parity;
-    logic      [COUNT_W-1:0]             info_count;
-    logic      [INFO_W-1:0]              info_total;
-    logic      [PROF_W-1:0]              profile_id;
-    logic                                buffer;
-    logic                                first;
-    logic                                last;
+    enc_lane_t [LANES-1:0]            lanes;
+    logic [MAX_ROWS-1:0][COUNT_W-1:0] row_info;
+    logic [MAX_ROWS-1:0][COUNT_W-1:0] row_parity;
+    logic [COUNT_W-1:0]               info_count;
+    logic [INFO_W-1:0]                info_total;
+    logic [PROF_W-1:0]                profile_id;
+    logic                             buffer;
+    logic                             first;
+    logic                             last;
   } enc_plan_t;
 
   // ---------------------------------------------------------------------------
@@ -85,11 +92,11 @@ package tk_enc_pkg;
   localparam divmod_table_t DIVMOD = build_divmod();
 
   function automatic logic [4:0] div_rows(input logic [ROWS_W-1:0] rows, input logic [4:0] v);
-    return DIVMOD[{3'(rows - 1'b1), v}][7:3];
+    return DIVMOD[{3'(rows-1'b1), v}][7:3];
   endfunction
 
   function automatic logic [2:0] mod_rows(input logic [ROWS_W-1:0] rows, input logic [4:0] v);
-    return DIVMOD[{3'(rows - 1'b1), v}][2:0];
+    return DIVMOD[{3'(rows-1'b1), v}][2:0];
   endfunction
 
   // Lookahead depth ceil(16 / l), the most lanes a row takes in one beat
@@ -130,8 +137,7 @@ package tk_enc_pkg;
     return table_out;
   endfunction
 
-  localparam logic [LANES-1:0][MAX_ROWS-1:0][LANES-1:0] INDEX_CANDIDATES =
-      build_index_candidates();
+  localparam logic [LANES-1:0][MAX_ROWS-1:0][LANES-1:0] INDEX_CANDIDATES = build_index_candidates();
   localparam logic [LANES-1:0][MAX_ROWS-1:0][LANES-1:0] PARITY_CANDIDATES =
       build_parity_candidates();
 

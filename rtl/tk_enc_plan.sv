@@ -20,35 +20,35 @@ module tk_enc_plan
   // ---------------------------------------------------------------------------
   // Cursor: the next beat to plan
   // ---------------------------------------------------------------------------
-  logic               cursor_valid_q;
-  enc_desc_t          cursor_desc_q;
-  logic [BEATS_W-1:0] cursor_beat_q;
-  logic [COL_W:0]     cursor_column_q;
-  logic [ROW_W-1:0]   cursor_phase_q;
+  logic                    cursor_valid_q;
+  enc_desc_t               cursor_desc_q;
+  logic      [BEATS_W-1:0] cursor_beat_q;
+  logic      [    COL_W:0] cursor_column_q;
+  logic      [  ROW_W-1:0] cursor_phase_q;
 
-  logic               plan_valid_q;
-  enc_plan_t          plan_q;
-  enc_plan_t          plan;
+  logic                    plan_valid_q;
+  enc_plan_t               plan_q;
+  enc_plan_t               plan;
 
-  logic               plan_load;
-  logic               cursor_step;
-  logic               cursor_last;
-  logic               desc_take;
-  logic [4:0]         phase_wrap;
+  logic                    plan_load;
+  logic                    cursor_step;
+  logic                    cursor_last;
+  logic                    desc_take;
+  logic      [        4:0] phase_wrap;
 
-  assign plan_load   = !plan_valid_q || plan_ready_i;
+  assign plan_load = !plan_valid_q || plan_ready_i;
   assign cursor_step = cursor_valid_q && plan_load;
   assign cursor_last = (cursor_beat_q == cursor_desc_q.beats - 1'b1);
-  assign desc_take   = desc_valid_i && (!cursor_valid_q || (cursor_step && cursor_last));
-  assign phase_wrap  = 5'(cursor_phase_q) + 5'(LANES);
+  assign desc_take = desc_valid_i && (!cursor_valid_q || (cursor_step && cursor_last));
+  assign phase_wrap = 5'(cursor_phase_q) + 5'(LANES);
 
   assign desc_ready_o = !cursor_valid_q || (cursor_step && cursor_last);
 
   // ---------------------------------------------------------------------------
   // Lane roles
   // ---------------------------------------------------------------------------
-  logic [ROWS_W-1:0]                  rows;
-  logic [COUNT_W-1:0]                 depth;
+  logic [  ROWS_W-1:0]                 rows;
+  logic [ COUNT_W-1:0]                 depth;
   logic [MAX_ROWS-1:0][VEC_SLOT_W-1:0] base;
 
   assign rows  = cursor_desc_q.prof.rows;
@@ -64,9 +64,9 @@ module tk_enc_plan
   end
 
   always_comb begin
-    logic [4:0]       offset;
-    logic [COL_W:0]   column;
-    logic [ROW_W-1:0] row;
+    logic [        4:0] offset;
+    logic [    COL_W:0] column;
+    logic [  ROW_W-1:0] row;
     logic [COUNT_W-1:0] info_seen;
 
     plan = '0;
@@ -142,7 +142,7 @@ module tk_enc_plan
           cursor_valid_q <= 1'b0;
         end else begin
           cursor_beat_q   <= cursor_beat_q + 1'b1;
-          cursor_column_q <= cursor_column_q + (COL_W+1)'(div_rows(rows, phase_wrap));
+          cursor_column_q <= cursor_column_q + (COL_W + 1)'(div_rows(rows, phase_wrap));
           cursor_phase_q  <= mod_rows(rows, phase_wrap);
         end
       end
@@ -159,9 +159,8 @@ module tk_enc_plan
   `TK_ASSERT(BeatInRange_A, cursor_valid_q |-> cursor_beat_q < cursor_desc_q.beats)
   `TK_ASSERT(PhaseInRange_A, cursor_valid_q |-> {1'b0, cursor_phase_q} < rows)
   `TK_ASSERT(RowsInRange_A, cursor_valid_q |-> (rows >= 1) && (rows <= ROWS_W'(MAX_ROWS)))
-  `TK_ASSERT(FrameFilled_A, cursor_valid_q && cursor_last
-             |-> plan.lanes[0].valid && !plan.lanes[LANES-1].info)
-  `TK_ASSERT(FirstBeatFull_A, cursor_valid_q && (cursor_beat_q == '0)
-             |-> plan.info_count != '0)
+  `TK_ASSERT(FrameFilled_A,
+             cursor_valid_q && cursor_last |-> plan.lanes[0].valid && !plan.lanes[LANES-1].info)
+  `TK_ASSERT(FirstBeatFull_A, cursor_valid_q && (cursor_beat_q == '0) |-> plan.info_count != '0)
 
 endmodule

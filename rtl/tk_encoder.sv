@@ -7,57 +7,57 @@ module tk_encoder
   import tk_pkg::*;
   import tk_enc_pkg::*;
 (
-  input  logic                                  clk_i,
-  input  logic                                  rst_ni,
-  input  profile_t  [NUM_PROFILES-1:0]          profiles_i,
-  input  logic      [NUM_PROFILES-1:0]          profile_valid_i,
-  input  logic      [NUM_PROFILES-1:0]          gen_bank_i,
-  output logic      [NUM_PROFILES-1:0][1:0]     gen_busy_o,
-  output logic                                  gen_rd_valid_o,
-  input  logic                                  gen_rd_ready_i,
-  output logic                                  gen_rd_bank_o,
-  output logic      [  GEN_ADDR_W-1:0]          gen_rd_addr_o,
-  input  logic                                  gen_rsp_valid_i,
-  input  logic      [       GEN_W-1:0]          gen_rsp_data_i,
-  input  logic                                  enc_in_tvalid_i,
-  output logic                                  enc_in_tready_o,
-  input  logic      [      DATA_W-1:0]          enc_in_tdata_i,
-  input  logic      [      PROF_W-1:0]          enc_in_tuser_i,
-  input  logic                                  enc_in_tlast_i,
-  output logic                                  enc_out_tvalid_o,
-  input  logic                                  enc_out_tready_i,
-  output logic      [      DATA_W-1:0]          enc_out_tdata_o,
-  output logic      [LANES+PROF_W-1:0]          enc_out_tuser_o,
-  output logic                                  enc_out_tlast_o,
-  output logic                                  frame_done_o,
-  output logic                                  len_err_o
+  input  logic                             clk_i,
+  input  logic                             rst_ni,
+  input  profile_t [NUM_PROFILES-1:0]      profiles_i,
+  input  logic     [NUM_PROFILES-1:0]      profile_valid_i,
+  input  logic     [NUM_PROFILES-1:0]      gen_bank_i,
+  output logic     [NUM_PROFILES-1:0][1:0] gen_busy_o,
+  output logic                             gen_rd_valid_o,
+  input  logic                             gen_rd_ready_i,
+  output logic                             gen_rd_bank_o,
+  output logic     [  GEN_ADDR_W-1:0]      gen_rd_addr_o,
+  input  logic                             gen_rsp_valid_i,
+  input  logic     [       GEN_W-1:0]      gen_rsp_data_i,
+  input  logic                             enc_in_tvalid_i,
+  output logic                             enc_in_tready_o,
+  input  logic     [      DATA_W-1:0]      enc_in_tdata_i,
+  input  logic     [      PROF_W-1:0]      enc_in_tuser_i,
+  input  logic                             enc_in_tlast_i,
+  output logic                             enc_out_tvalid_o,
+  input  logic                             enc_out_tready_i,
+  output logic     [      DATA_W-1:0]      enc_out_tdata_o,
+  output logic     [LANES+PROF_W-1:0]      enc_out_tuser_o,
+  output logic                             enc_out_tlast_o,
+  output logic                             frame_done_o,
+  output logic                             len_err_o
 );
 
   localparam int unsigned OUT_DEPTH = 6;
-  localparam int unsigned OUT_W     = DATA_W + PROF_W + 1;
-  localparam int unsigned CREDIT_W  = 3;
+  localparam int unsigned OUT_W = DATA_W + PROF_W + 1;
+  localparam int unsigned CREDIT_W = 3;
 
   // ---------------------------------------------------------------------------
   // Intake
   // ---------------------------------------------------------------------------
-  logic                     derive_idle;
-  logic                     derive_valid;
-  profile_t                 derive_prof;
-  logic [PROF_W-1:0]        derive_profile_id;
-  logic                     derive_bank;
-  logic                     derive_buffer;
-  logic                     release_valid;
-  logic                     release_buffer;
-  logic                     desc_valid;
-  logic                     desc_ready;
-  enc_desc_t                desc;
-  logic                     queue_valid;
-  logic                     queue_ready;
-  enc_desc_t                queue_desc;
-  logic                     beat_valid;
-  logic                     beat_ready;
-  logic [DATA_W-1:0]        beat_data;
-  logic                     beat_end;
+  logic                   derive_idle;
+  logic                   derive_valid;
+  profile_t               derive_prof;
+  logic      [PROF_W-1:0] derive_profile_id;
+  logic                   derive_bank;
+  logic                   derive_buffer;
+  logic                   release_valid;
+  logic                   release_buffer;
+  logic                   desc_valid;
+  logic                   desc_ready;
+  enc_desc_t              desc;
+  logic                   queue_valid;
+  logic                   queue_ready;
+  enc_desc_t              queue_desc;
+  logic                   beat_valid;
+  logic                   beat_ready;
+  logic      [DATA_W-1:0] beat_data;
+  logic                   beat_end;
 
   tk_enc_intake u_intake (
     .clk_i              (clk_i),
@@ -88,7 +88,7 @@ module tk_encoder
     .len_err_o          (len_err_o)
   );
 
-  logic [1:0]               desc_count;
+  logic [1:0] desc_count;
 
   tk_fifo #(
     .WIDTH($bits(enc_desc_t)),
@@ -108,8 +108,8 @@ module tk_encoder
   // ---------------------------------------------------------------------------
   // Lookahead vectors
   // ---------------------------------------------------------------------------
-  logic [VEC_BUFFERS-1:0]   vectors_ready;
-  vec_buffers_t             vectors;
+  logic         [VEC_BUFFERS-1:0] vectors_ready;
+  vec_buffers_t                   vectors;
 
   tk_enc_lookahead u_lookahead (
     .clk_i             (clk_i),
@@ -134,15 +134,15 @@ module tk_encoder
   // ---------------------------------------------------------------------------
   // Planner and datapath
   // ---------------------------------------------------------------------------
-  logic                     plan_valid;
-  logic                     plan_ready;
-  enc_plan_t                plan;
-  logic                     credit;
-  logic                     issue;
-  logic                     out_valid;
-  logic [DATA_W-1:0]        out_data;
-  logic [PROF_W-1:0]        out_profile_id;
-  logic                     out_last;
+  logic                   plan_valid;
+  logic                   plan_ready;
+  enc_plan_t              plan;
+  logic                   credit;
+  logic                   issue;
+  logic                   out_valid;
+  logic      [DATA_W-1:0] out_data;
+  logic      [PROF_W-1:0] out_profile_id;
+  logic                   out_last;
 
   tk_enc_plan u_plan (
     .clk_i       (clk_i),
@@ -182,18 +182,18 @@ module tk_encoder
   // ---------------------------------------------------------------------------
   // A beat is issued only when the queue has room for it and for every beat
   // still in the pipeline, so the pipeline never stalls after issue.
-  logic [CREDIT_W-1:0]      outstanding_q;
-  logic                     out_fire;
-  logic                     queue_in_ready;
-  logic [OUT_W-1:0]         queue_out;
-  logic                     frame_done_q;
-  logic [2:0]               out_count;
-  logic                     unused_counts;
+  logic [CREDIT_W-1:0] outstanding_q;
+  logic                out_fire;
+  logic                queue_in_ready;
+  logic [   OUT_W-1:0] queue_out;
+  logic                frame_done_q;
+  logic [         2:0] out_count;
+  logic                unused_counts;
 
   assign unused_counts = ^{desc_count, out_count};
 
   assign out_fire = enc_out_tvalid_o && enc_out_tready_i;
-  assign credit   = (outstanding_q != CREDIT_W'(OUT_DEPTH));
+  assign credit = (outstanding_q != CREDIT_W'(OUT_DEPTH));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -220,20 +220,20 @@ module tk_encoder
     .count_o    (out_count)
   );
 
-  assign enc_out_tdata_o  = queue_out[DATA_W-1:0];
-  assign enc_out_tuser_o  = {queue_out[DATA_W+:PROF_W], LANES'(0)};
-  assign enc_out_tlast_o  = queue_out[OUT_W-1];
-  assign frame_done_o     = frame_done_q;
+  assign enc_out_tdata_o = queue_out[DATA_W-1:0];
+  assign enc_out_tuser_o = {queue_out[DATA_W+:PROF_W], LANES'(0)};
+  assign enc_out_tlast_o = queue_out[OUT_W-1];
+  assign frame_done_o    = frame_done_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   `TK_ASSERT_KNOWN(EncOutValidKnown_A, enc_out_tvalid_o)
   `TK_ASSERT_KNOWN(EncInReadyKnown_A, enc_in_tready_o)
-  `TK_ASSERT_HANDSHAKE(EncInHold_A, enc_in_tvalid_i, enc_in_tready_o,
-                       {enc_in_tdata_i, enc_in_tuser_i, enc_in_tlast_i})
-  `TK_ASSERT_HANDSHAKE(EncOutHold_A, enc_out_tvalid_o, enc_out_tready_i,
-                       {enc_out_tdata_o, enc_out_tuser_o, enc_out_tlast_o})
+  `TK_ASSERT_HANDSHAKE(EncInHold_A, enc_in_tvalid_i, enc_in_tready_o, {
+                       enc_in_tdata_i, enc_in_tuser_i, enc_in_tlast_i})
+  `TK_ASSERT_HANDSHAKE(EncOutHold_A, enc_out_tvalid_o, enc_out_tready_i, {
+                       enc_out_tdata_o, enc_out_tuser_o, enc_out_tlast_o})
   `TK_ASSERT(OutstandingInRange_A, outstanding_q <= CREDIT_W'(OUT_DEPTH))
   `TK_ASSERT(OutQueueRoom_A, out_valid |-> queue_in_ready)
   `TK_ASSERT(GenReadKnown_A, gen_rd_valid_o |-> !$isunknown({gen_rd_bank_o, gen_rd_addr_o}))
