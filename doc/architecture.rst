@@ -465,11 +465,12 @@ coefficients) and the lookahead unit 32 more, 544 in all.
 ``l * D`` vectors (at most 21) fill slots ``r * D + j`` of one of two vector
 buffers. A frame takes ``l * (D + 2)`` clocks to derive, at most 35 (l = 7).
 
-Each buffer carries a tag (profile, bank) and a count of the frames that use
-it. A frame whose captured profile and bank match a live tag uses that
-buffer without reading the table. Any other frame derives into a buffer
-that no frame uses. A tag dies when the bank or the commit state of its
-profile changes, because every commit switches the bank. A stream of one
+Each buffer carries a tag (profile number, bank, and the entry's l, N and
+K) and a count of the frames that use it. A frame whose captured entry
+matches a live tag uses that buffer without reading the table. Any other
+frame derives into a buffer that no frame uses. A tag also dies when the
+bank or the commit state of its profile changes, because every commit
+switches the bank. A stream of one
 profile, or of two profiles in turn, therefore reads the table only on its
 first frames.
 
