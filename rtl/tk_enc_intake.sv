@@ -7,32 +7,33 @@ module tk_enc_intake
   import tk_pkg::*;
   import tk_enc_pkg::*;
 (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
-  input  profile_t  [NUM_PROFILES-1:0] profiles_i,
-  input  logic      [NUM_PROFILES-1:0] profile_valid_i,
-  input  logic      [NUM_PROFILES-1:0] gen_bank_i,
-  input  logic                         in_valid_i,
-  output logic                         in_ready_o,
-  input  logic      [      DATA_W-1:0] in_data_i,
-  input  logic      [      PROF_W-1:0] in_user_i,
-  input  logic                         in_last_i,
-  input  logic                         derive_idle_i,
-  output logic                         derive_valid_o,
-  output profile_t                     derive_prof_o,
-  output logic      [      PROF_W-1:0] derive_profile_id_o,
-  output logic                         derive_bank_o,
-  output logic                         derive_buffer_o,
-  input  logic                         release_valid_i,
-  input  logic                         release_buffer_i,
-  output logic                         desc_valid_o,
-  input  logic                         desc_ready_i,
-  output enc_desc_t                    desc_o,
-  output logic                         beat_valid_o,
-  input  logic                         beat_ready_i,
-  output logic      [      DATA_W-1:0] beat_data_o,
-  output logic                         beat_end_o,
-  output logic                         len_err_o
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  input  profile_t  [NUM_PROFILES-1:0]      profiles_i,
+  input  logic      [NUM_PROFILES-1:0]      profile_valid_i,
+  input  logic      [NUM_PROFILES-1:0]      gen_bank_i,
+  input  logic                              in_valid_i,
+  output logic                              in_ready_o,
+  input  logic      [      DATA_W-1:0]      in_data_i,
+  input  logic      [      PROF_W-1:0]      in_user_i,
+  input  logic                              in_last_i,
+  input  logic                              derive_idle_i,
+  output logic                              derive_valid_o,
+  output profile_t                          derive_prof_o,
+  output logic      [      PROF_W-1:0]      derive_profile_id_o,
+  output logic                              derive_bank_o,
+  output logic                              derive_buffer_o,
+  output logic      [NUM_PROFILES-1:0][1:0] busy_o,
+  input  logic                              release_valid_i,
+  input  logic                              release_buffer_i,
+  output logic                              desc_valid_o,
+  input  logic                              desc_ready_i,
+  output enc_desc_t                         desc_o,
+  output logic                              beat_valid_o,
+  input  logic                              beat_ready_i,
+  output logic      [      DATA_W-1:0]      beat_data_o,
+  output logic                              beat_end_o,
+  output logic                              len_err_o
 );
 
   localparam logic [REF_W-1:0] REF_MAX = '1;
@@ -51,6 +52,8 @@ module tk_enc_intake
   profile_t                                  frame_prof_q;
   logic       [      PROF_W-1:0]             frame_profile_id_q;
   logic                                      frame_committed_q;
+  logic                                      frame_bank_q;
+  logic                                      admitted_q;
   logic                                      frame_buffer_q;
   logic                                      discard_q;
   logic       [     BEATS_W-1:0]             count_q;
@@ -73,55 +76,68 @@ module tk_enc_intake
   logic                                      accept;
   logic                                      accept_first;
   logic                                      hold_drain;
-  logic                                      admit_ok;
+  logic                                      accept_ok;
   logic       [NUM_PROFILES-1:0]             entry_changed;
   logic       [ VEC_BUFFERS-1:0]             tag_live;
   logic       [ VEC_BUFFERS-1:0]             tag_hit;
+  logic       [ VEC_BUFFERS-1:0]             buffer_free;
   logic                                      hit;
-  logic                                      hit_buffer;
   logic                                      free_buffer;
-  logic                                      capture_committed;
-  logic                                      capture_bank;
-  logic                                      capture_buffer;
-  profile_t                                  capture_prof;
-  enc_shape_t                                capture_shape;
+  logic                                      admit_pending;
+  logic                                      admit;
+  logic                                      admit_buffer;
+  logic                                      frame_buffer;
+  enc_shape_t                                frame_shape;
 
-  assign capture_prof         = profiles_i[in_user_i];
-  assign capture_shape.dim    = capture_prof.dim;
-  assign capture_shape.length = capture_prof.length;
-  assign capture_shape.rows   = capture_prof.rows;
+  assign frame_shape.dim    = frame_prof_q.dim;
+  assign frame_shape.length = frame_prof_q.length;
+  assign frame_shape.rows   = frame_prof_q.rows;
 
-  assign entry_changed        = (gen_bank_i ^ bank_seen_q) | (profile_valid_i ^ valid_seen_q);
+  assign entry_changed      = (gen_bank_i ^ bank_seen_q) | (profile_valid_i ^ valid_seen_q);
 
   always_comb begin
     for (int b = 0; b < int'(VEC_BUFFERS); b++) begin
       tag_live[b] = tag_valid_q[b] && !entry_changed[tag_profile_q[b]];
-      tag_hit[b]  = tag_live[b] && (tag_profile_q[b] == in_user_i)
-                    && (tag_bank_q[b] == gen_bank_i[in_user_i])
-                    && (tag_shape_q[b] == capture_shape);
+      tag_hit[b]  = tag_live[b] && (tag_profile_q[b] == frame_profile_id_q)
+                    && (tag_bank_q[b] == frame_bank_q) && (tag_shape_q[b] == frame_shape);
     end
   end
 
-  assign hit = |tag_hit;
-  assign hit_buffer = tag_hit[1];
-  assign free_buffer = ((refs_q[0] == '0) && (refs_q[1] == '0)) ? victim_q : (refs_q[0] != '0);
-  assign capture_committed = profile_valid_i[in_user_i];
-  assign capture_bank = gen_bank_i[in_user_i];
-  assign capture_buffer = hit ? hit_buffer : free_buffer;
+  // A frame is admitted from the holding register: on a tag hit at once, else
+  // when the lookahead unit is idle, into a buffer no frame uses.
+  assign hit           = |tag_hit;
+  assign free_buffer   = ((refs_q[0] == '0) && (refs_q[1] == '0)) ? victim_q : (refs_q[0] != '0);
+  assign admit_pending = hold_valid_q && hold_first_q && frame_committed_q && !admitted_q;
+  assign admit         = admit_pending && (hit || derive_idle_i);
+  assign admit_buffer  = hit ? tag_hit[1] : free_buffer;
+  assign frame_buffer  = admitted_q ? frame_buffer_q : admit_buffer;
 
-  // A first beat waits for an idle lookahead unit and a free vector buffer, so
-  // that its generator reads start at once and never wait for the output.
-  assign admit_ok = derive_idle_i && ((refs_q[0] == '0) || (refs_q[1] == '0));
+  // A first beat is taken only while a buffer stays free after this clock's
+  // admission, so a frame never waits for the output before its reads.
+  always_comb begin
+    for (int b = 0; b < int'(VEC_BUFFERS); b++) begin
+      buffer_free[b] = (refs_q[b] == '0) && !(admit && (admit_buffer == 1'(b)));
+    end
+  end
 
-  assign in_ready_o = run_q && (!hold_valid_q || hold_drain) && (!expect_first_q || admit_ok);
+  assign accept_ok = |buffer_free;
+  assign in_ready_o = run_q && (!hold_valid_q || hold_drain) && (!expect_first_q || accept_ok);
   assign accept = in_valid_i && in_ready_o;
   assign accept_first = accept && expect_first_q;
 
-  assign derive_valid_o = accept_first && capture_committed && !hit;
-  assign derive_prof_o = capture_prof;
-  assign derive_profile_id_o = in_user_i;
-  assign derive_bank_o = capture_bank;
-  assign derive_buffer_o = capture_buffer;
+  assign derive_valid_o = admit && !hit;
+  assign derive_prof_o = frame_prof_q;
+  assign derive_profile_id_o = frame_profile_id_q;
+  assign derive_bank_o = frame_bank_q;
+  assign derive_buffer_o = admit_buffer;
+
+  // The bank of a frame that waits for the lookahead unit is in use
+  always_comb begin
+    busy_o = '0;
+    if (admit_pending) begin
+      busy_o[frame_profile_id_q][frame_bank_q] = 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Length check of the held beat
@@ -135,6 +151,12 @@ module tk_enc_intake
   logic               frame_long;
   logic               push_beat;
   logic               push_desc;
+  logic               beat_go;
+  logic               desc_go;
+  logic               beat_done;
+  logic               desc_done;
+  logic               beat_sent_q;
+  logic               desc_sent_q;
 
   always_comb begin
     info_total = '0;
@@ -154,16 +176,22 @@ module tk_enc_intake
 
   assign push_beat = hold_valid_q && !dropping;
   assign push_desc = hold_valid_q && hold_first_q && frame_committed_q;
-  assign hold_drain = hold_valid_q && (!push_beat || beat_ready_i) && (!push_desc || desc_ready_i);
+  // The descriptor leaves as soon as the frame is admitted, ahead of its
+  // first beat, so the planner has it before the window takes that beat.
+  assign beat_go    = push_beat && !beat_sent_q && (!push_desc || admitted_q || admit);
+  assign desc_go    = push_desc && !desc_sent_q && (admitted_q || admit);
+  assign beat_done  = !push_beat || beat_sent_q || (beat_go && beat_ready_i);
+  assign desc_done  = !push_desc || desc_sent_q || (desc_go && desc_ready_i);
+  assign hold_drain = hold_valid_q && beat_done && desc_done;
 
-  assign beat_valid_o = push_beat && (!push_desc || desc_ready_i);
+  assign beat_valid_o = beat_go;
   assign beat_data_o = hold_data_q;
   assign beat_end_o = hold_last_q || at_expected;
 
-  assign desc_valid_o = push_desc && beat_ready_i;
+  assign desc_valid_o = desc_go;
   assign desc_o.prof = frame_prof_q;
   assign desc_o.profile_id = frame_profile_id_q;
-  assign desc_o.buffer = frame_buffer_q;
+  assign desc_o.buffer = frame_buffer;
   assign desc_o.info = info_total;
   assign desc_o.beats = frame_beats(frame_prof_q.rows, frame_prof_q.length);
 
@@ -184,6 +212,8 @@ module tk_enc_intake
       hold_valid_q   <= 1'b0;
       hold_first_q   <= 1'b0;
       hold_last_q    <= 1'b0;
+      beat_sent_q    <= 1'b0;
+      desc_sent_q    <= 1'b0;
       discard_q      <= 1'b0;
       count_q        <= '0;
       len_err_q      <= 1'b0;
@@ -195,6 +225,14 @@ module tk_enc_intake
 
       if (accept) begin
         expect_first_q <= in_last_i;
+      end
+
+      if (accept) begin
+        beat_sent_q <= 1'b0;
+        desc_sent_q <= 1'b0;
+      end else begin
+        beat_sent_q <= beat_sent_q || (beat_go && beat_ready_i);
+        desc_sent_q <= desc_sent_q || (desc_go && desc_ready_i);
       end
 
       if (accept) begin
@@ -223,16 +261,26 @@ module tk_enc_intake
       frame_prof_q       <= '0;
       frame_profile_id_q <= '0;
       frame_committed_q  <= 1'b0;
+      frame_bank_q       <= 1'b0;
       frame_buffer_q     <= 1'b0;
+      admitted_q         <= 1'b0;
     end else begin
       if (accept) begin
         hold_data_q <= in_data_i;
       end
       if (accept_first) begin
-        frame_prof_q       <= capture_prof;
+        frame_prof_q       <= profiles_i[in_user_i];
         frame_profile_id_q <= in_user_i;
-        frame_committed_q  <= capture_committed;
-        frame_buffer_q     <= capture_buffer;
+        frame_committed_q  <= profile_valid_i[in_user_i];
+        frame_bank_q       <= gen_bank_i[in_user_i];
+      end
+      if (admit) begin
+        frame_buffer_q <= admit_buffer;
+      end
+      if (accept_first) begin
+        admitted_q <= 1'b0;
+      end else if (admit) begin
+        admitted_q <= 1'b1;
       end
     end
   end
@@ -256,19 +304,18 @@ module tk_enc_intake
       tag_valid_q  <= tag_live;
 
       if (derive_valid_o) begin
-        tag_valid_q[capture_buffer]   <= 1'b1;
-        tag_profile_q[capture_buffer] <= in_user_i;
-        tag_bank_q[capture_buffer]    <= capture_bank;
-        tag_shape_q[capture_buffer]   <= capture_shape;
+        tag_valid_q[admit_buffer]   <= 1'b1;
+        tag_profile_q[admit_buffer] <= frame_profile_id_q;
+        tag_bank_q[admit_buffer]    <= frame_bank_q;
+        tag_shape_q[admit_buffer]   <= frame_shape;
       end
-      if (accept_first && capture_committed) begin
-        victim_q <= !capture_buffer;
+      if (admit) begin
+        victim_q <= !admit_buffer;
       end
 
       for (int b = 0; b < int'(VEC_BUFFERS); b++) begin
         case ({
-          accept_first && capture_committed && (capture_buffer == 1'(b)),
-          release_valid_i && (release_buffer_i == 1'(b))
+          admit && (admit_buffer == 1'(b)), release_valid_i && (release_buffer_i == 1'(b))
         })
           2'b10:   refs_q[b] <= refs_q[b] + 1'b1;
           2'b01:   refs_q[b] <= refs_q[b] - 1'b1;
@@ -291,9 +338,11 @@ module tk_enc_intake
   `TK_ASSERT(ExpectedInRange_A, hold_valid_q && frame_committed_q |-> expected != '0)
   `TK_ASSERT(DeriveWhenIdle_A, derive_valid_o |-> derive_idle_i)
   `TK_ASSERT(VictimFree_A, derive_valid_o |-> refs_q[derive_buffer_o] == '0)
-  `TK_ASSERT(RefsNoOverflow_A,
-             accept_first && capture_committed |-> refs_q[capture_buffer] != REF_MAX)
+  `TK_ASSERT(RefsNoOverflow_A, admit |-> refs_q[admit_buffer] != REF_MAX)
+  `TK_ASSERT(FreeBufferOnMiss_A, admit && !hit |-> refs_q[admit_buffer] == '0)
   `TK_ASSERT(RefsNoUnderflow_A, release_valid_i |-> refs_q[release_buffer_i] != '0)
   `TK_ASSERT(SingleHit_A, !(&tag_hit))
+  `TK_ASSERT(AdmitBeforePush_A,
+             desc_valid_o || (beat_valid_o && hold_first_q) |-> admitted_q || admit)
 
 endmodule

@@ -40,24 +40,26 @@ module tk_encoder
   // ---------------------------------------------------------------------------
   // Intake
   // ---------------------------------------------------------------------------
-  logic                   derive_idle;
-  logic                   derive_valid;
-  profile_t               derive_prof;
-  logic      [PROF_W-1:0] derive_profile_id;
-  logic                   derive_bank;
-  logic                   derive_buffer;
-  logic                   release_valid;
-  logic                   release_buffer;
-  logic                   desc_valid;
-  logic                   desc_ready;
-  enc_desc_t              desc;
-  logic                   queue_valid;
-  logic                   queue_ready;
-  enc_desc_t              queue_desc;
-  logic                   beat_valid;
-  logic                   beat_ready;
-  logic      [DATA_W-1:0] beat_data;
-  logic                   beat_end;
+  logic                              derive_idle;
+  logic                              derive_valid;
+  profile_t                          derive_prof;
+  logic      [      PROF_W-1:0]      derive_profile_id;
+  logic                              derive_bank;
+  logic                              derive_buffer;
+  logic      [NUM_PROFILES-1:0][1:0] intake_busy;
+  logic      [NUM_PROFILES-1:0][1:0] lookahead_busy;
+  logic                              release_valid;
+  logic                              release_buffer;
+  logic                              desc_valid;
+  logic                              desc_ready;
+  enc_desc_t                         desc;
+  logic                              queue_valid;
+  logic                              queue_ready;
+  enc_desc_t                         queue_desc;
+  logic                              beat_valid;
+  logic                              beat_ready;
+  logic      [      DATA_W-1:0]      beat_data;
+  logic                              beat_end;
 
   tk_enc_intake u_intake (
     .clk_i              (clk_i),
@@ -76,6 +78,7 @@ module tk_encoder
     .derive_profile_id_o(derive_profile_id),
     .derive_bank_o      (derive_bank),
     .derive_buffer_o    (derive_buffer),
+    .busy_o             (intake_busy),
     .release_valid_i    (release_valid),
     .release_buffer_i   (release_buffer),
     .desc_valid_o       (desc_valid),
@@ -120,7 +123,7 @@ module tk_encoder
     .start_bank_i      (derive_bank),
     .start_buffer_i    (derive_buffer),
     .idle_o            (derive_idle),
-    .gen_busy_o        (gen_busy_o),
+    .gen_busy_o        (lookahead_busy),
     .gen_rd_valid_o    (gen_rd_valid_o),
     .gen_rd_ready_i    (gen_rd_ready_i),
     .gen_rd_bank_o     (gen_rd_bank_o),
@@ -130,6 +133,8 @@ module tk_encoder
     .ready_o           (vectors_ready),
     .vectors_o         (vectors)
   );
+
+  assign gen_busy_o = intake_busy | lookahead_busy;
 
   // ---------------------------------------------------------------------------
   // Planner and datapath
