@@ -217,7 +217,7 @@ EncFrame enc_frame(Rng& rng, int id, const tkm::Profile& prof, bool random_pad) 
     frame.info[r].resize(prof.dim[r]);
     for (auto& symbol : frame.info[r]) symbol = uint8_t(uniform(rng, 0, 255));
   }
-  const std::vector<uint8_t> stream = tb::info_stream(prof, frame.info);
+  const std::vector<uint8_t> stream = info_stream(prof, frame.info);
   const size_t beats = (stream.size() + kLanes - 1) / kLanes;
   for (size_t b = 0; b < beats; ++b) {
     EncBeat beat;
