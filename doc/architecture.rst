@@ -513,10 +513,13 @@ parity of a row is emitted while other rows still take information.
 
 ::
 
-  enc_in -> tk_enc_intake --(enc_desc_t)--> FIFO -> tk_enc_plan --(enc_plan_t)--> tk_enc_lfsr -> FIFO -> enc_out
-                 |     \------------------- information beats ------------------------^   ^
-                 v                                                                         |
-           tk_enc_lookahead <---- tk_gen_table             vectors (two buffers) ----------+
+  enc_in -> tk_enc_intake --(enc_desc_t)--> tk_enc_plan --(enc_plan_t)--> tk_enc_lfsr -> FIFO -> enc_out
+                |   |                                                      ^   ^
+                |   +------------------ information beats -----------------+   |
+                v                                                              |
+          tk_enc_lookahead ------------------- vectors ------------------------+
+                ^
+          tk_gen_table
 
 8.1 Units
 ---------
@@ -583,24 +586,30 @@ switches the bank. A stream of one
 profile, or of two profiles in turn, therefore reads the table only on its
 first frames.
 
-The first beat of a frame is accepted only when the lookahead unit is idle
-and one buffer is unused, so the generator reads start on the next clock.
-``gen_busy_o`` is high from that clock to the response of the last row's
-second word. That is ``(l - 1) * (D + 2) + 3`` clocks, at most 33 (l = 7),
-while the table takes every read, whatever the state of the output.
+The first beat of a frame is accepted only while one buffer stays unused,
+and the frame is admitted from the intake's holding register: at once on a
+tag hit, else as soon as the lookahead unit is idle. A frame therefore waits
+at most for one derivation before its own reads, and never for the output.
+``gen_busy_o`` is high from the clock after the capture to the response of
+the last row's second word. The reads of one frame take
+``(l - 1) * (D + 2) + 3`` clocks, at most 33 (l = 7), while the table takes
+every read.
 
 8.4 Flow control and rate
 -------------------------
 
 The planner prepares one beat plan per clock from the frame descriptor. A
 plan is issued to the datapath when its information symbols are in the input
-window (four beats), its vectors are ready, and the output FIFO (six beats)
+window (eight beats), its vectors are ready, and the output FIFO (six beats)
 has room for it and for every beat already in the pipeline. After issue the
 pipeline never stalls, and the beat reaches the output FIFO three clocks
 later. The information symbols of a beat are taken from the window at the
 position given by a running pointer plus the lane's count of earlier
 information lanes, and the input beat that holds a frame's last information
-symbol is dropped together with its padding.
+symbol is dropped together with its padding. The descriptor of a frame is
+queued as soon as the frame is admitted, ahead of its first beat, and the
+window is deep enough that the next frame's descriptor reaches the planner
+before the last beat of a frame whose information runs to its last column.
 
 The rates measured by the unit test with source and sink always ready are
 listed in the next table.
@@ -610,7 +619,7 @@ Stream                                           Output symbols per clock
 ===============================================  ==========================
 l = 1, N = 255, one profile, 24 frames           16.00
 l = 3, N = 255, one profile, 12 frames           16.00
-l = 1, N = 255, two profiles in turn, 40 frames  15.66
+l = 1, N = 255, two profiles in turn, 40 frames  15.71
 ===============================================  ==========================
 
 A frame with a new profile waits for its vectors. At l = 1, N = 255 the
@@ -644,7 +653,7 @@ Array                          Bits         Use
 vector buffers                 2 x 5,376    21 vectors of 32 symbols each
 lane vectors, stage 1          4,096        vector of each lane for the loop
 LFSR state                     2,048        8 rows of 32 symbols
-input window                   4 x 129      information beats and end flags
+input window                   8 x 129      information beats and end flags
 output FIFO                    6 x 133      beats, profile and last flag
 =============================  ===========  ====================================
 
