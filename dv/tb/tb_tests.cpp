@@ -47,8 +47,8 @@ struct Options {
 using TestFn = std::function<void(Env&, const Options&)>;
 
 // Failure causes of the uniqueness and consistency checks
-constexpr int kCauseAmbiguous  = 10;
-constexpr int kCauseConsistent = 11;
+constexpr int kCauseAmbiguous  = tkm::kCauseAmbiguous;
+constexpr int kCauseConsistent = tkm::kCauseConsistent;
 
 void require(Env& env, bool condition, const std::string& what) {
   if (!condition) env.fail(what);
@@ -298,9 +298,11 @@ void test_regs_commit(Env& env, const Options&) {
   require(env, (env.read(TK_IRS_STATUS) & TK_IRS_STATUS_REFUSED_MASK) == 0,
           "REFUSED still set after a good commit");
 
-  // Two commits in a row, staged while the first runs
+  // Commits written while one runs are refused, and staging writes after a
+  // COMMIT never reach the profile it commits
   const tkm::Profile first = make_profile(3, 90, {70, 72, 74}, 10, 0);
   const tkm::Profile second = make_profile(6, 200, {180}, 17, 2);
+  env.write(TK_IRS_IRQ_STATUS, TK_IRS_IRQ_REFUSED_MASK);
   env.apb_queue(true, TK_IRS_STAGE_CFG, cfg_word(first));
   env.apb_queue(true, TK_IRS_STAGE_DIM0, dim_word(first, 0));
   env.apb_queue(true, TK_IRS_STAGE_DIM1, dim_word(first, 1));
@@ -313,6 +315,20 @@ void test_regs_commit(Env& env, const Options&) {
   env.wait_for([&env] { return env.apb_idle(); }, 10000, "queued commits");
   env.wait_for([&env] { return !(env.read(TK_IRS_STATUS) & TK_IRS_STATUS_COMMIT_BUSY_MASK); },
                10000, "COMMIT_BUSY to clear");
+  const uint32_t busy_status = env.read(TK_IRS_STATUS);
+  require(env, (busy_status & TK_IRS_STATUS_REFUSED_MASK) != 0, "COMMIT while busy not refused");
+  require(env, ((busy_status & TK_IRS_STATUS_REASON_MASK) >> TK_IRS_STATUS_REASON_SHIFT) ==
+                   TK_IRS_REASON_BUSY,
+          "COMMIT while busy: reason " + hex32(busy_status));
+  require(env, (env.read(TK_IRS_IRQ_STATUS) & TK_IRS_IRQ_REFUSED_MASK) != 0,
+          "COMMIT while busy: IRQ_STATUS.REFUSED clear");
+  expect_read(env, TK_IRS_PROF_CFG(9), cfg_word(first) | TK_IRS_CFG_VALID_MASK, "PROF_CFG(9)");
+  expect_read(env, TK_IRS_PROF_DIM0(9), dim_word(first, 0), "PROF_DIM0(9)");
+  expect_read(env, TK_IRS_PROF_CFG(10), 0, "PROF_CFG(10) after a refused commit");
+
+  // The same commits one after the other, polling COMMIT_BUSY between them
+  commit_ok(env, 9, second);
+  commit_ok(env, 10, second);
   expect_read(env, TK_IRS_PROF_CFG(9), cfg_word(second) | TK_IRS_CFG_VALID_MASK, "PROF_CFG(9)");
   expect_read(env, TK_IRS_PROF_DIM1(9), dim_word(second, 1), "PROF_DIM1(9)");
   expect_read(env, TK_IRS_PROF_CFG(10), cfg_word(second) | TK_IRS_CFG_VALID_MASK, "PROF_CFG(10)");
@@ -843,15 +859,28 @@ void test_erasures(Env& env, const Options&) {
     env.send(frame);
   }
 
-  // A fully erased row beside a row with one error, and beside a clean row
+  // A fully erased row beside a clean row, and beside a row with one error.
+  // An error at a column row 0 has not erased gives row 0 33 errata symbols
+  // for 32 syndromes, so that frame must fail the errata check.
   tkm::Profile l2 = make_profile(2, 255, {223}, -1, 0);
   l2.erasure_en = 1;
   commit_ok(env, 2, l2);
-  for (int i = 0; i < 8; ++i) {
+  for (int i = 0; i < 12; ++i) {
     Frame frame = clean_frame(env.rng, 2, l2);
     add_row_erasures(env.rng, frame, 0, 32, 0.8);
-    if (i & 1) corrupt_symbol(env.rng, frame, 1, uniform(env.rng, 0, 254));
-    frame.must_decode = true;
+    std::vector<int> erased;
+    std::vector<int> kept;
+    for (int c = 0; c < l2.length; ++c) (frame.flags[0][c] ? erased : kept).push_back(c);
+    if (i % 3 == 0) {
+      frame.must_decode = true;
+    } else if (i % 3 == 1) {
+      corrupt_symbol(env.rng, frame, 1, erased[size_t(uniform(env.rng, 0, 31))]);
+      frame.must_decode = true;
+    } else {
+      corrupt_symbol(env.rng, frame, 1, kept[size_t(uniform(env.rng, 0, int(kept.size()) - 1))]);
+      frame.want_cause = tkm::kCauseErrata;
+    }
+    frame.name = "row 0 fully erased";
     build_beats(env.rng, frame);
     env.send(frame);
   }
@@ -894,6 +923,31 @@ void test_erasures(Env& env, const Options&) {
   }
   env.drain();
   print_tally(env, "erasures");
+}
+
+// Random profiles, most with erasures on, random errata and flow control
+void test_random_erasures(Env& env, const Options& options) {
+  require_erasures_built(env);
+  env.dec_in_gaps = GapShape{0.02, 8};
+  env.dec_out_ready.shape = ReadyShape{0.1, 0.001, 500};
+  env.sts_ready.shape = ReadyShape{0.1, 0.001, 500};
+  env.watchdog_limit = 30000;
+  tkm::Profile profs[16];
+  for (int id = 0; id < 16; ++id) {
+    profs[id] = random_profile(env.rng, uniform(env.rng, 1, 8), uniform(env.rng, 32, 255),
+                               uniform(env.rng, 0, 1) != 0, uniform(env.rng, 0, 2));
+    profs[id].erasure_en = id < 12 ? 1 : 0;
+    commit_ok(env, id, profs[id]);
+  }
+  const int frames = options.count > 0 ? options.count : 300;
+  for (int i = 0; i < frames; ++i) {
+    const int id = uniform(env.rng, 0, 15);
+    erasure_mix(env, id, profs[id], 1);
+    if (env.queued() > 20) env.wait_for([&env] { return env.queued() < 10; }, 500000, "ingress");
+  }
+  env.drain(10000000);
+  env.check_stats();
+  print_tally(env, "random_erasures");
 }
 
 // A row with more erasures than its redundancy, under every policy
@@ -1045,6 +1099,12 @@ void test_status_first(Env& env, const Options&) {
   env.sts_ready.shape = ReadyShape{0.3, 0.01, 300};
   env.dec_out_ready.shape = ReadyShape{0.2, 0.0, 0};
   uint64_t dropped = 0;
+  uint64_t run_without_data = 0;
+  uint64_t longest_run = 0;
+  env.on_frame_done = [&](const Pending& pending) {
+    run_without_data = pending.beats.empty() ? run_without_data + 1 : 0;
+    longest_run = std::max(longest_run, run_without_data);
+  };
   for (int round = 0; round < 4; ++round) {
     for (int i = 0; i < 3; ++i) env.send(error_frame(env.rng, 2, keep, uniform(env.rng, 0, keep.cap)));
     const int run = 20 + 4 * round;
@@ -1061,7 +1121,11 @@ void test_status_first(Env& env, const Options&) {
     for (int i = 0; i < 3; ++i) env.send(error_frame(env.rng, 2, keep, uniform(env.rng, 0, keep.cap)));
   }
   env.drain(5000000);
+  env.on_frame_done = nullptr;
   require(env, env.tally.outcome[tkm::kOutFailed] >= dropped, "fewer failed frames than sent");
+  std::printf("status_first: at most %llu frames in a row without data\n",
+              (unsigned long long)longest_run);
+  require(env, longest_run > 16, "no run of more than 16 frames without data");
   print_tally(env, "status_first");
 }
 
@@ -1390,15 +1454,42 @@ void measure_depths(Env& env, const Options& options) {
   }
   const int frames = options.count > 0 ? options.count : 1000;
   PeriodTerms terms;
+  std::vector<int> depth;
   for (int i = 0; i < frames; ++i) {
     const int rows = random ? uniform(env.rng, 1, 8) : cycle[size_t(i) % cycle.size()];
+    depth.push_back(rows);
     terms.add(profs[rows], env.engines);
     env.send(error_frame(env.rng, rows, profs[rows], uniform(env.rng, 0, profs[rows].cap)));
   }
+  // Stalls are charged to the frame whose first beat waits, so each one
+  // belongs to the change of l in front of that frame
   StallCounter counter;
-  env.sample_hook = [&](const PinsOut& out) { counter.sample(env, out); };
+  std::vector<uint64_t> waited(size_t(frames) + 1, 0);
+  size_t started = 0;
+  env.sample_hook = [&](const PinsOut& out) {
+    const uint64_t before = counter.stalls;
+    counter.sample(env, out);
+    if (counter.stalls != before) ++waited[std::min(started, size_t(frames))];
+    if (env.pins_in().dec_in_tvalid && out.dec_in_tready && env.pins_in().dec_in_tlast) ++started;
+  };
   env.drain(50000000);
   env.sample_hook = nullptr;
+
+  uint64_t changes[9][9] = {};
+  uint64_t cycles[9][9] = {};
+  for (int i = 1; i < frames; ++i) {
+    ++changes[depth[size_t(i - 1)]][depth[size_t(i)]];
+    cycles[depth[size_t(i - 1)]][depth[size_t(i)]] += waited[size_t(i)];
+  }
+  for (int from = 1; from <= 8; ++from) {
+    for (int to = 1; to <= 8; ++to) {
+      if (cycles[from][to] == 0) continue;
+      std::printf("DEPTHS stall l %d to l %d: %llu cycles over %llu changes, %.1f per change\n",
+                  from, to, (unsigned long long)cycles[from][to],
+                  (unsigned long long)changes[from][to],
+                  double(cycles[from][to]) / double(changes[from][to]));
+    }
+  }
 
   const double period = double(counter.span()) / frames;
   const bool within = terms.beats >= std::max(terms.engine, terms.slot);
@@ -1467,6 +1558,7 @@ const std::map<std::string, TestFn>& registry() {
       {"stats", test_stats},
       {"erasures", test_erasures},
       {"erasure_overflow", test_erasure_overflow},
+      {"random_erasures", test_random_erasures},
       {"hetero", test_hetero},
       {"hetero_erasures", test_hetero_erasures},
       {"consistent", test_consistent},

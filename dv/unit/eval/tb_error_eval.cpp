@@ -273,6 +273,10 @@ void expect_decode(Case& c, const Rows& syn, const std::vector<uint8_t>& lambda,
   c.check_fixes = true;
 }
 
+// The root search leaves the errata check to the evaluator, which has the
+// erased columns
+int search_cause(int cause) { return cause == tkm::kCauseErrata ? tkm::kCauseNone : cause; }
+
 // Context store words of a frame with erasures, and its expected verdict
 // from the model's decision
 void erasure_store(Case& c, const Rows& syn, bool filler) {
@@ -299,7 +303,7 @@ void expect_erasure_decode(Case& c, const Rows& syn) {
   const int cause = tkm::check_locator(p, dec.synth, &located, &dec.erased);
   std::vector<int> found;
   if (cause == tkm::kCauseNone || cause == tkm::kCauseErrata) found = located;
-  write_locator(c, dec.synth.lambda, dec.synth.L, cause, found);
+  write_locator(c, dec.synth.lambda, dec.synth.L, search_cause(cause), found);
   c.t = dec.t;
   c.outcome = dec.outcome;
   c.cause = dec.cause;
@@ -389,19 +393,42 @@ void make_erasure_case(Case& c) {
     return;
   } else {
     const bool only = c.kind == "erasure_only";
+    const bool budget = c.kind == "budget8e";
     int min_parity = 32;
     for (int r = 0; r < p.rows; r++) min_parity = std::min(min_parity, p.length - p.dim[r]);
-    const int t = only ? 0 : uniform(0, std::min(p.cap, min_parity / 2));
+    const int t = only ? 0 : budget ? 8 : uniform(0, std::min(p.cap, min_parity / 2));
     const std::vector<int> cols = distinct_columns(t, p.length);
     rows.assign(p.rows, std::vector<uint8_t>(p.length, 0));
     flagged.assign(p.rows, {});
     for (int r = 0; r < p.rows; r++) {
-      const bool hit = chance(70);
+      const bool hit = budget || chance(70);
       for (int col : cols) rows[r][col] = hit ? nonzero_symbol() : 0;
       const int room = p.length - p.dim[r] - 2 * t;
-      const int e = room > 0 ? uniform(0, room) : 0;
-      flagged[r] = distinct_columns(e, p.length);
-      for (int col : flagged[r]) rows[r][col] = chance(80) ? any_symbol() : 0;
+      const int e = budget ? room : room > 0 ? uniform(0, room) : 0;
+      if (budget) {
+        // Erasures off the error columns, so every row has 24 errata values
+        std::vector<int> free_cols;
+        for (int col = 0; col < p.length; col++) {
+          if (std::find(cols.begin(), cols.end(), col) == cols.end()) free_cols.push_back(col);
+        }
+        std::shuffle(free_cols.begin(), free_cols.end(), rng);
+        free_cols.resize(e);
+        std::sort(free_cols.rbegin(), free_cols.rend());
+        flagged[r] = free_cols;
+      } else {
+        flagged[r] = distinct_columns(e, p.length);
+      }
+      for (int col : flagged[r]) rows[r][col] = budget || chance(80) ? any_symbol() : 0;
+    }
+
+    // A frame without errata is clean and bypasses the decode, so draw again
+    bool any = false;
+    for (const auto& row : rows) {
+      for (uint8_t v : row) any = any || v;
+    }
+    if (!any) {
+      make_erasure_case(c);
+      return;
     }
   }
 
@@ -442,13 +469,14 @@ Case make_case(int id, int slot, const std::string& forced = "") {
                        : "profile";
   }
   c.kind = kind;
-  c.prof = kind == "budget8" ? budget_profile(8) : kind == "budget1" ? budget_profile(1)
+  c.prof = kind == "budget8" || kind == "budget8e" ? budget_profile(8)
+           : kind == "budget1"                     ? budget_profile(1)
                                                                     : random_profile();
   const tkm::Profile& p = c.prof;
   c.erasures.cols.assign(p.rows, {});
 
   if (kind == "erasure" || kind == "erasure_only" || kind == "consistent" ||
-      kind == "erasure_zero") {
+      kind == "erasure_zero" || kind == "budget8e") {
     make_erasure_case(c);
     return c;
   }
@@ -521,8 +549,8 @@ Case make_case(int id, int slot, const std::string& forced = "") {
     const int cause = tkm::check_locator(p, synth, &located);
     std::vector<int> found;
     if (cause == tkm::kCauseNone || cause == tkm::kCauseErrata) found = located;
-    write_locator(c, synth.lambda, synth.L, cause, found);
-    expect_decode(c, syn, synth.lambda, synth.L, cause, found);
+    write_locator(c, synth.lambda, synth.L, search_cause(cause), found);
+    expect_decode(c, syn, synth.lambda, synth.L, search_cause(cause), found);
   } else if (kind == "zero") {
     // One located column carries no error in any row
     int extra;
@@ -837,6 +865,9 @@ int main(int argc, char** argv) {
   for (int i = 0; i < 8; i++) {
     cases.push_back(make_case(opt.jobs + i, i, i % 2 ? "budget1" : "budget8"));
   }
+  if (opt.erasures) {
+    for (int i = 0; i < 4; i++) cases.push_back(make_case(opt.jobs + 8 + i, i, "budget8e"));
+  }
   if (bench.errors() == 0) bench.run(cases, true, true);
 
   const double seconds =
@@ -861,6 +892,14 @@ int main(int argc, char** argv) {
   if (l8 > 100) budget_fail = "256 values took " + std::to_string(l8) + " clocks, budget 100";
   if (l1 > 16 && budget_fail.empty()) {
     budget_fail = "l = 1 with 16 values took " + std::to_string(l1) + " clocks, budget 16";
+  }
+  const long l8e = bench.worst_latency["budget8e quiet"];
+  if (opt.erasures && bench.errors() == 0 && l8e <= 0 && budget_fail.empty()) {
+    budget_fail = "erasure budget cases did not run";
+  }
+  if (l8e > 100 && budget_fail.empty()) {
+    budget_fail = "l = 8 with 8 errors and 16 erasures per row took " + std::to_string(l8e) +
+                  " clocks, budget 100";
   }
   if (bench.errors()) {
     std::printf("TEST eval: FAIL %d errors, first: %s\n", bench.errors(),
