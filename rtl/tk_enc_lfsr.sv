@@ -171,7 +171,11 @@ module tk_enc_lfsr
       symbols[k] = '0;
       vectors[k] = '0;
       if (plan_i.lanes[k].info) begin
-        vectors[k] = bank[plan_i.lanes[k].slot];
+        for (int v = 0; v < int'(VEC_SLOTS); v++) begin
+          if (plan_i.lanes[k].slot == VEC_SLOT_W'(v)) begin
+            vectors[k] = bank[v];
+          end
+        end
         if (!done) begin
           if (!position[4]) begin
             symbols[k] = head[position[3:0]];

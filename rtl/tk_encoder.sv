@@ -33,9 +33,9 @@ module tk_encoder
   output logic                             len_err_o
 );
 
-  localparam int unsigned OUT_DEPTH = 6;
+  localparam int unsigned OUT_DEPTH = 8;
   localparam int unsigned OUT_W = DATA_W + PROF_W + 1;
-  localparam int unsigned CREDIT_W = 3;
+  localparam int unsigned CREDIT_W = 4;
 
   // ---------------------------------------------------------------------------
   // Intake
@@ -192,7 +192,7 @@ module tk_encoder
   logic                queue_in_ready;
   logic [   OUT_W-1:0] queue_out;
   logic                frame_done_q;
-  logic [         2:0] out_count;
+  logic [         3:0] out_count;
   logic                unused_counts;
 
   assign unused_counts = ^{desc_count, out_count};
