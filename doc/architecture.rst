@@ -600,7 +600,7 @@ every read.
 
 The planner prepares one beat plan per clock from the frame descriptor. A
 plan is issued to the datapath when its information symbols are in the input
-window (eight beats), its vectors are ready, and the output FIFO (six beats)
+window (eight beats), its vectors are ready, and the output FIFO (eight beats)
 has room for it and for every beat already in the pipeline. After issue the
 pipeline never stalls, and the beat reaches the output FIFO three clocks
 later. The information symbols of a beat are taken from the window at the
@@ -654,7 +654,7 @@ vector buffers                 2 x 5,376    21 vectors of 32 symbols each
 lane vectors, stage 1          4,096        vector of each lane for the loop
 LFSR state                     2,048        8 rows of 32 symbols
 input window                   8 x 129      information beats and end flags
-output FIFO                    6 x 133      beats, profile and last flag
+output FIFO                    8 x 133      beats, profile and last flag
 =============================  ===========  ====================================
 
 The encoder has not been synthesized. The loop and stage depths above are by
