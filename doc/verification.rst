@@ -96,6 +96,12 @@ test-tracker           tk_frame_tracker                 order and dispatch with 
                                                         engines, backpressure on every port
 test-stats             tk_stats                         every counter, clear against increment,
                                                         saturation
+test-regs              tk_regs, tk_gen_table            every refusal reason, the staging copy,
+                                                        generator words against a software
+                                                        expansion, the bank wait, no wait state
+test-encoder-smoke     tk_encoder                       frames against a software systematic
+                                                        encoder, every l, heterogeneous K, full
+                                                        rate at l = 1 and 3, wrong lengths, reset
 =====================  ===============================  =========================================
 
 3.2 Top-level tests
@@ -152,8 +158,28 @@ hetero_erasures      the same with erasures on
 reset_mid            reset in mid-traffic, ports quiet in reset, profiles lost
 reset_first_cycle    an access on every port in the first cycle after reset
 encoder              encoder streams
+enc_selfcheck        the harness's expected encoder frames against the model
+enc_codeword         16 heterogeneous profiles, N - K from 1 to 32 in one frame, every
+                     output row a codeword
+enc_loopback         encoder output into the decoder ingress, clean and unchanged
+enc_rate             16 output symbols per clock at l = 1, l = 3 and l = 8 (DR-4)
+enc_backpressure     random gaps and stalls on both encoder streams
+enc_length           early and late tlast and an uncommitted profile at the encoder
+enc_reset            reset in mid-frame at the encoder
+regs_fields          access type and reset value of every register
+regs_refuse          refusal reasons 1 to 7, K of 0 in every row (DR-8)
+regs_staging         staging writes after a COMMIT do not reach the committed entry
+commit_live          commits to the profile in use at both ingresses, reason 8 (DR-3)
+stats_model          counters and the t histogram against the model, causes 10 and 11
+stats_clear          a clear swept across an increment
+irq_all              every reachable interrupt event under each enable pattern
+build_options        BUILD bits, idle encoder ports, flags ignored without erasures
 random_s1 to s3      random profiles, errors and traffic on three seeds
 ===================  ===========================================================
+
+The builds without the encoder or without erasure support run build_options,
+commit_live and random, and the build without erasures also enc_loopback and
+enc_length (``test-top-<build>-<test>``).
 
 4. Targets
 ==========
