@@ -20,7 +20,7 @@ SYNTH_LIBS := \
   $(ASAP7_NLDM)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_NLDM)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 
-SYNTH_MACROS     := fakeram7_256x256 fakeram7_256x32
+SYNTH_MACROS     := fakeram7_256x256 fakeram7_256x32 fakeram_256x128
 SYNTH_MACRO_LIBS := $(foreach m,$(SYNTH_MACROS),$(ASAP7_NLDM)/$(m).lib)
 
 # Same cells as the layout platform leaves out
@@ -29,7 +29,7 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # Units kept as their own modules, one per top-level instance u_*
 SYNTH_KEEP := tk_reset_sync tk_regs tk_stats tk_ingress tk_frame_store \
   tk_syndrome tk_ctx_store tk_frame_tracker tk_synth_engine tk_root_search \
-  tk_error_eval tk_egress
+  tk_error_eval tk_egress tk_gen_table tk_encoder
 
 # -----------------------------------------------------------------------------
 # Synthesis
