@@ -53,6 +53,15 @@ package tk_enc_pkg;
     logic [LANE_W-1:0]     parity;
   } enc_lane_t;
 
+  // Lane role before the counts, first planner stage
+  typedef struct packed {
+    logic                  valid;
+    logic                  info;
+    logic [ROW_W-1:0]      row;
+    logic [LANE_W-1:0]     index;
+    logic [VEC_SLOT_W-1:0] slot_base;
+  } enc_role_t;
+
   typedef struct packed {
     enc_lane_t [LANES-1:0]            lanes;
     logic [MAX_ROWS-1:0][COUNT_W-1:0] row_info;
@@ -102,6 +111,23 @@ package tk_enc_pkg;
   // Lookahead depth ceil(16 / l), the most lanes a row takes in one beat
   function automatic logic [COUNT_W-1:0] row_depth(input logic [ROWS_W-1:0] rows);
     return COUNT_W'(div_rows(rows, 5'd15)) + 1'b1;
+  endfunction
+
+  // Ones among the lanes, summed as a balanced tree
+  function automatic logic [COUNT_W-1:0] count_lanes(input logic [LANES-1:0] bits);
+    logic [7:0][1:0] pairs;
+    logic [3:0][2:0] quads;
+    logic [1:0][3:0] octets;
+    for (int i = 0; i < 8; i++) begin
+      pairs[i] = 2'(bits[2*i]) + 2'(bits[2*i+1]);
+    end
+    for (int i = 0; i < 4; i++) begin
+      quads[i] = 3'(pairs[2*i]) + 3'(pairs[2*i+1]);
+    end
+    for (int i = 0; i < 2; i++) begin
+      octets[i] = 4'(quads[2*i]) + 4'(quads[2*i+1]);
+    end
+    return COUNT_W'(octets[0]) + COUNT_W'(octets[1]);
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -20,42 +20,55 @@ module tk_enc_plan
   // ---------------------------------------------------------------------------
   // Cursor: the next beat to plan
   // ---------------------------------------------------------------------------
-  logic                    cursor_valid_q;
-  enc_desc_t               cursor_desc_q;
-  logic      [BEATS_W-1:0] cursor_beat_q;
-  logic      [    COL_W:0] cursor_column_q;
-  logic      [  ROW_W-1:0] cursor_phase_q;
+  logic                                     cursor_valid_q;
+  enc_desc_t                                cursor_desc_q;
+  logic      [ BEATS_W-1:0]                 cursor_beat_q;
+  logic      [     COL_W:0]                 cursor_column_q;
+  logic      [   ROW_W-1:0]                 cursor_phase_q;
+  logic      [MAX_ROWS-1:0][VEC_SLOT_W-1:0] cursor_base_q;
 
-  logic                    plan_valid_q;
-  enc_plan_t               plan_q;
-  enc_plan_t               plan;
+  logic                                     roles_valid_q;
+  enc_role_t [   LANES-1:0]                 roles_q;
+  logic      [  INFO_W-1:0]                 roles_info_total_q;
+  logic      [  PROF_W-1:0]                 roles_profile_id_q;
+  logic                                     roles_buffer_q;
+  logic                                     roles_first_q;
+  logic                                     roles_last_q;
 
-  logic                    plan_load;
-  logic                    cursor_step;
-  logic                    cursor_last;
-  logic                    desc_take;
-  logic      [        4:0] phase_wrap;
+  logic                                     plan_valid_q;
+  enc_plan_t                                plan_q;
 
-  assign plan_load = !plan_valid_q || plan_ready_i;
-  assign cursor_step = cursor_valid_q && plan_load;
+  enc_role_t [   LANES-1:0]                 roles;
+  enc_plan_t                                plan;
+
+  logic                                     plan_load;
+  logic                                     roles_load;
+  logic                                     cursor_step;
+  logic                                     cursor_last;
+  logic                                     desc_take;
+  logic      [         4:0]                 phase_wrap;
+  logic      [  ROWS_W-1:0]                 rows;
+
+  assign plan_load   = !plan_valid_q || plan_ready_i;
+  assign roles_load  = !roles_valid_q || plan_load;
+  assign cursor_step = cursor_valid_q && roles_load;
   assign cursor_last = (cursor_beat_q == cursor_desc_q.beats - 1'b1);
-  assign desc_take = desc_valid_i && (!cursor_valid_q || (cursor_step && cursor_last));
-  assign phase_wrap = 5'(cursor_phase_q) + 5'(LANES);
+  assign desc_take   = desc_valid_i && (!cursor_valid_q || (cursor_step && cursor_last));
+  assign rows        = cursor_desc_q.prof.rows;
+  assign phase_wrap  = 5'(cursor_phase_q) + 5'(LANES);
 
   assign desc_ready_o = !cursor_valid_q || (cursor_step && cursor_last);
 
   // ---------------------------------------------------------------------------
-  // Lane roles
+  // First vector slot of every row
   // ---------------------------------------------------------------------------
-  logic [  ROWS_W-1:0]                 rows;
-  logic [ COUNT_W-1:0]                 depth;
+  // Taken from the queued descriptor, so the role stage only selects it.
   logic [MAX_ROWS-1:0][VEC_SLOT_W-1:0] base;
 
-  assign rows  = cursor_desc_q.prof.rows;
-  assign depth = row_depth(rows);
-
   always_comb begin
+    logic [ COUNT_W-1:0] depth;
     logic [VEC_SLOT_W-1:0] next_base;
+    depth     = row_depth(desc_i.prof.rows);
     next_base = '0;
     for (int r = 0; r < int'(MAX_ROWS); r++) begin
       base[r]   = next_base;
@@ -63,52 +76,71 @@ module tk_enc_plan
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Stage 1: row, column position and role of every lane
+  // ---------------------------------------------------------------------------
   always_comb begin
-    logic [        4:0] offset;
-    logic [    COL_W:0] column;
-    logic [  ROW_W-1:0] row;
-    logic [COUNT_W-1:0] info_seen;
-
-    plan = '0;
-
-    // Row, column position and role of every lane
+    logic [    4:0] offset;
+    logic [  COL_W:0] column;
+    logic [ROW_W-1:0] row;
     for (int k = 0; k < int'(LANES); k++) begin
       offset = 5'(cursor_phase_q) + 5'(k);
       row    = mod_rows(rows, offset);
       column = cursor_column_q + (COL_W+1)'(div_rows(rows, offset));
 
-      plan.lanes[k].row   = row;
-      plan.lanes[k].index = LANE_W'(div_rows(rows, 5'(k)));
-      plan.lanes[k].valid = (column < (COL_W+1)'(cursor_desc_q.prof.length));
-      plan.lanes[k].info  = (column < (COL_W+1)'(cursor_desc_q.prof.dim[row]));
+      roles[k].row       = row;
+      roles[k].index     = LANE_W'(div_rows(rows, 5'(k)));
+      roles[k].valid     = (column < (COL_W+1)'(cursor_desc_q.prof.length));
+      roles[k].info      = (column < (COL_W+1)'(cursor_desc_q.prof.dim[row]));
+      roles[k].slot_base = cursor_base_q[row] - 1'b1 - VEC_SLOT_W'(roles[k].index);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: counts per row, prefix per lane, slot and parity index
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    logic [   LANES-1:0] info;
+    logic [   LANES-1:0] below;
+    logic [   LANES-1:0] row_info_lanes;
+    logic [   LANES-1:0] row_parity_lanes;
+    logic [ COUNT_W-1:0] row_count;
+
+    plan = '0;
+
+    for (int k = 0; k < int'(LANES); k++) begin
+      info[k] = roles_q[k].info;
     end
 
-    // Counts per row and information prefix per lane
-    info_seen = '0;
-    for (int k = 0; k < int'(LANES); k++) begin
-      plan.lanes[k].prefix = LANE_W'(info_seen);
-      if (plan.lanes[k].info) begin
-        info_seen = info_seen + 1'b1;
-        plan.row_info[plan.lanes[k].row] = plan.row_info[plan.lanes[k].row] + 1'b1;
-      end else if (plan.lanes[k].valid) begin
-        plan.row_parity[plan.lanes[k].row] = plan.row_parity[plan.lanes[k].row] + 1'b1;
+    for (int r = 0; r < int'(MAX_ROWS); r++) begin
+      for (int k = 0; k < int'(LANES); k++) begin
+        row_info_lanes[k]   = roles_q[k].info && (roles_q[k].row == ROW_W'(r));
+        row_parity_lanes[k] = roles_q[k].valid && !roles_q[k].info
+                              && (roles_q[k].row == ROW_W'(r));
       end
+      plan.row_info[r]   = count_lanes(row_info_lanes);
+      plan.row_parity[r] = count_lanes(row_parity_lanes);
     end
-    plan.info_count = info_seen;
 
-    // Vector slot of information lanes, parity index of parity lanes
     for (int k = 0; k < int'(LANES); k++) begin
-      row = plan.lanes[k].row;
-      plan.lanes[k].slot   = base[row]
-                             + VEC_SLOT_W'(plan.row_info[row] - 1'b1 - COUNT_W'(plan.lanes[k].index));
-      plan.lanes[k].parity = LANE_W'(COUNT_W'(plan.lanes[k].index) - plan.row_info[row]);
+      below     = LANES'((1 << k) - 1);
+      row_count = plan.row_info[roles_q[k].row];
+
+      plan.lanes[k].valid  = roles_q[k].valid;
+      plan.lanes[k].info   = roles_q[k].info;
+      plan.lanes[k].row    = roles_q[k].row;
+      plan.lanes[k].index  = roles_q[k].index;
+      plan.lanes[k].prefix = LANE_W'(count_lanes(info & below));
+      plan.lanes[k].slot   = roles_q[k].slot_base + VEC_SLOT_W'(row_count);
+      plan.lanes[k].parity = LANE_W'(COUNT_W'(roles_q[k].index) - row_count);
     end
 
-    plan.info_total = cursor_desc_q.info;
-    plan.profile_id = cursor_desc_q.profile_id;
-    plan.buffer     = cursor_desc_q.buffer;
-    plan.first      = (cursor_beat_q == '0);
-    plan.last       = cursor_last;
+    plan.info_count = count_lanes(info);
+    plan.info_total = roles_info_total_q;
+    plan.profile_id = roles_profile_id_q;
+    plan.buffer     = roles_buffer_q;
+    plan.first      = roles_first_q;
+    plan.last       = roles_last_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -116,18 +148,38 @@ module tk_enc_plan
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cursor_valid_q  <= 1'b0;
-      cursor_desc_q   <= '0;
-      cursor_beat_q   <= '0;
-      cursor_column_q <= '0;
-      cursor_phase_q  <= '0;
-      plan_valid_q    <= 1'b0;
-      plan_q          <= '0;
+      cursor_valid_q     <= 1'b0;
+      cursor_desc_q      <= '0;
+      cursor_beat_q      <= '0;
+      cursor_column_q    <= '0;
+      cursor_phase_q     <= '0;
+      cursor_base_q      <= '0;
+      roles_valid_q      <= 1'b0;
+      roles_q            <= '0;
+      roles_info_total_q <= '0;
+      roles_profile_id_q <= '0;
+      roles_buffer_q     <= 1'b0;
+      roles_first_q      <= 1'b0;
+      roles_last_q       <= 1'b0;
+      plan_valid_q       <= 1'b0;
+      plan_q             <= '0;
     end else begin
       if (plan_load) begin
-        plan_valid_q <= cursor_valid_q;
-        if (cursor_valid_q) begin
+        plan_valid_q <= roles_valid_q;
+        if (roles_valid_q) begin
           plan_q <= plan;
+        end
+      end
+
+      if (roles_load) begin
+        roles_valid_q <= cursor_valid_q;
+        if (cursor_valid_q) begin
+          roles_q            <= roles;
+          roles_info_total_q <= cursor_desc_q.info;
+          roles_profile_id_q <= cursor_desc_q.profile_id;
+          roles_buffer_q     <= cursor_desc_q.buffer;
+          roles_first_q      <= (cursor_beat_q == '0);
+          roles_last_q       <= cursor_last;
         end
       end
 
@@ -137,6 +189,7 @@ module tk_enc_plan
         cursor_beat_q   <= '0;
         cursor_column_q <= '0;
         cursor_phase_q  <= '0;
+        cursor_base_q   <= base;
       end else if (cursor_step) begin
         if (cursor_last) begin
           cursor_valid_q <= 1'b0;
@@ -155,12 +208,26 @@ module tk_enc_plan
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  logic [LANES-1:0] roles_info;
+
+  always_comb begin
+    for (int k = 0; k < int'(LANES); k++) begin
+      roles_info[k] = roles[k].info;
+    end
+  end
+
   `TK_ASSERT_HANDSHAKE(PlanHold_A, plan_valid_o, plan_ready_i, plan_o)
   `TK_ASSERT(BeatInRange_A, cursor_valid_q |-> cursor_beat_q < cursor_desc_q.beats)
   `TK_ASSERT(PhaseInRange_A, cursor_valid_q |-> {1'b0, cursor_phase_q} < rows)
   `TK_ASSERT(RowsInRange_A, cursor_valid_q |-> (rows >= 1) && (rows <= ROWS_W'(MAX_ROWS)))
   `TK_ASSERT(FrameFilled_A,
-             cursor_valid_q && cursor_last |-> plan.lanes[0].valid && !plan.lanes[LANES-1].info)
-  `TK_ASSERT(FirstBeatFull_A, cursor_valid_q && (cursor_beat_q == '0) |-> plan.info_count != '0)
+             cursor_valid_q && cursor_last |-> roles[0].valid && !roles[LANES-1].info)
+  `TK_ASSERT(FirstBeatFull_A, cursor_valid_q && (cursor_beat_q == '0) |-> roles_info != '0)
+  `TK_ASSERT(InfoCountInRange_A, roles_valid_q |-> plan.info_count <= COUNT_W'(LANES))
+
+  for (genvar k = 0; k < int'(LANES); k++) begin : g_lane_check
+    `TK_ASSERT(InfoSlotInRange_A,
+               roles_valid_q && roles_q[k].info |-> plan.lanes[k].slot < VEC_SLOT_W'(VEC_SLOTS))
+  end
 
 endmodule
