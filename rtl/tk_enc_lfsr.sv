@@ -149,18 +149,20 @@ module tk_enc_lfsr
   // ---------------------------------------------------------------------------
   // Stage 1: information symbols and lookahead vectors per lane
   // ---------------------------------------------------------------------------
-  logic                                  s1_valid_q;
-  logic                                  s1_first_q;
-  logic                                  s1_last_q;
-  logic      [  PROF_W-1:0]              s1_profile_id_q;
-  enc_lane_t [   LANES-1:0]              s1_lanes_q;
-  beat_t                                 s1_symbols_q;
-  vec_t      [   LANES-1:0]              s1_vectors_q;
-  logic      [MAX_ROWS-1:0][COUNT_W-1:0] s1_shift_q;
+  logic                                              s1_valid_q;
+  logic                                              s1_first_q;
+  logic                                              s1_last_q;
+  logic      [  PROF_W-1:0]                          s1_profile_id_q;
+  enc_lane_t [   LANES-1:0]                          s1_lanes_q;
+  beat_t                                             s1_symbols_q;
+  vec_t      [   LANES-1:0]                          s1_vectors_q;
+  logic      [MAX_ROWS-1:0][ COUNT_W-1:0]            s1_shift_q;
+  logic      [   LANES-1:0][MAX_ROWS-1:0][LANES-1:0] s1_select_q;
 
-  beat_t                                 symbols;
-  vec_t      [   LANES-1:0]              vectors;
-  vec_bank_t                             bank;
+  beat_t                                             symbols;
+  vec_t      [   LANES-1:0]                          vectors;
+  vec_bank_t                                         bank;
+  logic      [   LANES-1:0][MAX_ROWS-1:0][LANES-1:0] select;
 
   assign bank = vectors_i[plan_i.buffer];
 
@@ -187,6 +189,22 @@ module tk_enc_lfsr
     end
   end
 
+  // State symbol each lane meets. The first beat of a frame meets zeros, so the
+  // frame start is folded in here and stays off the loop.
+  always_comb begin
+    select = '0;
+    for (int k = 0; k < int'(LANES); k++) begin
+      for (int r = 0; r < int'(MAX_ROWS); r++) begin
+        for (int i = 0; i < int'(LANES); i++) begin
+          if (INDEX_CANDIDATES[k][r][i]) begin
+            select[k][r][i] = !plan_i.first && (plan_i.lanes[k].row == ROW_W'(r))
+                              && (plan_i.lanes[k].index == LANE_W'(i));
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
@@ -203,6 +221,7 @@ module tk_enc_lfsr
       s1_lanes_q      <= plan_i.lanes;
       s1_symbols_q    <= symbols;
       s1_vectors_q    <= vectors;
+      s1_select_q     <= select;
       for (int r = 0; r < int'(MAX_ROWS); r++) begin
         s1_shift_q[r] <= plan_i.row_info[r] + pending_q[r];
       end
@@ -229,10 +248,8 @@ module tk_enc_lfsr
       feedback[k] = s1_symbols_q[k];
       for (int r = 0; r < int'(MAX_ROWS); r++) begin
         for (int i = 0; i < int'(LANES); i++) begin
-          if (INDEX_CANDIDATES[k][r][i]) begin
-            if ((s1_lanes_q[k].row == ROW_W'(r)) && (s1_lanes_q[k].index == LANE_W'(i))) begin
-              feedback[k] = feedback[k] ^ start[r][MAX_PARITY-1-i];
-            end
+          if (INDEX_CANDIDATES[k][r][i] && s1_select_q[k][r][i]) begin
+            feedback[k] = feedback[k] ^ state_q[r][MAX_PARITY-1-i];
           end
         end
       end

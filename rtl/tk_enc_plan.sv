@@ -49,13 +49,13 @@ module tk_enc_plan
   logic      [         4:0]                 phase_wrap;
   logic      [  ROWS_W-1:0]                 rows;
 
-  assign plan_load   = !plan_valid_q || plan_ready_i;
-  assign roles_load  = !roles_valid_q || plan_load;
-  assign cursor_step = cursor_valid_q && roles_load;
-  assign cursor_last = (cursor_beat_q == cursor_desc_q.beats - 1'b1);
-  assign desc_take   = desc_valid_i && (!cursor_valid_q || (cursor_step && cursor_last));
-  assign rows        = cursor_desc_q.prof.rows;
-  assign phase_wrap  = 5'(cursor_phase_q) + 5'(LANES);
+  assign plan_load    = !plan_valid_q || plan_ready_i;
+  assign roles_load   = !roles_valid_q || plan_load;
+  assign cursor_step  = cursor_valid_q && roles_load;
+  assign cursor_last  = (cursor_beat_q == cursor_desc_q.beats - 1'b1);
+  assign desc_take    = desc_valid_i && (!cursor_valid_q || (cursor_step && cursor_last));
+  assign rows         = cursor_desc_q.prof.rows;
+  assign phase_wrap   = 5'(cursor_phase_q) + 5'(LANES);
 
   assign desc_ready_o = !cursor_valid_q || (cursor_step && cursor_last);
 
@@ -66,7 +66,7 @@ module tk_enc_plan
   logic [MAX_ROWS-1:0][VEC_SLOT_W-1:0] base;
 
   always_comb begin
-    logic [ COUNT_W-1:0] depth;
+    logic [COUNT_W-1:0] depth;
     logic [VEC_SLOT_W-1:0] next_base;
     depth     = row_depth(desc_i.prof.rows);
     next_base = '0;
@@ -80,18 +80,18 @@ module tk_enc_plan
   // Stage 1: row, column position and role of every lane
   // ---------------------------------------------------------------------------
   always_comb begin
-    logic [    4:0] offset;
+    logic [      4:0] offset;
     logic [  COL_W:0] column;
     logic [ROW_W-1:0] row;
     for (int k = 0; k < int'(LANES); k++) begin
-      offset = 5'(cursor_phase_q) + 5'(k);
-      row    = mod_rows(rows, offset);
-      column = cursor_column_q + (COL_W+1)'(div_rows(rows, offset));
+      offset             = 5'(cursor_phase_q) + 5'(k);
+      row                = mod_rows(rows, offset);
+      column             = cursor_column_q + (COL_W + 1)'(div_rows(rows, offset));
 
       roles[k].row       = row;
       roles[k].index     = LANE_W'(div_rows(rows, 5'(k)));
-      roles[k].valid     = (column < (COL_W+1)'(cursor_desc_q.prof.length));
-      roles[k].info      = (column < (COL_W+1)'(cursor_desc_q.prof.dim[row]));
+      roles[k].valid     = (column < (COL_W + 1)'(cursor_desc_q.prof.length));
+      roles[k].info      = (column < (COL_W + 1)'(cursor_desc_q.prof.dim[row]));
       roles[k].slot_base = cursor_base_q[row] - 1'b1 - VEC_SLOT_W'(roles[k].index);
     end
   end
@@ -100,11 +100,11 @@ module tk_enc_plan
   // Stage 2: counts per row, prefix per lane, slot and parity index
   // ---------------------------------------------------------------------------
   always_comb begin
-    logic [   LANES-1:0] info;
-    logic [   LANES-1:0] below;
-    logic [   LANES-1:0] row_info_lanes;
-    logic [   LANES-1:0] row_parity_lanes;
-    logic [ COUNT_W-1:0] row_count;
+    logic [  LANES-1:0] info;
+    logic [  LANES-1:0] below;
+    logic [  LANES-1:0] row_info_lanes;
+    logic [  LANES-1:0] row_parity_lanes;
+    logic [COUNT_W-1:0] row_count;
 
     plan = '0;
 
@@ -114,17 +114,16 @@ module tk_enc_plan
 
     for (int r = 0; r < int'(MAX_ROWS); r++) begin
       for (int k = 0; k < int'(LANES); k++) begin
-        row_info_lanes[k]   = roles_q[k].info && (roles_q[k].row == ROW_W'(r));
-        row_parity_lanes[k] = roles_q[k].valid && !roles_q[k].info
-                              && (roles_q[k].row == ROW_W'(r));
+        row_info_lanes[k] = roles_q[k].info && (roles_q[k].row == ROW_W'(r));
+        row_parity_lanes[k] = roles_q[k].valid && !roles_q[k].info && (roles_q[k].row == ROW_W'(r));
       end
       plan.row_info[r]   = count_lanes(row_info_lanes);
       plan.row_parity[r] = count_lanes(row_parity_lanes);
     end
 
     for (int k = 0; k < int'(LANES); k++) begin
-      below     = LANES'((1 << k) - 1);
-      row_count = plan.row_info[roles_q[k].row];
+      below                = LANES'((1 << k) - 1);
+      row_count            = plan.row_info[roles_q[k].row];
 
       plan.lanes[k].valid  = roles_q[k].valid;
       plan.lanes[k].info   = roles_q[k].info;
