@@ -25,7 +25,7 @@
 
 // Payload held while valid waits for ready
 `define TK_ASSERT_HANDSHAKE(name, valid, ready, payload, clk = clk_i, rst_n = rst_ni) \
-  name``_hold : assert property (@(posedge clk) disable iff (!(rst_n)) \
+  name : assert property (@(posedge clk) disable iff (!(rst_n)) \
     ((valid) && !(ready) |=> (valid) && $stable(payload))) \
     else $error("%m: %s", `"name`");
 

@@ -94,12 +94,12 @@ module tk_fifo #(
     return PTR_W'(sum);
   endfunction
 
-  `TK_ASSERT(CountInRange, count_q <= FULL_COUNT)
-  `TK_ASSERT(NoOverflow, in_valid_i && (count_q == FULL_COUNT) |-> !in_ready_o)
-  `TK_ASSERT(NoUnderflow, out_ready_i && (count_q == '0) |-> !out_valid_o)
-  `TK_ASSERT(PointersAgree, wr_ptr_q == ptr_after(rd_ptr_q, count_q))
-  `TK_ASSERT_HANDSHAKE(InStable, in_valid_i, in_ready_o, in_data_i)
-  `TK_ASSERT_HANDSHAKE(OutStable, out_valid_o, out_ready_i, out_data_o)
-  `TK_ASSERT_KNOWN(OutDataKnown, out_valid_o ? out_data_o : '0)
+  `TK_ASSERT(CountInRange_A, count_q <= FULL_COUNT)
+  `TK_ASSERT(NoOverflow_A, in_valid_i && (count_q == FULL_COUNT) |-> !in_ready_o)
+  `TK_ASSERT(NoUnderflow_A, out_ready_i && (count_q == '0) |-> !out_valid_o)
+  `TK_ASSERT(PointersAgree_A, wr_ptr_q == ptr_after(rd_ptr_q, count_q))
+  `TK_ASSERT_HANDSHAKE(InStable_A, in_valid_i, in_ready_o, in_data_i)
+  `TK_ASSERT_HANDSHAKE(OutStable_A, out_valid_o, out_ready_i, out_data_o)
+  `TK_ASSERT_KNOWN(OutDataKnown_A, out_valid_o ? out_data_o : '0)
 
 endmodule

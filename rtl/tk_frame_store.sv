@@ -419,18 +419,18 @@ module tk_frame_store
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `TK_ASSERT(TakeNeedsFree, alloc_take_i |-> alloc_valid_o)
-  `TK_ASSERT(ReleaseBusySlot, release_valid_i |-> busy_q[release_slot_i])
-  `TK_ASSERT(WriteBusySlot, wr_valid_i |-> busy_q[wr_slot_i])
-  `TK_ASSERT(ReadBusySlot, rd_valid_i |-> busy_q[rd_slot_i])
-  `TK_ASSERT(OddBeatPairs,
+  `TK_ASSERT(TakeNeedsFree_A, alloc_take_i |-> alloc_valid_o)
+  `TK_ASSERT(ReleaseBusySlot_A, release_valid_i |-> busy_q[release_slot_i])
+  `TK_ASSERT(WriteBusySlot_A, wr_valid_i |-> busy_q[wr_slot_i])
+  `TK_ASSERT(ReadBusySlot_A, rd_valid_i |-> busy_q[rd_slot_i])
+  `TK_ASSERT(OddBeatPairs_A,
              wr_odd |-> hold_valid_q[wr_slot_i] && (hold_word_q[wr_slot_i] == wr_word))
-  `TK_ASSERT(WordNeverLost, wr_odd && word_valid_q |-> word_write)
-  `TK_ASSERT(RequestWaitsOneClock, req_valid_q && !req_go |=> req_go)
-  `TK_ASSERT_HANDSHAKE(ReadRequest, rd_valid_i, rd_ready_o, {rd_slot_i, rd_beat_i})
-  `TK_ASSERT_KNOWN(AllocKnown, {alloc_valid_o, alloc_slot_o})
-  `TK_ASSERT_KNOWN(ReadyKnown, rd_ready_o)
-  `TK_ASSERT_KNOWN(ResponseKnown, rsp_valid_o)
-  `TK_ASSERT_KNOWN(ResponseDataKnown, rsp_valid_o ? {rsp_data_o, rsp_flags_o} : '0)
+  `TK_ASSERT(WordNeverLost_A, wr_odd && word_valid_q |-> word_write)
+  `TK_ASSERT(RequestWaitsOneClock_A, req_valid_q && !req_go |=> req_go)
+  `TK_ASSERT_HANDSHAKE(ReadRequest_A, rd_valid_i, rd_ready_o, {rd_slot_i, rd_beat_i})
+  `TK_ASSERT_KNOWN(AllocKnown_A, {alloc_valid_o, alloc_slot_o})
+  `TK_ASSERT_KNOWN(ReadyKnown_A, rd_ready_o)
+  `TK_ASSERT_KNOWN(ResponseKnown_A, rsp_valid_o)
+  `TK_ASSERT_KNOWN(ResponseDataKnown_A, rsp_valid_o ? {rsp_data_o, rsp_flags_o} : '0)
 
 endmodule

@@ -352,23 +352,23 @@ module tk_ingress
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `TK_ASSERT(ReadyInsideFrame, active_q && src_frame_q |-> dec_in_tready_o)
-  `TK_ASSERT(StageFrameAgrees, fire |-> (start == !in_frame_q))
-  `TK_ASSERT(TakeNeedsSlot, alloc_take_o |-> alloc_valid_i)
+  `TK_ASSERT(ReadyInsideFrame_A, active_q && src_frame_q |-> dec_in_tready_o)
+  `TK_ASSERT(StageFrameAgrees_A, fire |-> (start == !in_frame_q))
+  `TK_ASSERT(TakeNeedsSlot_A, alloc_take_o |-> alloc_valid_i)
   `TK_ASSERT(
-      CommittedProfileSane,
+      CommittedProfileSane_A,
       start && entry_valid |-> (entry.rows != '0) && (entry.rows <= ROWS_W'(MAX_ROWS)) && (entry.length >= COL_W'(MIN_LENGTH)))
   `TK_ASSERT(
-      GoodFrameLength,
+      GoodFrameLength_A,
       close_valid_o && (close_desc_o.verdict == ING_OK) |-> beat_valid_o && (BEATS_W'(wr_beat_o) + 1'b1 == frame_beats(
       close_desc_o.prof.rows, close_desc_o.prof.length)))
-  `TK_ASSERT(BeatIndexNoWrap, beat_valid_o && !beat_first_o |-> wr_beat_o != '0)
-  `TK_ASSERT(FirstBeatAtZero, beat_first_o |-> wr_beat_o == '0)
-  `TK_ASSERT(ProfileErrorSendsNothing, beat_valid_o |-> close_desc_o.verdict != ING_PROFILE)
-  `TK_ASSERT_HANDSHAKE(DecIn, dec_in_tvalid_i, dec_in_tready_o, {dec_in_tdata_i, dec_in_tuser_i,
+  `TK_ASSERT(BeatIndexNoWrap_A, beat_valid_o && !beat_first_o |-> wr_beat_o != '0)
+  `TK_ASSERT(FirstBeatAtZero_A, beat_first_o |-> wr_beat_o == '0)
+  `TK_ASSERT(ProfileErrorSendsNothing_A, beat_valid_o |-> close_desc_o.verdict != ING_PROFILE)
+  `TK_ASSERT_HANDSHAKE(DecIn_A, dec_in_tvalid_i, dec_in_tready_o, {dec_in_tdata_i, dec_in_tuser_i,
                                                                  dec_in_tlast_i})
-  `TK_ASSERT_KNOWN(ReadyKnown, dec_in_tready_o)
-  `TK_ASSERT_KNOWN(ControlKnown, {alloc_take_o, beat_valid_o, beat_first_o, close_valid_o})
-  `TK_ASSERT_KNOWN(DescKnown, close_valid_o || beat_first_o ? close_desc_o : '0)
+  `TK_ASSERT_KNOWN(ReadyKnown_A, dec_in_tready_o)
+  `TK_ASSERT_KNOWN(ControlKnown_A, {alloc_take_o, beat_valid_o, beat_first_o, close_valid_o})
+  `TK_ASSERT_KNOWN(DescKnown_A, close_valid_o || beat_first_o ? close_desc_o : '0)
 
 endmodule

@@ -81,8 +81,8 @@ module tk_ram_1p #(
   // Assertions
   // ---------------------------------------------------------------------------
   // The wrapper has no reset, so the checks run from the first clock
-  `TK_ASSERT_KNOWN(CeKnown, ce_i, clk_i, 1'b1)
-  `TK_ASSERT(AddrInRange, !ce_i || ((ADDR_W + 1)'(addr_i) < (ADDR_W + 1)'(DEPTH)), clk_i, 1'b1)
-  `TK_ASSERT(AccessKnown, !ce_i || !$isunknown({we_i, addr_i}), clk_i, 1'b1)
+  `TK_ASSERT_KNOWN(CeKnown_A, ce_i, clk_i, 1'b1)
+  `TK_ASSERT(AddrInRange_A, !ce_i || ((ADDR_W + 1)'(addr_i) < (ADDR_W + 1)'(DEPTH)), clk_i, 1'b1)
+  `TK_ASSERT(AccessKnown_A, !ce_i || !$isunknown({we_i, addr_i}), clk_i, 1'b1)
 
 endmodule

@@ -26,7 +26,7 @@ module tk_reset_sync (
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `TK_ASSERT(HeldInReset, !rst_ni |-> !rst_no, clk_i, 1'b1)
-  `TK_ASSERT(ReleaseAfterTwoEdges, $rose(rst_no) |-> $past(rst_ni) && $past(rst_ni, 2), clk_i, 1'b1)
+  `TK_ASSERT(HeldInReset_A, !rst_ni |-> !rst_no, clk_i, 1'b1)
+  `TK_ASSERT(ReleaseAfterTwoEdges_A, $rose(rst_no) |-> $past(rst_ni) && $past(rst_ni, 2), clk_i, 1'b1)
 
 endmodule

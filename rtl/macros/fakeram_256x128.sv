@@ -32,7 +32,7 @@ module fakeram_256x128 (
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `TK_ASSERT_KNOWN(CeKnown, ce_in, clk, 1'b1)
-  `TK_ASSERT(AccessKnown, !ce_in || !$isunknown({we_in, addr_in}), clk, 1'b1)
+  `TK_ASSERT_KNOWN(CeKnown_A, ce_in, clk, 1'b1)
+  `TK_ASSERT(AccessKnown_A, !ce_in || !$isunknown({we_in, addr_in}), clk, 1'b1)
 
 endmodule
