@@ -1,18 +1,22 @@
 # Tackle-IRS
 
-Tackle-IRS is an interleaved Reed–Solomon decoder over GF(2^8) for the outer
+Tackle-IRS is an interleaved Reed–Solomon codec over GF(2^8) for the outer
 code of an optical crosslink modem, written in SystemVerilog. It takes 16
 symbols per clock and decodes frames of one to eight rows of a shortened
-length from 32 to 255. All rows of a frame share one error locator, found by
+length from 32 to 255, each row with its own dimension, with errors and
+erasures. All rows of a frame share one error locator, found by
 varying-length multi-sequence shift-register synthesis, so column bursts are
 corrected past half the minimum distance of the rows (up to 28 columns for
-eight rows of RS(255,223)).
+eight rows of RS(255,223)). A systematic encoder on its own pair of streams
+produces the frames that the decoder takes.
 
 ```
- dec_in ─► ingress ─┬─► syndrome ─► frame tracker ─► synthesis engine ─► frame tracker ─► root search ─► error evaluator ─► egress ─► dec_out
-                    │       └─► context store ◄──────────────────────────────────────────────────────────────┘              │    └─► status
-                    └─► frame store (8 slots) ◄──────────────────────────────── read ahead, release ───────────────────────┘
- apb ─► registers and profiles ─► irq
+ dec_in ─► ingress ─┬─► syndrome and erasure ─► frame tracker ─► synthesis engine ─► frame tracker ─► root search ─► error evaluator ─► egress ─► dec_out
+                    │       └─► context store ◄──────────────────────────────────────────────────────────────────────────┘              │    └─► status
+                    └─► frame store (8 slots) ◄──────────────────────────────────────────── read ahead, release ───────────────────────┘
+ apb ─► registers and profiles ─┬─► statistics ─► irq
+                                └─► generator banks ─► encoder ◄─ enc_in
+                                                          └─► enc_out
 ```
 
 ## Features
@@ -20,18 +24,23 @@ eight rows of RS(255,223)).
 | Feature | State |
 |---|---|
 | 128-bit AXI4-Stream decoder ingress and egress, 64-bit status stream | built |
-| 16 run-time profiles: l = 1 to 8, N = 32 to 255, K per row, radius cap, failure policy | built |
-| Collaborative error location with the validity checks of the specification | built |
+| 16 run-time profiles: l = 1 to 8, N = 32 to 255, K per row, radius cap, erasure enable, failure policy | built |
+| Collaborative error location with the validity checks of the specification, ambiguous locators failed | built |
+| Heterogeneous rows (N - K from 1 to 32 per row) | built, tested against galois row by row and the model frame for frame |
+| Erasure decoding: flags per symbol, per-row limit and overflow, modified syndromes, errata values with the least common multiple, consistency check | built (`ERASURE_EN`), tested against reedsolo row by row and the model |
 | Forney evaluation per row with the row's own K | built |
-| Heterogeneous rows (different K per row) | built, tested below t_g against galois and in the model |
 | Frame store of 8 slots in SRAM macros, read ahead of the verdict | built |
 | Failure policies: forward raw, forward marked, drop | built |
 | Short, long and uncommitted-profile frames closed and reported | built |
-| APB4 registers, profile staging and commit with validation, interrupt | built |
-| Statistics counters and histogram of t | built |
+| APB4 registers, profile staging and commit with validation, generator expansion into two banks per profile | built |
+| Statistics counters, histogram of t, level interrupt | built |
 | Three synthesis engines of two frame contexts each, full rate at N = 255 | built |
-| Erasure decoding | not yet |
-| Systematic encoder | not yet |
+| Systematic encoder, lookahead LFSR per row, 16 output symbols per clock | built (`ENCODER_EN`) |
+
+The build options `ENCODER_EN` and `ERASURE_EN` are set by the file lists
+(`rtl/tk_irs.f` has both, `rtl/tk_irs_enc0_era1.f`, `rtl/tk_irs_enc1_era0.f`
+and `rtl/tk_irs_enc0_era0.f` leave one or both out). All four lint, elaborate
+and pass their tests.
 
 The interface is specified in `doc/interface.rst`, the microarchitecture and
 the mathematics in `doc/architecture.rst`, the test plan in
