@@ -55,9 +55,9 @@ module tk_synth_engine
     logic [ROW_W-1:0] row;
     logic             last;
     logic             skip;
-    logic             grow;
-    logic [LEN_W-1:0] grow_len;
-    logic [LEN_W-1:0] grow_excess;
+    logic [LEN_W-1:0] elem;
+    logic [LEN_W-1:0] excess;
+    logic [LEN_W-1:0] length;
   } step_t;
 
   // ---------------------------------------------------------------------------
@@ -223,7 +223,6 @@ module tk_synth_engine
   logic        [ LEN_W-1:0] issue_length;
   logic        [ LEN_W-1:0] issue_excess;
   logic        [ LEN_W-1:0] elem;
-  logic        [WIDE_W-1:0] grow_len;
   row_mask_t                later_rows;
   logic        [ LEN_W-1:0] next_rem;
   logic        [ ROW_W-1:0] next_row;
@@ -258,7 +257,6 @@ module tk_synth_engine
   // Element n = tau - (M - len_r) = len_r - rem. The excess is stored as x_r + 1,
   // which keeps it unsigned, so n - x_r = n + 1 - excess.
   assign elem     = issue_len[issue_row] - issue_rem;
-  assign grow_len = WIDE_W'(elem) + 1'b1 - WIDE_W'(issue_excess);
 
   always_comb begin
     step_d             = '0;
@@ -266,9 +264,9 @@ module tk_synth_engine
     step_d.row         = issue_row;
     step_d.last        = seq_last;
     step_d.skip        = (elem < issue_length);
-    step_d.grow        = (grow_len > WIDE_W'(issue_length));
-    step_d.grow_len    = LEN_W'(grow_len);
-    step_d.grow_excess = elem + 1'b1 - issue_length;
+    step_d.elem        = elem;
+    step_d.excess      = issue_excess;
+    step_d.length      = issue_length;
   end
 
   // Largest T - L_T over the times T. A later row of the same time can see
@@ -302,8 +300,20 @@ module tk_synth_engine
   upper_poly_t aux_next;
 
   assign update        = step_valid_q && !step_q.skip && (disc_q != '0);
-  assign record        = update && step_q.grow;
-  assign capacity_hit  = record && (step_q.grow_len > LEN_W'(MAX_PARITY));
+  // The length rule is taken here from the registered element, because in
+  // stage 1 it sat behind the two-level context and row selection.
+  logic [WIDE_W-1:0] grow_wide;
+  logic              grow;
+  logic [ LEN_W-1:0] grow_len;
+  logic [ LEN_W-1:0] grow_excess;
+
+  assign grow_wide   = WIDE_W'(step_q.elem) + 1'b1 - WIDE_W'(step_q.excess);
+  assign grow        = (grow_wide > WIDE_W'(step_q.length));
+  assign grow_len    = LEN_W'(grow_wide);
+  assign grow_excess = step_q.elem + 1'b1 - step_q.length;
+
+  assign record        = update && grow;
+  assign capacity_hit  = record && (grow_len > LEN_W'(MAX_PARITY));
   assign disc_inv      = gf_inv(disc_q);
   assign update_lambda = lambda_q[step_q.ctx];
 
@@ -438,8 +448,8 @@ module tk_synth_engine
 
       // Length change
       if (record && (step_q.ctx == 1'(c))) begin
-        length_d[c]             = step_q.grow_len;
-        excess_d[c][step_q.row] = step_q.grow_excess;
+        length_d[c]             = grow_len;
+        excess_d[c][step_q.row] = grow_excess;
         capacity_d[c]           = capacity_hit;
       end
     end
