@@ -42,8 +42,25 @@ module tk_erasure
   localparam int unsigned JOB_W = $clog2(JOBS);
   localparam int unsigned FACTORS = 4;
   localparam int unsigned GROUP_W = 3;
+  localparam int unsigned PAIR_W = COL_W + 1;
+  localparam int unsigned POWERS = 1 << PAIR_W;
 
   typedef col_t [MAX_PARITY-1:0] list_t;
+  typedef sym_t power_table_t[POWERS];
+
+  // alpha^e for e up to 2 * 255, the sum of two column numbers
+  function automatic power_table_t build_powers();
+    power_table_t table_out;
+    sym_t         value;
+    value = 8'h01;
+    for (int e = 0; e < POWERS; e++) begin
+      table_out[e] = value;
+      value        = gf_xtime(value);
+    end
+    return table_out;
+  endfunction
+
+  localparam power_table_t POWER = build_powers();
 
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
@@ -89,6 +106,8 @@ module tk_erasure
   col_t       [FACTORS-1:0]              s1_column_q;
   logic       [FACTORS-1:0]              s1_use_q;
   sym_t       [FACTORS-1:0]              root_d;
+  logic       [ PAIR_W-1:0]              pair_exponent  [2];
+  sym_t       [        1:0]              pair_product_d;
 
   // Stage 2: two quadratics
   logic                                  s2_valid_q;
@@ -222,14 +241,23 @@ module tk_erasure
     end
   end
 
-  // (1 + a x)(1 + b x) = 1 + (a + b) x + ab x^2
+  // (1 + a x)(1 + b x) = 1 + (a + b) x + ab x^2. The product of two roots is
+  // taken from the sum of their columns, to keep a general multiply after
+  // the root tables out of this stage.
+  always_comb begin
+    for (int q = 0; q < 2; q++) begin
+      pair_exponent[q]  = PAIR_W'(s1_column_q[2*q]) + PAIR_W'(s1_column_q[2*q+1]);
+      pair_product_d[q] = (s1_use_q[2*q] && s1_use_q[2*q+1]) ? POWER[pair_exponent[q]] : '0;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (advance && s1_valid_q) begin
       s2_tag_q        <= s1_tag_q;
       s2_sum_q[0]     <= root_d[0] ^ root_d[1];
-      s2_product_q[0] <= gf_mul(root_d[0], root_d[1]);
+      s2_product_q[0] <= pair_product_d[0];
       s2_sum_q[1]     <= root_d[2] ^ root_d[3];
-      s2_product_q[1] <= gf_mul(root_d[2], root_d[3]);
+      s2_product_q[1] <= pair_product_d[1];
     end
   end
 

@@ -48,7 +48,8 @@ module tk_syndrome
   localparam int unsigned DELTA_W = 5;
   localparam int unsigned DELTAS = 1 << DELTA_W;
   localparam int unsigned EXPONENT_W = SYM_W + 1;
-  localparam int unsigned POWERS = 1 << EXPONENT_W;
+  localparam int unsigned INDEX_W = SYM_W + 2;
+  localparam int unsigned POWERS = 1 << INDEX_W;
 
   // Largest column offset + 1 that row r can take inside one beat, over every
   // profile. Offsets are taken from the last valid column of the beat.
@@ -92,7 +93,8 @@ module tk_syndrome
     return table_out;
   endfunction
 
-  // alpha^e for e up to 2 * 255, so a half-folded exponent needs no end-around carry
+  // alpha^e for e up to 3 * 255, so the half-folded exponent plus the symbol
+  // logarithm needs no end-around carry
   function automatic power_table_t build_powers();
     power_table_t table_out;
     sym_t         value;
@@ -157,7 +159,8 @@ module tk_syndrome
   logic                          s1_keep_q;
   logic                          s1_drop_q;
   logic         [   DELTA_W-1:0] s1_delta_q;
-  sym_t                          s1_sym_q         [      LANES];
+  sym_t                          s1_log_q         [      LANES];
+  logic         [     LANES-1:0] s1_zero_q;
   logic         [EXPONENT_W-1:0] s1_exponent_q    [      LANES];
   logic         [     LANES-1:0] s1_lane_valid_q;
   logic         [     LANES-1:0] s1_flag_q;
@@ -179,7 +182,7 @@ module tk_syndrome
   sym_t                          s2_step_q        [ MAX_PARITY];
   sym_t                          s2_slot_q        [   MAX_ROWS] [SPAN_MAX];
 
-  sym_t                          twiddle_d        [      LANES];
+  logic         [   INDEX_W-1:0] power_index      [      LANES];
   sym_t                          product_d        [      LANES];
   sym_t                          slot_d           [   MAX_ROWS] [SPAN_MAX];
 
@@ -197,12 +200,14 @@ module tk_syndrome
   logic         [   QUEUE_W-1:0] queue_tail_q;
   logic         [     QUEUE_W:0] queue_count_q;
 
+  queue_entry_t                  close_entry;
   queue_entry_t                  head;
   logic                          head_valid;
   logic                          desc_fire;
 
   // Drain: raw syndromes to the store, erasure jobs to the product unit
   logic         [   QUEUE_W-1:0] drain_q;
+  queue_entry_t                  drain_entry_q;
   logic         [     QUEUE_W:0] undrained_q;
   logic         [     ROW_W-1:0] drain_row_q;
   logic                          drain_zero_q;
@@ -210,6 +215,9 @@ module tk_syndrome
   logic                          era_hold_q;
 
   queue_entry_t                  drain;
+  logic         [   QUEUE_W-1:0] drain_next;
+  queue_entry_t                  entry_same;
+  queue_entry_t                  entry_next;
   logic                          drain_ready;
   logic                          drain_skip;
   logic                          drain_valid;
@@ -360,7 +368,8 @@ module tk_syndrome
       s1_delta_q <= delta;
       s1_ref_q   <= ref_col;
       for (int k = 0; k < LANES; k++) begin
-        s1_sym_q[k]        <= beat_data_i[k*SYM_W+:SYM_W];
+        s1_log_q[k]        <= gf_log(beat_data_i[k*SYM_W+:SYM_W]);
+        s1_zero_q[k]       <= (beat_data_i[k*SYM_W+:SYM_W] == '0);
         s1_exponent_q[k]   <= exponent_d[k];
         s1_lane_valid_q[k] <= beat_lane_i[k].valid;
         s1_flag_q[k]       <= ERASURE_EN && beat_erasure && beat_lane_i[k].valid
@@ -372,12 +381,14 @@ module tk_syndrome
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 2: twiddle factors, multiply and row sort
+  // Stage 2: twiddle multiply and row sort
   // ---------------------------------------------------------------------------
+  // The twiddle multiply adds logarithms, because a table after a general
+  // multiply misses the clock together with the row sort.
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
-      twiddle_d[k] = POWER[s1_exponent_q[k]];
-      product_d[k] = gf_mul(s1_sym_q[k], twiddle_d[k]);
+      power_index[k] = INDEX_W'(s1_exponent_q[k]) + INDEX_W'(s1_log_q[k]);
+      product_d[k]   = s1_zero_q[k] ? '0 : POWER[power_index[k]];
     end
   end
 
@@ -513,15 +524,18 @@ module tk_syndrome
     end
   end
 
+  always_comb begin
+    close_entry.desc     = close_desc_i;
+    close_entry.has_rows = close_keep;
+    close_entry.set      = beat_set;
+    for (int r = 0; r < MAX_ROWS; r++) begin
+      close_entry.parity[r] = LEN_W'(close_desc_i.prof.length - close_desc_i.prof.dim[r]);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (close_valid_i) begin
-      queue_q[queue_tail_q].desc     <= close_desc_i;
-      queue_q[queue_tail_q].has_rows <= close_keep;
-      queue_q[queue_tail_q].set      <= beat_set;
-      for (int r = 0; r < MAX_ROWS; r++) begin
-        queue_q[queue_tail_q].parity[r] <= LEN_W'(close_desc_i.prof.length
-                                                  - close_desc_i.prof.dim[r]);
-      end
+      queue_q[queue_tail_q] <= close_entry;
     end
   end
 
@@ -567,7 +581,23 @@ module tk_syndrome
   // ---------------------------------------------------------------------------
   // Drain
   // ---------------------------------------------------------------------------
-  assign drain       = queue_q[drain_q];
+  // The entry under the drain is kept in a register of its own, because the
+  // queue read in front of the accumulator and list reads misses the clock.
+  // A close into an empty drain goes straight to it.
+  assign drain_next = drain_q + 1'b1;
+  assign entry_same = (close_valid_i && (queue_tail_q == drain_q)) ? close_entry : drain_entry_q;
+  assign entry_next = (close_valid_i && (queue_tail_q == drain_next)) ? close_entry
+                                                                       : queue_q[drain_next];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_entry_q <= '0;
+    end else begin
+      drain_entry_q <= drain_done ? entry_next : entry_same;
+    end
+  end
+
+  assign drain       = drain_entry_q;
   assign drain_ready = (undrained_q != '0);
   assign drain_skip  = drain_ready && !drain.has_rows;
   assign last_row    = ((ROWS_W'(drain_row_q) + 1'b1) == drain.desc.prof.rows);
@@ -736,6 +766,7 @@ module tk_syndrome
   `TK_ASSERT(QueueRoom_A, close_valid_i |-> queue_count_q < (QUEUE_W + 1)'(QUEUE_DEPTH))
   `TK_ASSERT(QueueWithinFlight_A, queue_count_q <= inflight_q)
   `TK_ASSERT(DrainWithinQueue_A, undrained_q <= queue_count_q)
+  `TK_ASSERT(DrainEntryCopy_A, drain_ready |-> (drain_entry_q == queue_q[drain_q]))
   `TK_ASSERT(HeadDrainedFirst_A, desc_valid_o |-> undrained_q < queue_count_q)
   `TK_ASSERT(AccOwned_A, s2_valid_q |-> !set_free_q[s2_set_q])
   `TK_ASSERT(DoneOwned_A, s2_keep_q |-> !set_free_q[s2_set_q] && !set_done_q[s2_set_q])
