@@ -131,9 +131,13 @@ module tk_erasure
   logic                                  out_erased_q;
   logic       [JOB_W-1:0]                out_job_q;
   syn_word_t                             out_product_q;
-  job_meta_t                             out_meta;
+  job_meta_t                             out_meta_q;
+  logic       [ MAX_PARITY:0]            out_shift_q;
+  logic       [MAX_PARITY-1:0]           out_keep_q;
+  job_meta_t                             load_meta;
+  logic       [  LEN_W-1:0]              load_length;
+  logic                                  out_load;
   syn_word_t                             modified;
-  logic       [  LEN_W-1:0]              out_length;
   logic                                  wr_fire;
   logic                                  out_finish;
 
@@ -317,13 +321,15 @@ module tk_erasure
   // ---------------------------------------------------------------------------
   // Writer: modified syndromes, then the erased columns
   // ---------------------------------------------------------------------------
+  assign out_load = s3_valid_q && s3_tag_q.last && !stall;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q  <= 1'b0;
       out_erased_q <= 1'b0;
       out_job_q    <= '0;
     end else begin
-      if (s3_valid_q && s3_tag_q.last && !stall) begin
+      if (out_load) begin
         out_valid_q  <= 1'b1;
         out_erased_q <= 1'b0;
         out_job_q    <= s3_tag_q.job;
@@ -335,41 +341,50 @@ module tk_erasure
     end
   end
 
+  // The shift and the mask of the row are decoded as the writer loads, so
+  // the word leaves the writer through one select.
+  assign load_meta   = job_meta_q[s3_tag_q.job];
+  assign load_length = load_meta.parity - load_meta.count;
+
   always_ff @(posedge clk_i) begin
-    if (s3_valid_q && s3_tag_q.last && !stall) begin
+    if (out_load) begin
       out_product_q <= product_d;
+      out_meta_q    <= load_meta;
+      for (int e = 0; e <= MAX_PARITY; e++) begin
+        out_shift_q[e] <= (load_meta.count == LEN_W'(e));
+      end
+      for (int i = 0; i < MAX_PARITY; i++) begin
+        out_keep_q[i] <= (LEN_W'(i) < load_length);
+      end
     end
   end
-
-  assign out_meta   = job_meta_q[out_job_q];
-  assign out_length = out_meta.parity - out_meta.count;
 
   // T_i is coefficient e + i of the product, for i below N - K - e
   always_comb begin
     for (int i = 0; i < MAX_PARITY; i++) begin
       modified[i] = '0;
       for (int e = 0; e <= MAX_PARITY; e++) begin
-        if ((i + e < MAX_PARITY) && (out_meta.count == LEN_W'(e))) begin
-          modified[i] = out_product_q[i+e];
+        if ((i + e < MAX_PARITY) && out_shift_q[e]) begin
+          modified[i] = modified[i] | out_product_q[i+e];
         end
       end
-      if (LEN_W'(i) >= out_length) begin
+      if (!out_keep_q[i]) begin
         modified[i] = '0;
       end
     end
   end
 
   assign wr_valid_o = out_valid_q;
-  assign wr_slot_o  = out_meta.slot;
-  assign wr_row_o   = out_meta.row;
+  assign wr_slot_o  = out_meta_q.slot;
+  assign wr_row_o   = out_meta_q.row;
   assign wr_kind_o  = out_erased_q ? CTX_ERASED : CTX_MOD;
   assign wr_word_o  = out_erased_q ? syn_word_t'(job_columns_q[out_job_q]) : modified;
 
   assign wr_fire    = wr_valid_o && wr_ready_i;
   assign out_finish = wr_fire && out_erased_q;
 
-  assign done_valid_o = out_finish && out_meta.last;
-  assign done_tag_o   = out_meta.tag;
+  assign done_valid_o = out_finish && out_meta_q.last;
+  assign done_tag_o   = out_meta_q.tag;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -382,6 +397,8 @@ module tk_erasure
   `TK_ASSERT(ReleaseInOrder_A, out_finish |-> (out_job_q == free_q))
   `TK_ASSERT(GroupInRange_A, (waiting_q != '0) |-> (group_q <= last_group))
   `TK_ASSERT(WriterHoldsJob_A, out_valid_q |-> (held_q != '0))
+  `TK_ASSERT(WriterMeta_A, out_valid_q |-> (out_meta_q == job_meta_q[out_job_q]))
+  `TK_ASSERT(WriterShiftOneHot_A, out_valid_q |-> $onehot(out_shift_q))
   `TK_ASSERT_HANDSHAKE(Write_A, wr_valid_o, wr_ready_i, {wr_slot_o, wr_row_o, wr_kind_o, wr_word_o})
   `TK_ASSERT_KNOWN(WriteValidKnown_A, wr_valid_o)
   `TK_ASSERT_KNOWN(DoneValidKnown_A, done_valid_o)
