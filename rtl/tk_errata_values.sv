@@ -190,6 +190,43 @@ module tk_errata_values
     end
   end
 
+  // Columns of the next group, selected a clock ahead of their issue
+  logic                  select_erased_q;
+  logic [   GROUP_W-1:0] select_group_q;
+  col_t [      SPAN-1:0] select_col_q;
+  logic                  select_erased_d;
+  logic [   GROUP_W-1:0] select_group_d;
+  col_t [      SPAN-1:0] select_col_d;
+
+  always_comb begin
+    logic [GROUP_W+SPAN_W-1:0] index;
+    index = '0;
+    if (take) begin
+      select_erased_d = (take_located == '0);
+      select_group_d  = '0;
+      for (int p = 0; p < SPAN; p++) begin
+        select_col_d[p] = select_erased_d ? row_i.erased[p] : frame_i.cols[p];
+      end
+    end else begin
+      select_erased_d = select_erased_q
+                     || ((ISSUE_W'(select_group_q) + ISSUE_W'(1)) == located_groups_q);
+      select_group_d  = (select_erased_d && !select_erased_q) ? '0
+                                                             : select_group_q + GROUP_W'(1);
+      for (int p = 0; p < SPAN; p++) begin
+        index           = {select_group_d, SPAN_W'(p)};
+        select_col_d[p] = select_erased_d ? erased_q[index] : frame_cols_q[index];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take || issue) begin
+      select_erased_q <= select_erased_d;
+      select_group_q  <= select_group_d;
+      select_col_q    <= select_col_d;
+    end
+  end
+
   logic [   SPAN-1:0] issue_valid_d;
   logic               issue_erased_d;
   logic [GROUP_W-1:0] issue_group_d;
@@ -200,17 +237,16 @@ module tk_errata_values
 
   always_comb begin
     logic [LEN_W-1:0] index;
-    issue_erased_d = (issue_q >= located_groups_q);
-    issue_group_d  = issue_erased_d ? GROUP_W'(issue_q - located_groups_q) : issue_q[GROUP_W-1:0];
+    issue_erased_d = select_erased_q;
+    issue_group_d  = select_group_q;
     for (int p = 0; p < SPAN; p++) begin
       index = LEN_W'({issue_group_d, SPAN_W'(p)});
       if (issue_erased_d) begin
         issue_valid_d[p] = issue && (index < count_q);
-        issue_col_d[p]   = erased_q[index[4:0]];
       end else begin
         issue_valid_d[p] = issue && (index < frame_found_q) && !located_erased_q[index[4:0]];
-        issue_col_d[p]   = frame_cols_q[index[4:0]];
       end
+      issue_col_d[p]    = select_col_q[p];
       issue_y_d[p]      = ANTILOG[COL_W'(MAX_LENGTH)-issue_col_d[p]];
       issue_square_d[p] = gf_square(issue_y_d[p]);
       issue_fourth_d[p] = gf_square(issue_square_d[p]);
