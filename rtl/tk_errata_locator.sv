@@ -34,7 +34,6 @@ module tk_errata_locator
   localparam int unsigned FRAMES = 2;
   localparam int unsigned CREDITS = 4;
   localparam int unsigned CREDIT_W = 3;
-  localparam int unsigned FIFO_W = 2;
   localparam int unsigned PAIRS = MAX_PARITY / 4;
   localparam int unsigned FACTOR_PAIRS = MAX_PARITY / 2;
   localparam int unsigned QUADS = MAX_PARITY / 4;
@@ -176,34 +175,43 @@ module tk_errata_locator
   // ---------------------------------------------------------------------------
   // Response FIFO
   // ---------------------------------------------------------------------------
+  // The head sits in entry 0 and a pop shifts the entries down, so the split
+  // stage reads both of its words straight from flops.
+  syn_word_t [ CREDITS-1:0] fifo_d;
   syn_word_t [ CREDITS-1:0] fifo_q;
-  logic      [  FIFO_W-1:0] fifo_wr_q;
-  logic      [  FIFO_W-1:0] fifo_rd_q;
   logic      [CREDIT_W-1:0] fifo_count_q;
+  logic      [CREDIT_W-1:0] fifo_remain;
   syn_word_t                fifo_first;
   syn_word_t                fifo_second;
 
-  assign fifo_first  = fifo_q[fifo_rd_q];
-  assign fifo_second = fifo_q[fifo_rd_q+FIFO_W'(1)];
+  assign fifo_first  = fifo_q[0];
+  assign fifo_second = fifo_q[1];
+  assign fifo_remain = fifo_count_q - pop_count;
+
+  always_comb begin
+    for (int i = 0; i < CREDITS; i++) begin
+      fifo_d[i] = fifo_q[i];
+      if ((pop_count == CREDIT_W'(2)) && (i + 2 < CREDITS)) begin
+        fifo_d[i] = fifo_q[i+2];
+      end else if ((pop_count == CREDIT_W'(1)) && (i + 1 < CREDITS)) begin
+        fifo_d[i] = fifo_q[i+1];
+      end
+      if (ctx_rsp_valid_i && (fifo_remain == CREDIT_W'(i))) begin
+        fifo_d[i] = ctx_rsp_word_i;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fifo_wr_q    <= '0;
-      fifo_rd_q    <= '0;
       fifo_count_q <= '0;
     end else begin
-      if (ctx_rsp_valid_i) begin
-        fifo_wr_q <= fifo_wr_q + FIFO_W'(1);
-      end
-      fifo_rd_q    <= fifo_rd_q + FIFO_W'(pop_count);
       fifo_count_q <= fifo_count_q + CREDIT_W'(ctx_rsp_valid_i) - pop_count;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (ctx_rsp_valid_i) begin
-      fifo_q[fifo_wr_q] <= ctx_rsp_word_i;
-    end
+    fifo_q <= fifo_d;
   end
 
   // ---------------------------------------------------------------------------
