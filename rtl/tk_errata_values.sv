@@ -30,6 +30,7 @@ module tk_errata_values
   localparam int unsigned PRODUCT_W = 2 * COL_W;
 
   typedef logic [PRODUCT_W-1:0] product_t;
+  typedef sym_t [SYM_W-1:0] basis_t;
 
   typedef enum logic [2:0] {
     ST_TAKE,
@@ -54,6 +55,29 @@ module tk_errata_values
       end
     end
     return spread[SYM_W-1:0];
+  endfunction
+
+  // A product with b is an AND-XOR of the other operand's bits against the
+  // basis b, b alpha, ..., b alpha^7. The lanes hold the basis of each power
+  // of y in flops, so every multiplier that shares y shares its reduction.
+  function automatic basis_t gf_basis(input sym_t b);
+    basis_t basis;
+    basis[0] = b;
+    for (int j = 1; j < SYM_W; j++) begin
+      basis[j] = gf_xtime(basis[j-1]);
+    end
+    return basis;
+  endfunction
+
+  function automatic sym_t gf_mul_basis(input sym_t a, input basis_t basis);
+    sym_t product;
+    product = '0;
+    for (int j = 0; j < SYM_W; j++) begin
+      if (a[j]) begin
+        product = product ^ basis[j];
+      end
+    end
+    return product;
   endfunction
 
   // Exponent of X^(1 - K_r), modulo 255
@@ -191,12 +215,12 @@ module tk_errata_values
   end
 
   // Columns of the next group, selected a clock ahead of their issue
-  logic                  select_erased_q;
-  logic [   GROUP_W-1:0] select_group_q;
-  col_t [      SPAN-1:0] select_col_q;
-  logic                  select_erased_d;
-  logic [   GROUP_W-1:0] select_group_d;
-  col_t [      SPAN-1:0] select_col_d;
+  logic               select_erased_q;
+  logic [GROUP_W-1:0] select_group_q;
+  col_t [   SPAN-1:0] select_col_q;
+  logic               select_erased_d;
+  logic [GROUP_W-1:0] select_group_d;
+  col_t [   SPAN-1:0] select_col_d;
 
   always_comb begin
     logic [GROUP_W+SPAN_W-1:0] index;
@@ -210,8 +234,7 @@ module tk_errata_values
     end else begin
       select_erased_d = select_erased_q
                      || ((ISSUE_W'(select_group_q) + ISSUE_W'(1)) == located_groups_q);
-      select_group_d  = (select_erased_d && !select_erased_q) ? '0
-                                                             : select_group_q + GROUP_W'(1);
+      select_group_d = (select_erased_d && !select_erased_q) ? '0 : select_group_q + GROUP_W'(1);
       for (int p = 0; p < SPAN; p++) begin
         index           = {select_group_d, SPAN_W'(p)};
         select_col_d[p] = select_erased_d ? erased_q[index] : frame_cols_q[index];
@@ -227,13 +250,16 @@ module tk_errata_values
     end
   end
 
-  logic [   SPAN-1:0] issue_valid_d;
-  logic               issue_erased_d;
-  logic [GROUP_W-1:0] issue_group_d;
-  sym_t [   SPAN-1:0] issue_y_d;
-  sym_t [   SPAN-1:0] issue_square_d;
-  sym_t [   SPAN-1:0] issue_fourth_d;
-  col_t [   SPAN-1:0] issue_col_d;
+  logic   [   SPAN-1:0] issue_valid_d;
+  logic                 issue_erased_d;
+  logic   [GROUP_W-1:0] issue_group_d;
+  sym_t   [   SPAN-1:0] issue_y_d;
+  sym_t   [   SPAN-1:0] issue_square_d;
+  sym_t   [   SPAN-1:0] issue_fourth_d;
+  basis_t [   SPAN-1:0] issue_y_basis_d;
+  basis_t [   SPAN-1:0] issue_square_basis_d;
+  basis_t [   SPAN-1:0] issue_fourth_basis_d;
+  col_t   [   SPAN-1:0] issue_col_d;
 
   always_comb begin
     logic [LEN_W-1:0] index;
@@ -246,10 +272,13 @@ module tk_errata_values
       end else begin
         issue_valid_d[p] = issue && (index < frame_found_q) && !located_erased_q[index[4:0]];
       end
-      issue_col_d[p]    = select_col_q[p];
-      issue_y_d[p]      = ANTILOG[COL_W'(MAX_LENGTH)-issue_col_d[p]];
-      issue_square_d[p] = gf_square(issue_y_d[p]);
-      issue_fourth_d[p] = gf_square(issue_square_d[p]);
+      issue_col_d[p]          = select_col_q[p];
+      issue_y_d[p]            = ANTILOG[COL_W'(MAX_LENGTH)-issue_col_d[p]];
+      issue_square_d[p]       = gf_square(issue_y_d[p]);
+      issue_fourth_d[p]       = gf_square(issue_square_d[p]);
+      issue_y_basis_d[p]      = gf_basis(issue_y_d[p]);
+      issue_square_basis_d[p] = gf_basis(issue_square_d[p]);
+      issue_fourth_basis_d[p] = gf_basis(issue_fourth_d[p]);
     end
   end
 
@@ -260,8 +289,9 @@ module tk_errata_values
   logic                        i_erased_q;
   logic     [GROUP_W-1:0]      i_group_q;
   logic     [  ROW_W-1:0]      i_row_q;
-  sym_t     [   SPAN-1:0]      i_y_q;
-  sym_t     [   SPAN-1:0]      i_square_q;
+  basis_t   [   SPAN-1:0]      i_y_basis_q;
+  basis_t   [   SPAN-1:0]      i_square_basis_q;
+  basis_t   [   SPAN-1:0]      i_fourth_basis_q;
   sym_t     [   SPAN-1:0]      i_fourth_q;
   col_t     [   SPAN-1:0]      i_col_q;
 
@@ -296,28 +326,28 @@ module tk_errata_values
   sym_t     [   SPAN-1:0][7:0] a_part_d;
   sym_t     [   SPAN-1:0][3:0] a_slope_d;
   always_comb begin
-    sym_t        y;
-    sym_t        y2;
-    sym_t        y4;
-    sym_t [15:0] pairs;
-    sym_t [ 7:0] slope_pairs;
+    basis_t        y;
+    basis_t        y2;
+    basis_t        y4;
+    sym_t   [15:0] pairs;
+    sym_t   [ 7:0] slope_pairs;
     for (int p = 0; p < SPAN; p++) begin
-      y  = i_y_q[p];
-      y2 = i_square_q[p];
-      y4 = i_fourth_q[p];
+      y  = i_y_basis_q[p];
+      y2 = i_square_basis_q[p];
+      y4 = i_fourth_basis_q[p];
       for (int i = 0; i < 16; i++) begin
-        pairs[i] = omega_q[2*i] ^ gf_mul(omega_q[2*i+1], y);
+        pairs[i] = omega_q[2*i] ^ gf_mul_basis(omega_q[2*i+1], y);
       end
       for (int i = 0; i < 8; i++) begin
-        a_part_d[p][i] = pairs[2*i] ^ gf_mul(pairs[2*i+1], y2);
+        a_part_d[p][i] = pairs[2*i] ^ gf_mul_basis(pairs[2*i+1], y2);
       end
 
       // Gamma'(y) is the sum of Gamma_(2m+1) y^(2m)
       for (int i = 0; i < 8; i++) begin
-        slope_pairs[i] = gamma_odd_q[2*i] ^ gf_mul(gamma_odd_q[2*i+1], y2);
+        slope_pairs[i] = gamma_odd_q[2*i] ^ gf_mul_basis(gamma_odd_q[2*i+1], y2);
       end
       for (int i = 0; i < 4; i++) begin
-        a_slope_d[p][i] = slope_pairs[2*i] ^ gf_mul(slope_pairs[2*i+1], y4);
+        a_slope_d[p][i] = slope_pairs[2*i] ^ gf_mul_basis(slope_pairs[2*i+1], y4);
       end
     end
   end
@@ -384,20 +414,21 @@ module tk_errata_values
   end
 
   always_ff @(posedge clk_i) begin
-    i_erased_q <= issue_erased_d;
-    i_group_q  <= issue_group_d;
-    i_row_q    <= row_q;
-    i_y_q      <= issue_y_d;
-    i_square_q <= issue_square_d;
-    i_fourth_q <= issue_fourth_d;
-    i_col_q    <= issue_col_d;
+    i_erased_q       <= issue_erased_d;
+    i_group_q        <= issue_group_d;
+    i_row_q          <= row_q;
+    i_y_basis_q      <= issue_y_basis_d;
+    i_square_basis_q <= issue_square_basis_d;
+    i_fourth_basis_q <= issue_fourth_basis_d;
+    i_fourth_q       <= issue_fourth_d;
+    i_col_q          <= issue_col_d;
 
-    a_erased_q <= i_erased_q;
-    a_group_q  <= i_group_q;
-    a_row_q    <= i_row_q;
-    a_fourth_q <= i_fourth_q;
-    a_part_q   <= a_part_d;
-    a_slope_q  <= a_slope_d;
+    a_erased_q       <= i_erased_q;
+    a_group_q        <= i_group_q;
+    a_row_q          <= i_row_q;
+    a_fourth_q       <= i_fourth_q;
+    a_part_q         <= a_part_d;
+    a_slope_q        <= a_slope_d;
     for (int p = 0; p < SPAN; p++) begin
       a_eighth_q[p]    <= gf_square(i_fourth_q[p]);
       a_sixteenth_q[p] <= gf_square(gf_square(i_fourth_q[p]));

@@ -35,6 +35,7 @@ module tk_root_search
 
   typedef sym_t [SPAN-1:0][TAPS-1:0] power_table_t;
   typedef logic signed [SLACK_W-1:0] slack_t;
+  typedef logic [EXCESS_W-1:0] excess_t;
 
   // Coefficient i advances by alpha^(32 i) per clock
   function automatic poly_t build_step();
@@ -114,6 +115,8 @@ module tk_root_search
   logic        [     LEN_W-1:0]             found_q;
 
   slack_t      [  MAX_ROWS-1:0]             slack_q;
+  excess_t     [  MAX_ROWS-1:0]             excess_d;
+  excess_t     [  MAX_ROWS-1:0]             excess_q;
   logic                                     capacity_fail_q;
   logic                                     radius_fail_q;
   logic                                     ambiguous_fail_q;
@@ -132,7 +135,7 @@ module tk_root_search
   // ---------------------------------------------------------------------------
   // Checks that need no roots
   // ---------------------------------------------------------------------------
-  // Both stages follow job_q on every clock and settle two clocks after a
+  // These stages follow job_q on every clock and settle three clocks after a
   // job is taken, well before the last search group is counted.
   always_ff @(posedge clk_i) begin
     for (int r = 0; r < MAX_ROWS; r++) begin
@@ -142,17 +145,25 @@ module tk_root_search
     end
   end
 
+  // Excess of each row over L, 0 for a row past the frame
   always_comb begin
-    logic   [   SUM_W-1:0] excess_sum;
-    logic   [EXCESS_W-1:0] excess;
-    slack_t                margin;
-    excess_sum = '0;
+    slack_t margin;
     for (int r = 0; r < MAX_ROWS; r++) begin
       margin = slack_q[r] - slack_t'(job_q.len);
-      excess = (margin > 0) ? EXCESS_W'(margin) : '0;
-      if (ROWS_W'(r) < job_q.sd.desc.prof.rows) begin
-        excess_sum = excess_sum + SUM_W'(excess);
-      end
+      excess_d[r] = ((margin > 0) && (ROWS_W'(r) < job_q.sd.desc.prof.rows)) ? excess_t'(margin)
+                                                                             : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    excess_q <= excess_d;
+  end
+
+  always_comb begin
+    logic [SUM_W-1:0] excess_sum;
+    excess_sum = '0;
+    for (int r = 0; r < MAX_ROWS; r++) begin
+      excess_sum = excess_sum + SUM_W'(excess_q[r]);
     end
     equation_fail_d = (excess_sum < SUM_W'(job_q.len));
 
