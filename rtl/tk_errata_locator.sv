@@ -466,15 +466,9 @@ module tk_errata_locator
   assign take_lambda = frame_q[take_meta.frame].lambda;
 
   // Phase 0 of Omega runs on the take clock when Gamma is Lambda and the
-  // array is free. The take is decoded here from flops alone, because the
-  // select drives every operand of the multiplier array.
-  logic early_quad;
-  logic early_split;
-  assign early_quad  = (build_state_q == BUILD_IDLE) && quad_valid_q
-                    && (quad_meta_q.count == '0) && !quad_meta_q.skip;
-  assign early_split = (build_state_q == BUILD_IDLE) && !quad_valid_q && !pair_valid_q
-                    && split_valid_q && (split_meta_q.count == '0) && !split_meta_q.skip;
-  assign take_early = early_quad || early_split;
+  // array is free
+  assign take_early   = build_take && (build_state_q == BUILD_IDLE) && (take_groups == '0)
+                     && !take_meta.skip;
 
   always_comb begin
     if (build_take) begin
@@ -563,15 +557,8 @@ module tk_errata_locator
     syn_word_t syn;
     poly_t     gamma;
     odd   = (build_state_q == BUILD_PHASE1);
-    syn   = build_meta_q.syn;
-    gamma = gamma_q;
-    if (early_quad) begin
-      syn   = quad_meta_q.syn;
-      gamma = frame_q[quad_meta_q.frame].lambda;
-    end else if (early_split) begin
-      syn   = split_meta_q.syn;
-      gamma = frame_q[split_meta_q.frame].lambda;
-    end
+    syn   = take_early ? take_meta.syn : build_meta_q.syn;
+    gamma = take_early ? take_lambda : gamma_q;
     for (int p = 0; p < PAIRS; p++) begin
       omega_half_d.low[p]  = '0;
       omega_half_d.high[p] = '0;
@@ -706,10 +693,6 @@ module tk_errata_locator
   `TK_ASSERT(
       DecodeNeedsSyndromes_A,
       (accept && eval_i.decode) |-> ((eval_i.sd.desc.verdict == ING_OK) && !eval_i.sd.fast && !eval_i.sd.overflow))
-  `TK_ASSERT(
-      EarlyTakeMatches_A,
-      take_early == (build_take && (build_state_q == BUILD_IDLE) && (take_groups == '0) && !take_meta.skip))
-  `TK_COVER(EarlyTake_C, take_early)
   `TK_COVER(TwoFramesHeld_C, frame_valid_q == '1)
   `TK_COVER(ErasedRowOut_C, row_take && (row_o.count != '0) && !row_o.skip)
 
