@@ -288,7 +288,8 @@ after the request.
 
 Row ``r``'s syndromes are ``S_i = y(alpha^(K_r + i))`` for ``i = 0`` to
 ``N - K_r - 1``, where ``y`` is the received row. A symbol ``y_c`` is first
-scaled by ``alpha^(K_r * c)`` (a registered twiddle multiply), and the
+scaled by ``alpha^(K_r * c)`` (a registered twiddle, formed by adding the
+symbol's logarithm to the exponent and reading a power table), and the
 syndrome array then uses constants that do not depend on the profile. The unit
 takes one beat per clock for every profile, including ``N`` not a multiple of
 16, so a frame costs exactly ``ceil(l*N/16)`` clocks.
@@ -516,9 +517,9 @@ no erasures                                     11        4
 every row at 32 erasures                        73        17
 ==============================================  ========  ========
 
-The erasure path adds 134 general GF(2^8) multipliers (128 in the product
-stage, 6 in the quadratic and quartic stages), four 256-entry ``alpha^c``
-tables, and about 10,600 flops: 4,096 for the two sets of column lists,
+The erasure path adds 132 general GF(2^8) multipliers (128 in the product
+stage, 4 in the quadratic and quartic stages), four 256-entry ``alpha^c``
+tables, two 512-entry power tables for the products of root pairs, and about 10,600 flops: 4,096 for the two sets of column lists,
 4,096 for the job syndromes and columns, 1,300 for the frame queue at 8
 entries, and the rest in the pipeline, the product register and the
 writer. A build without erasures leaves out both modules and the store's
@@ -749,5 +750,8 @@ input window                   8 x 129      information beats and end flags
 output FIFO                    8 x 133      beats, profile and last flag
 =============================  ===========  ====================================
 
-The encoder has not been synthesized. The loop and stage depths above are by
-construction and have not been checked against the 425 MHz target.
+The encoder is synthesized with the rest of the block by ``make synth``
+(see the synthesis report). Its planner takes two stages, the per-lane row,
+index and slot base in the first and the per-row counts as balanced trees in
+the second, so a plan reaches the LFSR one clock later than the first
+design, at the same rate.

@@ -166,7 +166,11 @@ test or run that covers it are listed in the next table.
      - A frame that followed a deeper frame waited for the syndrome writes of
        the earlier one, so the ingress stalled between frames of different l.
      - medium
-     - Fixed in the syndrome unit and context store (architecture
-       specification, Section 6).
-     - test-measure-depths-random, test-measure-depths-l8_l1 and
-       test-measure-depths-l1_l8 (no stall).
+     - The syndrome unit drains a frame's syndromes without waiting for its
+       descriptor, so at N = 255 start_ready stays high for any mix of depths.
+       A stall remains at the slots, because frames leave in order and a
+       shallow frame keeps its slot while a deeper frame ahead of it decodes
+       (architecture specification, Section 6). That part is not fixed.
+     - test-syndrome (start_ready never low at full rate over mixed depths).
+       test-measure-depths-random, -l8_l1 and -l1_l8 still stall at the slots
+       and are listed as known issues.
