@@ -549,6 +549,12 @@ module tk_errata_locator
   // phases.
   omega_half_t omega_half_d;
   omega_half_t omega_half_q;
+
+  // The operands are chosen by the builder state alone. An early take only
+  // happens while the builder is idle, and the row ready of the values unit
+  // then reaches the load enable but not the multipliers.
+  logic take_idle;
+  assign take_idle = (build_state_q == BUILD_IDLE);
   syn_word_t   omega_d;
 
   always_comb begin
@@ -557,8 +563,8 @@ module tk_errata_locator
     syn_word_t syn;
     poly_t     gamma;
     odd   = (build_state_q == BUILD_PHASE1);
-    syn   = take_early ? take_meta.syn : build_meta_q.syn;
-    gamma = take_early ? take_lambda : gamma_q;
+    syn   = take_idle ? take_meta.syn : build_meta_q.syn;
+    gamma = take_idle ? take_lambda : gamma_q;
     for (int p = 0; p < PAIRS; p++) begin
       omega_half_d.low[p]  = '0;
       omega_half_d.high[p] = '0;
