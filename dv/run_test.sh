@@ -6,6 +6,7 @@
 # The verdict is the command's last "TEST <name>: PASS|FAIL" line. No such
 # line, a nonzero exit or a time-out is a failure. A failure of a test listed
 # in dv/known_issues.txt is recorded as KNOWN and does not fail the run.
+# The wall time in seconds goes to NAME.time beside the verdict.
 set -u
 name=$1
 limit=$2
@@ -15,8 +16,10 @@ results=${RESULTS_DIR:-$root/build/results}
 mkdir -p "$results"
 log=$results/$name.log
 
+start=$(date +%s)
 timeout --kill-after=10 "$limit" "$@" >"$log" 2>&1
 status=$?
+echo "$(( $(date +%s) - start )) $name" > "$results/$name.time"
 line=$(grep -E '^TEST [^ ]+: (PASS|FAIL)' "$log" | tail -n 1)
 
 verdict=FAIL

@@ -91,6 +91,15 @@ def run_one(row, timeout):
     return row, "killed", failed[0]
 
 
+def last_time(test):
+    results = os.environ.get("RESULTS_DIR", os.path.join(ROOT, "build", "results"))
+    try:
+        with open(os.path.join(results, f"{test}.time")) as handle:
+            return int(handle.read().split()[0])
+    except (OSError, ValueError, IndexError):
+        return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default=os.path.join(ROOT, "dv", "mutants", "table.csv"))
@@ -105,8 +114,10 @@ def main():
         rows = [row for row in rows if row["id"] in args.ids]
 
     # Top-level rows build the whole design and take longest, so they start
-    # first and the unit rows fill the other workers meanwhile
-    order = sorted(rows, key=lambda r: (not r["test"].startswith("mutant-top"), int(r["id"])))
+    # first. The unit rows follow, longest test first by the times that the
+    # last run in this tree recorded, and fill the other workers meanwhile.
+    order = sorted(rows, key=lambda r: (not r["test"].startswith("mutant-top"),
+                                        -last_time(r["test"]), int(r["id"])))
 
     outcomes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:

@@ -29,13 +29,53 @@ TB_CXX_HDRS  := $(wildcard $(TB_ROOT)/dv/tb/*.h) $(TB_ROOT)/dv/model/tk_model.h 
 TB_RTL       := $(wildcard $(TB_ROOT)/rtl/*.sv $(TB_ROOT)/rtl/*.svh)
 TB_VLT       := $(TB_ROOT)/dv/tb/tb_probe.vlt
 TB_LAYOUT    := $(TB_ROOT)/dv/tb/tb_layout_pkg.sv
-TB_CFLAGS    := -std=c++17 -O2 -I$(TB_ROOT)/dv/tb -I$(TB_ROOT)/dv/model -I$(TB_ROOT)/sw
+TB_CXX       ?= g++
+TB_INCLUDES  := -I$(TB_ROOT)/dv/tb -I$(TB_ROOT)/dv/model -I$(TB_ROOT)/sw
+TB_CFLAGS    := -std=c++17 $(TB_INCLUDES)
 
-TB_VFLAGS    := --cc --exe --build -j $(TB_JOBS) --top-module tk_irs_top \
+# Optimization of the C++ code. The settle and clock functions take nearly all
+# of the run time, so they get -O2, while the initial and final code runs once
+# and builds fastest unoptimized. No -O may go in TB_CFLAGS, which comes after
+# these on the compiler's command line and would override them.
+TB_OPT       ?= OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2
+TB_OPT_HARNESS ?= -O2
+
+# Only tb_dut_verilator.cpp includes the Verilated model. The other harness
+# sources are compiled once and linked into every build.
+TB_HARNESS     := $(TB_BUILD)/harness
+TB_SHARED_SRCS := $(filter-out %/tb_dut_verilator.cpp,$(TB_CXX_SRCS))
+TB_SHARED_OBJS := $(addprefix $(TB_HARNESS)/,$(notdir $(TB_SHARED_SRCS:.cpp=.o)))
+
+# Verilation only. The model's own makefile then runs under this make, so its
+# compiles share the job slots of -j. Without -j it runs TB_JOBS compiles.
+TB_VFLAGS    := --cc --exe --top-module tk_irs_top \
                 --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-                -O3 -CFLAGS "$(TB_CFLAGS)" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1" \
+                -O3 -CFLAGS "$(TB_CFLAGS)" \
                 --Mdir $(TB_OBJ) -o tb_top $(TB_DEFINES) \
                 +incdir+$(TB_ROOT)/rtl $(TB_VLT) -f $(TB_FILELIST) $(TB_LAYOUT)
+TB_MAKE_JOBS  = $(if $(filter -j%,$(MAKEFLAGS)),,-j $(TB_JOBS))
+
+# Verilation, then the model's compiles and link. $(1) verilator flags,
+# $(2) model folder.
+define TB_VERILATE
+	@mkdir -p $(2)
+	cd $(TB_ROOT) && $(TB_VERILATOR) $(1) $(TB_ROOT)/dv/tb/tb_dut_verilator.cpp $(TB_SHARED_OBJS) \
+	  > $(2)/verilate.log 2>&1 || (tail -n 40 $(2)/verilate.log; exit 1)
+endef
+
+define TB_COMPILE
+	@rm -f $(1)/tb_top
+	+$(MAKE) --no-print-directory $(TB_MAKE_JOBS) -C $(1) -f Vtk_irs_top.mk $(TB_OPT) \
+	  OBJCACHE=$(OBJCACHE) > $(1)/compile.log 2>&1 || (tail -n 40 $(1)/compile.log; exit 1)
+endef
+
+$(TB_HARNESS)/%.o: $(TB_ROOT)/dv/tb/%.cpp $(TB_CXX_HDRS)
+	@mkdir -p $(@D)
+	$(OBJCACHE) $(TB_CXX) $(TB_OPT_HARNESS) $(TB_CFLAGS) -c -o $@ $<
+
+$(TB_HARNESS)/%.o: $(TB_ROOT)/dv/model/%.cpp $(TB_CXX_HDRS)
+	@mkdir -p $(@D)
+	$(OBJCACHE) $(TB_CXX) $(TB_OPT_HARNESS) $(TB_CFLAGS) -c -o $@ $<
 
 # Random initial state, seeded per run
 TB_PLUSARGS   = +verilator+rand+reset+2 +verilator+seed+$(1)
@@ -110,10 +150,11 @@ TB_GEN_e4 := --seed 54 --count 8 --rows 5 --length 181 --dims 149 150 160 155 17
 
 tb-build: $(TB_BIN)
 
-$(TB_BIN): $(TB_CXX_SRCS) $(TB_CXX_HDRS) $(TB_RTL) $(TB_VLT) $(TB_LAYOUT) $(TB_FILELIST)
-	@mkdir -p $(TB_OBJ)
-	cd $(TB_ROOT) && $(TB_VERILATOR) $(TB_VFLAGS) $(TB_CXX_SRCS) > $(TB_OBJ)/verilate.log 2>&1 \
-	  || (tail -n 40 $(TB_OBJ)/verilate.log; exit 1)
+$(TB_OBJ)/Vtk_irs_top.mk: $(TB_RTL) $(TB_VLT) $(TB_LAYOUT) $(TB_FILELIST)
+	$(call TB_VERILATE,$(TB_VFLAGS),$(TB_OBJ))
+
+$(TB_BIN): $(TB_OBJ)/Vtk_irs_top.mk $(TB_SHARED_OBJS) $(TB_CXX_SRCS) $(TB_CXX_HDRS)
+	$(call TB_COMPILE,$(TB_OBJ))
 
 $(TB_CASE_DIR)/tb_galois_%.txt:
 	$(TB_PYTHON) $(TB_ROOT)/dv/gen/tk_gen.py $(TB_GEN_$*) --decode --out $@
@@ -180,11 +221,12 @@ TB_OPTION_BIN      = $(TB_BUILD)/obj_$(1)/tb_top
 TB_OPTION_VFLAGS   = $(subst --Mdir $(TB_OBJ),--Mdir $(TB_BUILD)/obj_$(1),$(subst \
                      -f $(TB_FILELIST),-f $(TB_ROOT)/rtl/tk_irs_$(1).f,$(TB_VFLAGS)))
 
-$(TB_BUILD)/obj_%/tb_top: $(TB_CXX_SRCS) $(TB_CXX_HDRS) $(TB_RTL) $(TB_VLT) $(TB_LAYOUT) \
-                          $(TB_ROOT)/rtl/tk_irs_%.f
-	@mkdir -p $(@D)
-	cd $(TB_ROOT) && $(TB_VERILATOR) $(call TB_OPTION_VFLAGS,$*) $(TB_CXX_SRCS) > $(@D)/verilate.log 2>&1 \
-	  || (tail -n 40 $(@D)/verilate.log; exit 1)
+$(TB_BUILD)/obj_%/Vtk_irs_top.mk: $(TB_RTL) $(TB_VLT) $(TB_LAYOUT) $(TB_ROOT)/rtl/tk_irs_%.f
+	$(call TB_VERILATE,$(call TB_OPTION_VFLAGS,$*),$(@D))
+
+$(TB_BUILD)/obj_%/tb_top: $(TB_BUILD)/obj_%/Vtk_irs_top.mk $(TB_SHARED_OBJS) $(TB_CXX_SRCS) \
+                          $(TB_CXX_HDRS)
+	$(call TB_COMPILE,$(@D))
 
 tb-build-%: $(TB_BUILD)/obj_%/tb_top
 	@:

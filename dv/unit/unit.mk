@@ -4,10 +4,13 @@
 UNIT_BUILD    := build/unit
 UNIT_SEED     ?= 1
 UNIT_MODEL    := $(abspath dv/model)
+# No -O in -CFLAGS, which would override the split below: the evaluation code
+# is optimized and the code that runs once is not
 UNIT_VERILATE := verilator --cc --exe --build -j 2 --assert -Wall -Wno-fatal \
                  --x-assign unique --x-initial unique -O2 \
                  +incdir+rtl -y rtl -y rtl/macros rtl/tk_pkg.sv rtl/tk_gf_pkg.sv \
-                 -CFLAGS "-std=c++17 -O2 -I$(UNIT_MODEL)" $(UNIT_MODEL)/tk_model.cpp
+                 -CFLAGS "-std=c++17 -I$(UNIT_MODEL)" $(UNIT_MODEL)/tk_model.cpp \
+                 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
 UNIT_SIM_ARGS := +verilator+rand+reset+2 +verilator+seed+$(UNIT_SEED) +seed=$(UNIT_SEED)
 
 # $(1) test name, $(2) module, $(3) time limit in seconds, $(4) bench arguments
