@@ -79,10 +79,10 @@ frame_desc_t     tk_ingress, tk_syndrome       slot, ingress verdict, sequence n
 lane_t           tk_ingress, tk_syndrome       per lane: valid (not padding), row, column
 syn_desc_t       tk_syndrome, tk_frame_tracker frame_desc_t, fast path, erasure counts, overflow
 engine_job_t     tk_frame_tracker, engine      slot, l, sequence length per row
-engine_result_t  engine, tk_frame_tracker      slot, Lambda (33 coefficients), L, capacity flag
-locate_job_t     tk_frame_tracker, root search syn_desc_t, Lambda, L, capacity, decode flag
+engine_result_t  engine, tk_frame_tracker      slot, Lambda (33 coefficients), L, capacity and ambiguous flags
+locate_job_t     tk_frame_tracker, root search syn_desc_t, Lambda, L, capacity, ambiguous, decode flag
 eval_job_t       root search, evaluator        locate_job_t content, cause, located columns
-verdict_t        evaluator, tk_egress          outcome, cause, t, corrected count, fixes
+verdict_t        evaluator, tk_egress          outcome, cause, t, corrected count, fixes, erasure values
 status_t         tk_egress, status stream      the status record
 ===============  ============================  ==================================================
 
@@ -181,16 +181,24 @@ egress order port, so the egress can read ahead. A frame that needs decoding
 engine with ``load_ready``. The tracker sends the ``engine_job_t``
 (``load_valid``/``load_ready``) and then, on the following clocks, the
 syndrome words of rows 0 to ``l-1`` in order (``syn_valid``, ``syn_row``,
-``syn_word``), read from the context store. The engine takes them without
-backpressure. An engine result (``result_valid``/``result_ready``) is
-stored per slot. The head of the queue is released to the root search
+``syn_word``), read from the context store. The sequence length of row ``r``
+is ``N - K_r - e_r``, with ``e_r`` from the ``erased`` field of the
+``syn_desc_t``, and the words are the modified syndromes (CTX_MOD). The
+engine takes them without backpressure. An engine result
+(``result_valid``/``result_ready``) is stored per slot, with its capacity
+and ambiguous flags. The head of the queue is released to the root search
 (``locate_job_t``) once its result is present, or at once for a bypass frame
 (``decode`` low). Every unit after the tracker takes one frame at a
 time and passes its results on in arrival order.
 
 An engine holds two frame contexts and alternates stages between them on
-every clock. A context finishes within ``2 * steps + 8`` clocks of its last
-syndrome word, where ``steps`` is the sum of the sequence lengths.
+every clock. The engine registers the job when it is loaded and selects the
+first row and the longest length from that register on the next clock, which
+is no later than the first syndrome word can arrive. A context finishes
+within ``2 * steps + 8`` clocks of its last syndrome word, where ``steps`` is
+the sum of the sequence lengths. The ambiguous flag of the result is set
+when the uniqueness rule of Section 5.2 fails. The engine keeps the largest
+``T - L_T`` of the context while it steps, so the flag costs no clock.
 
 3.4 Root search, evaluator and egress
 -------------------------------------
@@ -240,9 +248,23 @@ It releases a slot (``release_valid``, ``release_slot``) once it has read
 every beat it needs and has taken the frame's verdict. The verdict is the
 last use of the slot tag outside the egress, because the context store and
 the tracker's result table are indexed by slot, so the slot can be reused
-while the frame's data still waits in the read-ahead buffer. It writes the status record into the status FIFO no
-later than the first data beat, applies the fixes and the failure policy, and
-packs the information symbols.
+while the frame's data still waits in the read-ahead buffer. The buffer holds
+24 beats, and its pointers wrap at 24. The egress writes the status record
+into the status FIFO no later than the first data beat, applies the fixes and
+the failure policy, and packs the information symbols.
+
+For a corrected frame whose build and profile enable erasures, the egress
+also applies the erasure values of the verdict. It counts the flags of every
+row in stream order over the beats it reads, leaving out padding lanes, and
+adds the row's ``k``-th erasure value to the row's ``k``-th flagged symbol.
+The count of each row is kept across beats, and the values that the next
+beat can use are cut out on the clock the beat is taken, one window per row
+of ``ceil(16/(r+1))`` values. Each flagged lane then picks its value from
+its row's window in the next stage, alongside the fix of its column. A
+located column has value 0 in the rows where it is erased, so the two
+corrections never meet on one symbol. The values of a frame are replaced
+when its verdict is taken, on the clock that takes the last beat of the
+previous frame, so back-to-back frames keep one beat per clock.
 
 4. Frame Store
 ==============
@@ -536,15 +558,20 @@ redundancy are bound by the engines (l = 8, N = 128: 89 clocks for 64 beats)
 or by the slots (l = 1, N = 64: 16 clocks for 4 beats). The formula holds
 within 10% for frames that decode, and failing frames leave the slots earlier.
 
-At N = 255 the syndrome unit never lowers ``start_ready`` for a sequence of
-frames whose average period is at least ``P``, whatever the depth and the
-erasure count of each frame, back to back and in any order of depths. Every
-such frame lasts at least 16 clocks, a frame's accumulator set is free
-``l + 3 <= 11`` clocks after its last beat, and its erasure products take
-at most 8 clocks per row while the frame took 16 per row to arrive. With
-shorter frames the drain or the erasure jobs of a deep frame can still be
-busy when the next-but-one frame starts, and ``start_ready`` can drop
-for a few clocks.
+At N = 255 the syndrome unit keeps ``start_ready`` high for frames back to
+back at any mix of depths and erasure counts, so in a sequence whose
+average period is at least ``P`` a drop of ``dec_in_tready_o`` can come
+only from the slots or the engines. Every such frame lasts at least 16
+clocks, a frame's accumulator set is free ``l + 3 <= 11`` clocks after its
+last beat, and its erasure products take at most 8 clocks per row against
+the 16 per row it took to arrive. With shorter frames the drain or the
+erasure jobs of a deep frame can still be busy when the next-but-one frame
+starts, and ``start_ready`` can then drop for a few clocks.
+
+The slot term assumes that a frame leaves its slot after its own decode.
+Because decoding is in order, a frame at l = 1 that follows one at l = 8
+keeps its slot until the deeper frame is through, so sequences that
+alternate depths are bound by the slots below the rate of the formula.
 
 Timing follows one stage rule: a pipeline stage holds no more than one
 general GF(2^8) multiply and one 33-input XOR tree, or two multiplies in
@@ -578,10 +605,13 @@ parity of a row is emitted while other rows still take information.
 
 ::
 
-  enc_in -> tk_enc_intake --(enc_desc_t)--> FIFO -> tk_enc_plan --(enc_plan_t)--> tk_enc_lfsr -> FIFO -> enc_out
-                 |     \------------------- information beats ------------------------^   ^
-                 v                                                                         |
-           tk_enc_lookahead <---- tk_gen_table             vectors (two buffers) ----------+
+  enc_in -> tk_enc_intake --(enc_desc_t)--> tk_enc_plan --(enc_plan_t)--> tk_enc_lfsr -> FIFO -> enc_out
+                |   |                                                      ^   ^
+                |   +------------------ information beats -----------------+   |
+                v                                                              |
+          tk_enc_lookahead ------------------- vectors ------------------------+
+                ^
+          tk_gen_table
 
 8.1 Units
 ---------
@@ -639,32 +669,39 @@ coefficients) and the lookahead unit 32 more, 544 in all.
 ``l * D`` vectors (at most 21) fill slots ``r * D + j`` of one of two vector
 buffers. A frame takes ``l * (D + 2)`` clocks to derive, at most 35 (l = 7).
 
-Each buffer carries a tag (profile, bank) and a count of the frames that use
-it. A frame whose captured profile and bank match a live tag uses that
-buffer without reading the table. Any other frame derives into a buffer
-that no frame uses. A tag dies when the bank or the commit state of its
-profile changes, because every commit switches the bank. A stream of one
+Each buffer carries a tag (profile number, bank, and the entry's l, N and
+K) and a count of the frames that use it. A frame whose captured entry
+matches a live tag uses that buffer without reading the table. Any other
+frame derives into a buffer that no frame uses. A tag also dies when the
+bank or the commit state of its profile changes, because every commit
+switches the bank. A stream of one
 profile, or of two profiles in turn, therefore reads the table only on its
 first frames.
 
-The first beat of a frame is accepted only when the lookahead unit is idle
-and one buffer is unused, so the generator reads start on the next clock.
-``gen_busy_o`` is high from that clock to the response of the last row's
-second word. That is ``(l - 1) * (D + 2) + 3`` clocks, at most 33 (l = 7),
-while the table takes every read, whatever the state of the output.
+The first beat of a frame is accepted only while one buffer stays unused,
+and the frame is admitted from the intake's holding register: at once on a
+tag hit, else as soon as the lookahead unit is idle. A frame therefore waits
+at most for one derivation before its own reads, and never for the output.
+``gen_busy_o`` is high from the clock after the capture to the response of
+the last row's second word. The reads of one frame take
+``(l - 1) * (D + 2) + 3`` clocks, at most 33 (l = 7), while the table takes
+every read.
 
 8.4 Flow control and rate
 -------------------------
 
 The planner prepares one beat plan per clock from the frame descriptor. A
 plan is issued to the datapath when its information symbols are in the input
-window (four beats), its vectors are ready, and the output FIFO (six beats)
+window (eight beats), its vectors are ready, and the output FIFO (eight beats)
 has room for it and for every beat already in the pipeline. After issue the
 pipeline never stalls, and the beat reaches the output FIFO three clocks
 later. The information symbols of a beat are taken from the window at the
 position given by a running pointer plus the lane's count of earlier
 information lanes, and the input beat that holds a frame's last information
-symbol is dropped together with its padding.
+symbol is dropped together with its padding. The descriptor of a frame is
+queued as soon as the frame is admitted, ahead of its first beat, and the
+window is deep enough that the next frame's descriptor reaches the planner
+before the last beat of a frame whose information runs to its last column.
 
 The rates measured by the unit test with source and sink always ready are
 listed in the next table.
@@ -674,7 +711,7 @@ Stream                                           Output symbols per clock
 ===============================================  ==========================
 l = 1, N = 255, one profile, 24 frames           16.00
 l = 3, N = 255, one profile, 12 frames           16.00
-l = 1, N = 255, two profiles in turn, 40 frames  15.66
+l = 1, N = 255, two profiles in turn, 40 frames  15.71
 ===============================================  ==========================
 
 A frame with a new profile waits for its vectors. At l = 1, N = 255 the
@@ -708,8 +745,8 @@ Array                          Bits         Use
 vector buffers                 2 x 5,376    21 vectors of 32 symbols each
 lane vectors, stage 1          4,096        vector of each lane for the loop
 LFSR state                     2,048        8 rows of 32 symbols
-input window                   4 x 129      information beats and end flags
-output FIFO                    6 x 133      beats, profile and last flag
+input window                   8 x 129      information beats and end flags
+output FIFO                    8 x 133      beats, profile and last flag
 =============================  ===========  ====================================
 
 The encoder has not been synthesized. The loop and stage depths above are by

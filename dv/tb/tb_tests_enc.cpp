@@ -191,10 +191,6 @@ Rows info_rows(const tkm::Profile& prof, const std::vector<uint8_t>& stream) {
   return info;
 }
 
-int enc_in_beats(const tkm::Profile& prof) {
-  return (info_symbols(prof) + kLanes - 1) / kLanes;
-}
-
 void set_output(EncFrame& frame, const Rows& info) {
   Rows words(frame.prof.rows);
   for (int r = 0; r < frame.prof.rows; ++r) {
@@ -370,10 +366,10 @@ struct Traffic {
   bool dec_offered = false;
   bool dec_next_first = true;
 
-  uint64_t enc_in_beats = 0;
   uint64_t out_beats = 0;
   uint64_t out_first = 0;
   uint64_t out_last = 0;
+  std::vector<std::pair<uint64_t, uint64_t>> out_gaps;  // beat index, empty cycles before it
 
   std::function<void(const PinsOut&)> extra;
 
@@ -416,7 +412,6 @@ struct Traffic {
       if (in.enc_in_tvalid && out.enc_in_tready) {
         enc_offered = false;
         enc_next_first = in.enc_in_tlast;
-        ++enc_in_beats;
         if (enc_gap > 0.0 && chance(env.rng, enc_gap)) {
           enc_gap_left = uniform(env.rng, 1, std::max(1, enc_gap_max));
         }
@@ -426,7 +421,12 @@ struct Traffic {
         dec_next_first = in.dec_in_tlast;
       }
       if (out.enc_out_tvalid && in.enc_out_tready) {
-        if (out_beats == 0) out_first = env.cycles;
+        if (out_beats == 0) {
+          out_first = env.cycles;
+          out_gaps.clear();
+        } else if (env.cycles > out_last + 1) {
+          out_gaps.emplace_back(out_beats, env.cycles - out_last - 1);
+        }
         out_last = env.cycles;
         ++out_beats;
       }
@@ -706,8 +706,16 @@ void test_enc_rate(Env& env, const EncOptions& options) {
                   (unsigned long long)traffic.out_beats, (unsigned long long)span,
                   (unsigned long long)bubbles,
                   double(item.frames) * prof.rows * prof.length / double(span));
-    std::printf("%s\n", text);
-    if (bubbles != 0) slow.push_back(text);
+    std::string where;
+    for (size_t i = 0; i < traffic.out_gaps.size() && i < 4; ++i) {
+      const uint64_t beat = traffic.out_gaps[i].first;
+      const int per_frame = tkm::frame_beats(prof.rows, prof.length);
+      where += (where.empty() ? ", " : " ") + std::to_string(traffic.out_gaps[i].second) +
+               " before frame " + std::to_string(beat / uint64_t(per_frame)) + " beat " +
+               std::to_string(beat % uint64_t(per_frame));
+    }
+    std::printf("%s%s\n", text, where.c_str());
+    if (bubbles != 0) slow.push_back(text + where);
   }
   traffic.detach(env);
   if (!slow.empty()) {
@@ -1230,12 +1238,17 @@ void test_commit_live(Env& env, const EncOptions& options) {
                  (!encoder || enc_live_started == round + 1);
         },
         400000, "profile 1 frames at both ingresses");
+    // Two commits in a row, so the second one targets the bank of the frames
+    // in flight
     traffic.hold(env);
-    live = mixed_profile(env.rng, uniform(env.rng, 2, 8), uniform(env.rng, 150, 255),
-                         uniform(env.rng, 0, 1));
-    commit_ok(env, 1, live);
-    if (encoder && enc_frame_beats > 0 && enc_profile == 1) ++enc_straddles;
-    if (dec_frame_beats > 0 && dec_profile == 1) ++dec_straddles;
+    for (int commit = 0; commit < 2; ++commit) {
+      live = mixed_profile(env.rng, uniform(env.rng, 2, 8), uniform(env.rng, 150, 255),
+                           uniform(env.rng, 0, 1));
+      commit_ok(env, 1, live);
+      if (commit > 0) continue;
+      if (encoder && enc_frame_beats > 0 && enc_profile == 1) ++enc_straddles;
+      if (dec_frame_beats > 0 && dec_profile == 1) ++dec_straddles;
+    }
     traffic.hold_starts = false;
   }
   env.drain(5000000);
@@ -1245,11 +1258,14 @@ void test_commit_live(Env& env, const EncOptions& options) {
   require(env, dec_straddles > 0, "no commit landed inside a decoder frame");
   if (encoder) require(env, enc_straddles > 0, "no commit landed inside an encoder frame");
 
-  // Reason 8. With the encoder, an encoder frame held at its egress keeps the
-  // bank of its profile in use, so the second commit after it must wait.
+  // An encoder frame held at its egress over two commits to its profile. The
+  // second one takes the bank the frame captured, so it must either wait for
+  // the frame or find it no longer reading the bank. Either way the frame
+  // must come out a codeword of its own entry.
   env.enc_out_ready.shape = ReadyShape{};
   env.dec_out_ready.shape = ReadyShape{};
   const Entry steady_entry = entry_of(env, steady);
+  bool waited = false;
   if (encoder) {
     const tkm::Profile v1 = make_profile(8, 255, {223}, -1, 0);
     const tkm::Profile v2 = make_profile(4, 120, {100, 110, 90, 119}, -1, 0);
@@ -1262,48 +1278,58 @@ void test_commit_live(Env& env, const EncOptions& options) {
     env.run(200);
     require(env, !board.empty(), "held encoder frame finished with its egress held");
     require(env, !env.enc_in.empty(),
-            "the encoder took a whole l = 8 frame with its egress held, so no frame keeps its bank");
+            "the encoder took a whole l = 8 frame with its egress held, so no frame is in flight");
 
-    // v2 goes to the idle bank at once
-    const uint64_t start = env.cycles;
+    // v2 goes to the idle bank
+    uint64_t start = env.cycles;
     commit_ok(env, 1, v2);
-    std::printf("commit_live: commit beside a held frame took %llu cycles\n",
+    std::printf("commit_live: commit of v2 beside the held frame took %llu cycles\n",
                 (unsigned long long)(env.cycles - start));
 
-    // v3 needs the bank of the held frame
+    // v3 goes to the bank of the held frame
+    start = env.cycles;
     stage(env, v3);
     reg_write(env, TK_IRS_COMMIT, 1);
     env.run(100);
     uint32_t status = reg_read(env, TK_IRS_STATUS);
-    require(env, (status & TK_IRS_STATUS_COMMIT_BUSY_MASK) != 0,
-            "commit into the bank of a held encoder frame did not wait (STATUS " + hex32(status) + ")");
-    reg_write(env, TK_IRS_IRQ_STATUS, TK_IRS_IRQ_ALL_MASK);
-    stage(env, make_profile(1, 40, {30}, -1, 0));
-    reg_write(env, TK_IRS_COMMIT, 2);
-    status = reg_read(env, TK_IRS_STATUS);
-    require(env, (status & TK_IRS_STATUS_COMMIT_BUSY_MASK) != 0, "the waiting commit ended early");
-    require(env, (status & TK_IRS_STATUS_REFUSED_MASK) != 0, "COMMIT while busy not refused");
-    require(env, ((status & TK_IRS_STATUS_REASON_MASK) >> TK_IRS_STATUS_REASON_SHIFT) ==
-                     TK_IRS_REASON_BUSY,
-            "COMMIT while busy refused with STATUS " + hex32(status));
-    expect_reg(env, TK_IRS_IRQ_STATUS, TK_IRS_IRQ_REFUSED_MASK, "IRQ_STATUS after reason 8");
-    require(env, read_entry(env, 2) == steady_entry, "reason 8 commit changed PROF(2)");
-    require(env, read_entry(env, 1) == entry_of(env, v2), "PROF(1) is not v2 while v3 waits");
+    waited = (status & TK_IRS_STATUS_COMMIT_BUSY_MASK) != 0;
+    if (waited) {
+      reg_write(env, TK_IRS_IRQ_STATUS, TK_IRS_IRQ_ALL_MASK);
+      stage(env, make_profile(1, 40, {30}, -1, 0));
+      reg_write(env, TK_IRS_COMMIT, 2);
+      status = reg_read(env, TK_IRS_STATUS);
+      require(env, (status & TK_IRS_STATUS_COMMIT_BUSY_MASK) != 0, "the waiting commit ended early");
+      require(env, (status & TK_IRS_STATUS_REFUSED_MASK) != 0, "COMMIT while busy not refused");
+      require(env, ((status & TK_IRS_STATUS_REASON_MASK) >> TK_IRS_STATUS_REASON_SHIFT) ==
+                       TK_IRS_REASON_BUSY,
+              "COMMIT while busy refused with STATUS " + hex32(status));
+      expect_reg(env, TK_IRS_IRQ_STATUS, TK_IRS_IRQ_REFUSED_MASK, "IRQ_STATUS after reason 8");
+      require(env, read_entry(env, 2) == steady_entry, "reason 8 commit changed PROF(2)");
+      require(env, read_entry(env, 1) == entry_of(env, v2), "PROF(1) is not v2 while v3 waits");
+    } else {
+      std::printf("commit_live: commit of v3 into the bank of the held frame took %llu cycles "
+                  "without waiting for it\n", (unsigned long long)(env.cycles - start));
+      require(env, read_entry(env, 1) == entry_of(env, v3), "PROF(1) is not v3");
+    }
 
-    // Release: the held frame ends as a v1 codeword, then v3 lands
+    // The held frame ends as a v1 codeword
     env.enc_out_ready.release();
     status = wait_commit(env, "the release of the held frame");
-    require(env, (status & TK_IRS_STATUS_REFUSED_MASK) &&
-                     ((status & TK_IRS_STATUS_REASON_MASK) >> TK_IRS_STATUS_REASON_SHIFT) ==
-                         TK_IRS_REASON_BUSY,
-            "STATUS " + hex32(status) + " after the waiting commit, reason 8 not kept");
+    if (waited) {
+      require(env, (status & TK_IRS_STATUS_REFUSED_MASK) &&
+                       ((status & TK_IRS_STATUS_REASON_MASK) >> TK_IRS_STATUS_REASON_SHIFT) ==
+                           TK_IRS_REASON_BUSY,
+              "STATUS " + hex32(status) + " after the waiting commit, reason 8 not kept");
+    }
     enc_drain(env, board);
-    require(env, read_entry(env, 1) == entry_of(env, v3), "PROF(1) is not v3 after the wait");
+    require(env, read_entry(env, 1) == entry_of(env, v3), "PROF(1) is not v3 after the held frame");
     commit_ok(env, 1, v3);
     push(env, board, enc_frame(env.rng, 1, v3, true));
     enc_drain(env, board);
-  } else {
-    // Back-to-back COMMIT writes, the second refused only if the first still runs
+  }
+
+  // Back-to-back COMMIT writes, the second refused only if the first still runs
+  if (!waited) {
     stage(env, make_profile(5, 150, {130}, -1, 0));
     env.apb_queue(true, TK_IRS_COMMIT, 1);
     env.apb_queue(false, TK_IRS_STATUS, 0);
@@ -1311,14 +1337,12 @@ void test_commit_live(Env& env, const EncOptions& options) {
     env.wait_for([&env] { return env.apb_idle(); }, 1000, "two commits");
     const uint32_t between = env.last_read();
     const uint32_t status = wait_commit(env, "two commits");
-    if (between & TK_IRS_STATUS_COMMIT_BUSY_MASK) {
-      require(env, ((status & TK_IRS_STATUS_REASON_MASK) >> TK_IRS_STATUS_REASON_SHIFT) ==
-                       TK_IRS_REASON_BUSY,
-              "COMMIT while busy gave STATUS " + hex32(status));
-      require(env, read_entry(env, 2) == steady_entry, "reason 8 commit changed PROF(2)");
-    } else {
-      std::printf("commit_live: commit ended within two clocks, reason 8 not reachable\n");
-    }
+    require(env, (between & TK_IRS_STATUS_COMMIT_BUSY_MASK) != 0,
+            "COMMIT_BUSY clear two clocks after COMMIT, reason 8 cannot be reached");
+    require(env, ((status & TK_IRS_STATUS_REASON_MASK) >> TK_IRS_STATUS_REASON_SHIFT) ==
+                     TK_IRS_REASON_BUSY,
+            "COMMIT while busy gave STATUS " + hex32(status));
+    require(env, read_entry(env, 2) == steady_entry, "reason 8 commit changed PROF(2)");
   }
   traffic.detach(env);
   require(env, env.apb_wait_cycles == 0, "APB wait states seen");
@@ -1373,7 +1397,7 @@ void clear_sweep(Env& env, const tkm::Profile& prof) {
     require(env, frames == 0 || first_cleared > kLast,
             where + ": frame counted although an earlier clear removed it");
   }
-  std::printf("stats_model: clear sweep, the frame is cleared from offset %d on\n", first_cleared);
+  std::printf("stats_clear: clear sweep, the frame is cleared from offset %d on\n", first_cleared);
   require(env, first_cleared > kFirst && first_cleared <= kLast,
           "the clear sweep never crossed the increment");
   env.write(TK_IRS_CTRL, TK_IRS_CTRL_STATS_CLEAR_MASK);
@@ -1392,6 +1416,11 @@ void test_stats_model(Env& env, const EncOptions& options) {
                               uniform(env.rng, 0, 2));
     if (id == 0) profs[id] = make_profile(2, 255, {223}, -1, 0);
     if (id == 1) profs[id] = make_profile(4, 200, {170}, -1, 1);
+    if (id == 2) profs[id] = make_profile(2, 255, {252}, 2, 0);
+    if (id == 3) {
+      profs[id] = make_profile(2, 64, {60}, 2, 0);
+      profs[id].erasure_en = env.erasure_built ? 1 : 0;
+    }
     commit_ok(env, id, profs[id]);
   }
   EncBoard board;
@@ -1409,7 +1438,29 @@ void test_stats_model(Env& env, const EncOptions& options) {
     }
     const tkm::Profile& prof = profs[id];
     Frame frame = clean_frame(env.rng, id, prof);
-    const int t = uniform(env.rng, 0, std::min(32, prof.cap + 3));
+    int t = uniform(env.rng, 0, std::min(32, prof.cap + 3));
+
+    // Every eighth frame has two proportional error columns on profile 2,
+    // whose rows hold three syndromes each, so the locator is not unique
+    if (i % 8 == 7) {
+      frame = clean_frame(env.rng, 2, profs[2]);
+      add_column_errors(env.rng, frame, 2, {0, 1}, true);
+      t = 0;
+    }
+
+    // With erasures, row 0 erased at three columns and wrong at a fourth,
+    // row 1 wrong at one of the erased columns: no errata locator of row 0
+    // generates its syndromes (cause 11)
+    if (i % 8 == 3 && env.erasure_built) {
+      frame = clean_frame(env.rng, 3, profs[3]);
+      std::vector<int> columns(size_t(profs[3].length));
+      for (int c = 0; c < profs[3].length; ++c) columns[size_t(c)] = c;
+      std::shuffle(columns.begin(), columns.end(), env.rng);
+      for (int k : {0, 2, 3}) frame.flags[0][size_t(columns[size_t(k)])] = 1;
+      frame.rx[0][size_t(columns[1])] ^= uint8_t(uniform(env.rng, 1, 255));
+      frame.rx[1][size_t(columns[0])] ^= uint8_t(uniform(env.rng, 1, 255));
+      t = 0;
+    }
     if (t > 0) {
       const bool proportional = prof.rows >= 2 && t > t_guaranteed(prof) && uniform(env.rng, 0, 2) == 0;
       std::vector<int> rows_hit;
@@ -1450,6 +1501,10 @@ void test_stats_model(Env& env, const EncOptions& options) {
   }
   std::printf(", encoder frames %llu with %llu short\n", (unsigned long long)enc_frames,
               (unsigned long long)enc_errors);
+  require(env, env.tally.cause[TK_IRS_CAUSE_AMBIGUOUS] > 0, "no frame failed with cause 10");
+  if (env.erasure_built) {
+    require(env, env.tally.cause[TK_IRS_CAUSE_CONSISTENT] > 0, "no frame failed with cause 11");
+  }
 
   // A clear empties every counter, the encoder ones included
   env.write(TK_IRS_CTRL, TK_IRS_CTRL_STATS_CLEAR_MASK);
@@ -1606,17 +1661,17 @@ void test_build_options(Env& env, const EncOptions& options) {
   env.enc_out_ready.release();
 
   // Flags on a profile with ERASURE_EN set. Without erasure support the
-  // harness model decodes them as unflagged, and ERASURES stays 0.
+  // harness model decodes them as unflagged, and ERASURES stays 0. Erasure
+  // decoding itself is the subject of the erasures test.
+  if (env.erasure_built) return;
   tkm::Profile raw = flagged;
   raw.cap = t_guaranteed(raw) + 4;
   commit_ok(env, 3, raw);
   uint64_t flags_sent = 0;
   env.on_frame_done = [&](const Pending& pending) {
     const tkm::Status st = tkm::unpack_status(pending.status);
-    if (!env.erasure_built) {
-      require(env, st.erasures == 0, "ERASURES " + std::to_string(st.erasures) + " without erasures");
-      for (const auto& beat : pending.beats) require(env, beat.flags == 0, "egress ERASE set");
-    }
+    require(env, st.erasures == 0, "ERASURES " + std::to_string(st.erasures) + " without erasures");
+    for (const auto& beat : pending.beats) require(env, beat.flags == 0, "egress ERASE set");
   };
   for (int i = 0; i < 24; ++i) {
     const int id = i & 1 ? 3 : 2;
@@ -1634,7 +1689,7 @@ void test_build_options(Env& env, const EncOptions& options) {
   env.drain();
   env.on_frame_done = nullptr;
   env.run(4);
-  if (!env.erasure_built) expect_reg(env, TK_IRS_ERASURES, 0, "ERASURES counter");
+  expect_reg(env, TK_IRS_ERASURES, 0, "ERASURES counter");
   env.check_stats();
   std::printf("build_options: %llu flags sent, %llu erasures counted, %llu frames failed\n",
               (unsigned long long)flags_sent, (unsigned long long)env.tally.erasures,
