@@ -224,6 +224,9 @@ TB_OPTION_VFLAGS   = $(subst --Mdir $(TB_OBJ),--Mdir $(TB_BUILD)/obj_$(1),$(subs
 $(TB_BUILD)/obj_%/Vtk_irs_top.mk: $(TB_RTL) $(TB_VLT) $(TB_LAYOUT) $(TB_ROOT)/rtl/tk_irs_%.f
 	$(call TB_VERILATE,$(call TB_OPTION_VFLAGS,$*),$(@D))
 
+# Keep the verilated makefiles, which make would take for intermediate files
+.SECONDARY: $(foreach build,$(TB_OPTION_BUILDS),$(TB_BUILD)/obj_$(build)/Vtk_irs_top.mk)
+
 $(TB_BUILD)/obj_%/tb_top: $(TB_BUILD)/obj_%/Vtk_irs_top.mk $(TB_SHARED_OBJS) $(TB_CXX_SRCS) \
                           $(TB_CXX_HDRS)
 	$(call TB_COMPILE,$(@D))
