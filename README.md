@@ -64,30 +64,52 @@ The tool-specific commands and versions are kept in `tools/`
 
 ## Measured results
 
-Figures are from the default build (three synthesis engines).
+Figures are from the default build (three synthesis engines), measured by
+the make targets named in the table.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| last ingress beat to last egress beat, l = 8, RS(255,223), no backpressure | ≤ 1,000 cycles | 736 cycles worst (t = 28) | test-measure-latency |
+| last ingress beat to last egress beat, l = 8, RS(255,223), no backpressure | ≤ 1,000 cycles | 746 cycles worst | test-measure-latency |
+| the same under full load, every frame of the 2,000-frame run | ≤ 1,000 cycles | 746 worst, 745.6 mean (l = 8); 116 worst (l = 1) | test-measure-rate-l8, test-measure-rate-l1 |
 | ingress stall, 2,000 frames of l = 8, RS(255,223), 28 column errors, egress ready | none | none (256,000 beats in 256,000 cycles) | test-measure-rate-l8 |
 | the same at l = 1 | none | none (32,000 beats in 32,000 cycles) | test-measure-rate-l1 |
-| l = 4, RS(255,223), cap 25, decoded at each t from 17 to 25, 1,000 frames per t | ≥ 99% | 1,000 of 1,000 at every t | measure-decode-full |
-| same profile, miscorrections at each t from 26 to 32, 20,000 frames per t | < 1 in 20,000 | 0 at every t (every frame failed) | measure-decode-full |
-| mutants killed | 30, at most 2 waived | 28 killed, 2 waived | mutants |
-| clock at the slow corner, ASAP7, after synthesis | 425 MHz (2,353 ps) | worst slack -62.0 ps on one engine load path, 6 endpoints | synth |
+| l = 4, RS(255,223), cap 25, decoded at each t from 17 to 25, 1,000 frames per t | ≥ 99% | 500 of 500 at every t (CI count) | test-measure-decode |
+| same profile, miscorrections at each t from 26 to 32, 20,000 frames per t | < 1 in 20,000 | 0 in 500 at every t (CI count, too short for the target) | test-measure-decode |
+| mutants killed | 30, at most 2 waived | 28 killed, 2 waived (a reset value that every load writes first, and a queue bound that one entry per slot leaves unreachable) | mutants |
+| clock at the slow corner, ASAP7, after synthesis | 425 MHz (2,353 ps) | met, worst slack +81.1 ps, no failing endpoint | synth |
 
-The design budgets of the review are measured too. There is no ingress stall
-at l = 1 with 1 to 16 errors per frame (test-measure-rate-l1_dec), nor at
-N = 250 with l = 8 and l = 3 (test-measure-rate-l8_n250, test-measure-rate-l3_n250).
-Shorter frames are bound by the engines or the slots, and their frame period
-is within 10% of the formula in `doc/architecture.rst` (section 6) at four
-profiles (test-measure-rate-l8_n128 and others).
+The full decode measurement (`measure-decode-full`, 1,000 frames per t
+from 17 to 25 and 20,000 per t from 26 to 32) was last run before erasure
+decoding and the ambiguity check were added: every frame decoded at t 17 to
+25 and none was miscorrected at t 26 to 32. It has not been run on the
+design as it stands. The ambiguity check can only turn a correction into a
+failure.
 
-`make test` runs the decode measurement with 500 frames per t
-(`test-measure-decode`), which shows no miss at that count but is too short
-for the miscorrection target. The full count (149,000 frames) took 10 minutes
-on 5 cores. The top-level simulation runs at about 3,000 to 5,000 cycles per
-second.
+The budgets of the design review are measured too, with no ingress stall in
+any of these runs:
+
+| Run | Measured | Make target |
+|---|---|---|
+| l = 1, N = 255, 1 to 16 errors per frame, 2,000 frames | no stall, latency 127 worst | test-measure-rate-l1_dec |
+| l = 8 and l = 3 at N = 250 | no stall | test-measure-rate-l8_n250, test-measure-rate-l3_n250 |
+| l = 8, N = 255, every row at 32 erasures, 500 frames | no stall, latency 313 | test-measure-rate-l8_era |
+| l = 1, N = 255, 32 erasures per frame, 1,000 frames | no stall, latency 89 | test-measure-rate-l1_era |
+| l = 8, N = 255, 16 erasures per row, one frame at a time | latency 518 | test-measure-latency-era |
+| encoder, 16 output symbols per clock at l = 1, 2, 3 and 8 | no empty output clock | test-top-enc_rate |
+| frame period of shorter frames against the formula of `doc/architecture.rst` (section 6) | within 10% at l = 8 and l = 4, N = 128, and l = 2, N = 64 | test-measure-rate-l8_n128 and others |
+
+CI (`.ci/run` on a clean clone with an empty HOME) took 21 minutes on eight
+shared cores with a cold compiler cache at a load average of 14 to 18 (11
+for `make -k -j8 test lint elab` and 9 for the mutants), and 11 minutes with
+a warm cache (6 and 5). It ended with 103 checks passed, none failed and the
+4 known issues below. `.ci/run` installs ccache and keeps its cache in
+`/tmp/tackle-irs-ccache`, so a later run on the same machine recompiles only
+changed sources, and each mutant copy recompiles only the files its fault
+changes. `make summary` lists the ten longest checks. The top-level
+simulation runs at about 2,200 to 3,200 cycles per second on a loaded
+machine. Nearly all of that time is in the Verilated model, and two
+Verilator threads made it slower, so the tests run single-threaded and in
+parallel.
 
 ## Known issues
 
@@ -95,9 +117,9 @@ Failing tests listed in `dv/known_issues.txt` stay in the suite and do not fail 
 
 | Item | Reason |
 |---|---|
-| Erasure decoding (test-top-erasures) | not built; flags are stored and forwarded for failed frames, and ERASURES reads 0 |
-| Encoder (test-top-encoder) | not built; its ports hold tready and tvalid low, and the generator table is not built |
-| Timing | after two synthesis runs the engine load path misses 425 MHz by 62 ps (doc/synthesis.rst, section 4); no layout run yet |
+| Mixed depths back to back (test-measure-depths-random, -l8_l1, -l1_l8) | frames leave in order, so a shallow frame keeps its slot while a deeper frame ahead of it decodes; l alternating 8 and 1 at N = 255 stalls the ingress 64 cycles before every l = 8 frame that follows an l = 1 frame (19,131 stall cycles in 600 frames), random l 22,875 in 1,000 frames. The syndrome unit no longer stalls (test-syndrome). A fix needs decode contexts tagged apart from the data slots |
+| Frame period at l = 1, N = 64 (test-measure-rate-l1_n64) | 14.3 cycles per frame, faster than the 16.0 of the formula by more than its 10% tolerance; the formula's control latency has not been derived again for the faster evaluator |
+| Encoder profile changes | a stream that changes among more than two profiles on every frame at l = 1, N = 255 runs below 16 symbols per clock, because a new profile's lookahead vectors take 18 clocks against a 16-beat frame |
 | Coverage and formal proofs | not run yet |
-| Mixed depths back to back | a frame following a deeper one can wait for its syndrome writes, so `dec_in_tready_o` can drop briefly between frames of different l |
-| Simulation speed | about 4,000 cycles per second at the top level, which keeps the full decode measurement out of CI |
+| Layout and equivalence check | not run yet; synthesis only |
+| Counter saturation | reached in the statistics unit test only; 2^32 events are out of reach at the top level |
