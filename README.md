@@ -73,17 +73,16 @@ the make targets named in the table.
 | the same under full load, every frame of the 2,000-frame run | ≤ 1,000 cycles | 746 worst, 745.6 mean (l = 8); 116 worst (l = 1) | test-measure-rate-l8, test-measure-rate-l1 |
 | ingress stall, 2,000 frames of l = 8, RS(255,223), 28 column errors, egress ready | none | none (256,000 beats in 256,000 cycles) | test-measure-rate-l8 |
 | the same at l = 1 | none | none (32,000 beats in 32,000 cycles) | test-measure-rate-l1 |
-| l = 4, RS(255,223), cap 25, decoded at each t from 17 to 25, 1,000 frames per t | ≥ 99% | 500 of 500 at every t (CI count) | test-measure-decode |
-| same profile, miscorrections at each t from 26 to 32, 20,000 frames per t | < 1 in 20,000 | 0 in 500 at every t (CI count, too short for the target) | test-measure-decode |
+| l = 4, RS(255,223), cap 25, decoded at each t from 17 to 25, 1,000 frames per t | ≥ 99% | 1,000 of 1,000 at every t | measure-decode-full |
+| same profile, miscorrections at each t from 26 to 32, 20,000 frames per t | < 1 in 20,000 | 0 at every t (every frame failed) | measure-decode-full |
 | mutants killed | 30, at most 2 waived | 28 killed, 2 waived (a reset value that every load writes first, and a queue bound that one entry per slot leaves unreachable) | mutants |
 | clock at the slow corner, ASAP7, after synthesis | 425 MHz (2,353 ps) | met, worst slack +81.1 ps, no failing endpoint | synth |
 
-The full decode measurement (`measure-decode-full`, 1,000 frames per t
-from 17 to 25 and 20,000 per t from 26 to 32) was last run before erasure
-decoding and the ambiguity check were added: every frame decoded at t 17 to
-25 and none was miscorrected at t 26 to 32. It has not been run on the
-design as it stands. The ambiguity check can only turn a correction into a
-failure.
+`measure-decode-full` (149,000 frames in 74 shards) took about 10 minutes on
+seven cores and runs outside CI. `make test` runs the same measurement with
+500 frames per t (`test-measure-decode`), which decoded every frame at t 17
+to 25 and failed every frame at t 26 to 32, but is too short for the
+miscorrection target.
 
 The budgets of the design review are measured too, with no ingress stall in
 any of these runs:
