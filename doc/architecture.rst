@@ -67,15 +67,21 @@ tk_fifo, tk_ram_1p     flop FIFO and single-port RAM wrapper
 2. Descriptors
 ==============
 
-The shared types are in ``tk_pkg``. A frame owns one frame-store slot from its
-first ingress beat to the end of its egress, and the slot number is its tag in
-every unit. The descriptors are listed in the next table.
+The shared types are in ``tk_pkg``. A frame owns one of 16 decode slots
+(``SLOTS``) from its first ingress beat until the egress takes its verdict,
+and the slot number is its tag in every unit: the context store, the
+syndrome queue, the tracker's tables and the engines are indexed by it. The
+frame's beats are held apart from the slot, at consecutive positions of the
+frame store, a ring of 1,024 beats (``STORE_BEATS``), from the first beat
+until the egress has read them and taken the verdict. The frame's first
+position is ``base`` in its descriptor. The descriptors are listed in the
+next table.
 
 ===============  ============================  ==================================================
 Type             From, to                      Content
 ===============  ============================  ==================================================
 profile_t        tk_regs, tk_ingress           l, N, radius cap, erasure enable, policy, K per row
-frame_desc_t     tk_ingress, tk_syndrome       slot, ingress verdict, sequence number, profile
+frame_desc_t     tk_ingress, tk_syndrome       slot, store base, ingress verdict, sequence number, profile
 lane_t           tk_ingress, tk_syndrome       per lane: valid (not padding), row, column
 syn_desc_t       tk_syndrome, tk_frame_tracker frame_desc_t, fast path, erasure counts, overflow
 engine_job_t     tk_frame_tracker, engine      slot, l, sequence length per row
@@ -97,13 +103,20 @@ unused entries are 0.
 3.1 Ingress to frame store and syndrome unit
 --------------------------------------------
 
-``tk_ingress`` takes a slot from ``tk_frame_store`` (``alloc_valid_o``,
-``alloc_slot_o``, ``alloc_take_i``) on the first beat of a frame. It starts a
-frame only when a slot is free and the syndrome unit can start a frame
-(``start_ready``), which needs a free accumulator set and a free entry in
-its frame queue. It writes each accepted beat of a good frame to the store
-(``wr_valid``, ``wr_slot``, ``wr_beat``, ``wr_data``, ``wr_flags``), at most
-one per clock, without backpressure.
+``tk_ingress`` takes a slot and a base position from ``tk_frame_store``
+(``alloc_valid_o``, ``alloc_slot_o``, ``alloc_base_o``, ``alloc_take_i``) on
+the first beat of a frame. ``alloc_valid_o`` is high when a slot is free and
+the ring has room for a frame of 128 beats beyond the beats written and the
+two that may still be on their way; ``alloc_base_o`` is the position after
+the last beat written, counting a write in the same clock. The ingress starts
+a frame only when ``alloc_valid_o`` is high and the syndrome unit can start a
+frame (``start_ready``), which needs a free accumulator set and a free entry
+in its frame queue. It writes each beat it sends to the syndrome unit to the
+store (``wr_valid``, ``wr_pos`` = base plus beat index modulo 1,024,
+``wr_data``, ``wr_flags``), at most one per clock, without backpressure. The
+writes of all frames therefore fill consecutive ring positions: a short
+frame ends early and the next frame's base follows its last beat, a long
+frame's discarded beats and a profile-error frame are not written.
 
 Towards the syndrome unit it drives one beat per clock without backpressure:
 ``beat_valid``, ``beat_first`` (with ``beat_desc``, the frame descriptor),
@@ -241,14 +254,19 @@ l = 8, 32 erasures a row, L = 0   frame period            78       128
 ================================  ======================  =======  ======
 
 ``tk_egress`` receives the order stream and reads the info beats of the head
-frames into a read-ahead buffer before their verdict, requesting beats of a
-slot in increasing order (``rd_valid``, ``rd_ready``, ``rd_slot``,
-``rd_beat``; responses ``rsp_valid``, ``rsp_data``, ``rsp_flags`` in order).
-It releases a slot (``release_valid``, ``release_slot``) once it has read
-every beat it needs and has taken the frame's verdict. The verdict is the
-last use of the slot tag outside the egress, because the context store and
-the tracker's result table are indexed by slot, so the slot can be reused
-while the frame's data still waits in the read-ahead buffer. The buffer holds
+frames into a read-ahead buffer before their verdict, requesting the ring
+positions ``base`` to ``base + beats - 1`` (modulo 1,024) of a frame in
+increasing order (``rd_valid``, ``rd_ready``, ``rd_pos``; responses
+``rsp_valid``, ``rsp_data``, ``rsp_flags`` in order). It returns the decode
+slot to the store one clock after it takes the frame's verdict
+(``slot_release_valid``, ``slot_release``): the verdict is the last use of
+the slot outside the egress, because the context store and the tracker's
+tables are indexed by slot. It releases the frame's store beats
+(``release_valid``, one pulse per frame, in arrival order, for every frame
+including short, long and profile-error ones) once it has read every beat it
+needs and has taken the verdict, so the beats can be reused while the data
+still waits in the read-ahead buffer. Its frame queue has one entry per
+slot. The buffer holds
 24 beats, and its pointers wrap at 24. The egress writes the status record
 into the status FIFO no later than the first data beat, applies the fixes and
 the failure policy, and packs the information symbols.
@@ -269,16 +287,26 @@ previous frame, so back-to-back frames keep one beat per clock.
 4. Frame Store
 ==============
 
-The store holds 8 slots of 128 beats of 128 data bits and 16 erasure flags.
-Two ``fakeram7_256x256`` hold the data, four slots each, and two
-``fakeram7_256x32`` hold the flags. A word holds two beats. Every macro has a
-write phase and a read phase on alternate clocks, and the write side gathers
-two beats per word, so one beat write and one beat read retire every clock.
-The last beat of a frame with an odd beat count is kept in a hold register of
-its slot instead of being written as a half word, because back-to-back
-odd-length frames would otherwise build up a write backlog. Reads of that
-beat are served from the hold register. Read responses come 3 or 4 clocks
-after the request.
+The store is a ring of 1,024 beats of 128 data bits and 16 erasure flags,
+the capacity of eight frames of 2,048 symbols. Two ``fakeram7_256x256``
+hold the data, 256 words each, and two ``fakeram7_256x32`` hold the flags. A
+word holds two beats: ring position ``p`` is half ``p mod 2`` of word
+``p / 2``, and the word's top bit selects the macro. Every macro has a write
+phase and a read phase on alternate clocks. Writes come at consecutive ring
+positions across frames, so the write side pairs every even position with
+the next odd one, whichever frame it belongs to, and writes one word per two
+beats; one beat write and one beat read retire every clock. An even beat
+waits in a hold register for its partner, and a read of it is served from
+there, or from the pending word until that word is in the macro. Read
+responses come 3 or 4 clocks after the request.
+
+Space is counted from the oldest frame not yet released: the store keeps the
+base of every allocated frame in a queue, in arrival order, and a release
+frees the beats up to the next frame's base (or up to the write position
+when no frame is left). Slots come from a free list of 16 and go back when
+the egress takes the verdict. A frame thus holds its slot for its decode and
+its beats for its decode and its egress, and a shallow frame that waits in
+order behind a deeper one holds only its own beats.
 
 5. Decoding Arithmetic
 ======================

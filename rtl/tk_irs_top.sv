@@ -74,25 +74,25 @@ module tk_irs_top
   profile_t    [NUM_PROFILES-1:0] profiles;
   logic        [NUM_PROFILES-1:0] profile_valid;
 
-  // Slot allocation
+  // Slot and store space allocation, slot and store release
   logic                           alloc_valid;
   logic        [      SLOT_W-1:0] alloc_slot;
+  logic        [     STORE_W-1:0] alloc_base;
   logic                           alloc_take;
+  logic                           slot_release_valid;
+  logic        [      SLOT_W-1:0] slot_release;
   logic                           release_valid;
-  logic        [      SLOT_W-1:0] release_slot;
 
   // Frame store write
   logic                           store_wr_valid;
-  logic        [      SLOT_W-1:0] store_wr_slot;
-  logic        [      BEAT_W-1:0] store_wr_beat;
+  logic        [     STORE_W-1:0] store_wr_pos;
   logic        [      DATA_W-1:0] store_wr_data;
   logic        [       LANES-1:0] store_wr_flags;
 
   // Frame store read
   logic                           store_rd_valid;
   logic                           store_rd_ready;
-  logic        [      SLOT_W-1:0] store_rd_slot;
-  logic        [      BEAT_W-1:0] store_rd_beat;
+  logic        [     STORE_W-1:0] store_rd_pos;
   logic                           store_rsp_valid;
   logic        [      DATA_W-1:0] store_rsp_data;
   logic        [       LANES-1:0] store_rsp_flags;
@@ -265,10 +265,10 @@ module tk_irs_top
     .profile_valid_i(profile_valid),
     .alloc_valid_i  (alloc_valid),
     .alloc_slot_i   (alloc_slot),
+    .alloc_base_i   (alloc_base),
     .alloc_take_o   (alloc_take),
     .wr_valid_o     (store_wr_valid),
-    .wr_slot_o      (store_wr_slot),
-    .wr_beat_o      (store_wr_beat),
+    .wr_pos_o       (store_wr_pos),
     .wr_data_o      (store_wr_data),
     .wr_flags_o     (store_wr_flags),
     .start_ready_i  (start_ready),
@@ -288,20 +288,20 @@ module tk_irs_top
   ) u_frame_store (
     .clk_i          (clk_i),
     .rst_ni         (rst_n),
-    .alloc_valid_o  (alloc_valid),
-    .alloc_slot_o   (alloc_slot),
-    .alloc_take_i   (alloc_take),
-    .release_valid_i(release_valid),
-    .release_slot_i (release_slot),
-    .wr_valid_i     (store_wr_valid),
-    .wr_slot_i      (store_wr_slot),
-    .wr_beat_i      (store_wr_beat),
-    .wr_data_i      (store_wr_data),
-    .wr_flags_i     (store_wr_flags),
-    .rd_valid_i     (store_rd_valid),
-    .rd_ready_o     (store_rd_ready),
-    .rd_slot_i      (store_rd_slot),
-    .rd_beat_i      (store_rd_beat),
+    .alloc_valid_o       (alloc_valid),
+    .alloc_slot_o        (alloc_slot),
+    .alloc_base_o        (alloc_base),
+    .alloc_take_i        (alloc_take),
+    .slot_release_valid_i(slot_release_valid),
+    .slot_release_i      (slot_release),
+    .release_valid_i     (release_valid),
+    .wr_valid_i          (store_wr_valid),
+    .wr_pos_i            (store_wr_pos),
+    .wr_data_i           (store_wr_data),
+    .wr_flags_i          (store_wr_flags),
+    .rd_valid_i          (store_rd_valid),
+    .rd_ready_o          (store_rd_ready),
+    .rd_pos_i            (store_rd_pos),
     .rsp_valid_o    (store_rsp_valid),
     .rsp_data_o     (store_rsp_data),
     .rsp_flags_o    (store_rsp_flags)
@@ -459,13 +459,13 @@ module tk_irs_top
     .verdict_i       (verdict),
     .rd_valid_o      (store_rd_valid),
     .rd_ready_i      (store_rd_ready),
-    .rd_slot_o       (store_rd_slot),
-    .rd_beat_o       (store_rd_beat),
+    .rd_pos_o        (store_rd_pos),
     .rsp_valid_i     (store_rsp_valid),
     .rsp_data_i      (store_rsp_data),
     .rsp_flags_i     (store_rsp_flags),
     .release_valid_o (release_valid),
-    .release_slot_o  (release_slot),
+    .slot_release_valid_o(slot_release_valid),
+    .slot_release_o  (slot_release),
     .dec_out_tvalid_o(dec_out_tvalid_o),
     .dec_out_tready_i(dec_out_tready_i),
     .dec_out_tdata_o (dec_out_tdata_o),
@@ -560,9 +560,10 @@ module tk_irs_top
   // Assertions
   // ---------------------------------------------------------------------------
 `ifdef TK_SVA_ON
-  // Decode context ownership: a slot's syndromes and engine result are in use
+  // Decode slot ownership: a slot's syndromes and engine result are in use
   // from its descriptor's hand-over to the tracker until its verdict is taken,
-  // so neither the ingress nor the syndrome unit may touch that slot meanwhile.
+  // so neither the ingress nor the syndrome unit may touch that slot meanwhile,
+  // and the egress returns the slot to the store with the verdict.
   logic [SLOTS-1:0] slot_live_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
@@ -583,6 +584,12 @@ module tk_irs_top
   `TK_ASSERT(LiveSlotHandedOnce_A, desc_valid && desc_ready |-> !slot_live_q[desc.desc.slot],
              clk_i, rst_n)
   `TK_ASSERT(VerdictSlotLive_A, verdict_valid |-> slot_live_q[verdict.sd.desc.slot], clk_i, rst_n)
+  `TK_ASSERT(SlotReleasedWithVerdict_A,
+             verdict_valid && verdict_ready |=> slot_release_valid
+                                                && (slot_release == $past(verdict.sd.desc.slot)),
+             clk_i, rst_n)
+  `TK_ASSERT(SlotReleasedOnlyWithVerdict_A,
+             slot_release_valid |-> $past(verdict_valid && verdict_ready), clk_i, rst_n)
 `endif
 
   // Output streams

@@ -12,11 +12,14 @@ package tk_pkg;
   localparam int unsigned MAX_ROWS     = 8;
   localparam int unsigned MAX_PARITY   = 32;
   localparam int unsigned TAPS         = MAX_PARITY + 1;
-  localparam int unsigned SLOTS        = 8;
+  // Decode slots: a frame holds one from its first beat until the egress
+  // takes its verdict. The frame store is a ring of STORE_BEATS beats.
+  localparam int unsigned SLOTS        = 16;
   localparam int unsigned NUM_PROFILES = 16;
   localparam int unsigned MIN_LENGTH   = 32;
   localparam int unsigned MAX_LENGTH   = 255;
   localparam int unsigned MAX_BEATS    = 128;
+  localparam int unsigned STORE_BEATS  = 1024;
   localparam int unsigned MAX_STEPS    = MAX_ROWS * MAX_PARITY;
   localparam int unsigned STATUS_DEPTH = 16;
 
@@ -26,7 +29,8 @@ package tk_pkg;
   localparam int unsigned LEN_W   = 6;
   localparam int unsigned BEAT_W  = 7;
   localparam int unsigned BEATS_W = 8;
-  localparam int unsigned SLOT_W  = 3;
+  localparam int unsigned SLOT_W  = 4;
+  localparam int unsigned STORE_W = 10;
   localparam int unsigned PROF_W  = 4;
   localparam int unsigned SEQ_W   = 16;
   localparam int unsigned CNT9_W  = 9;
@@ -76,6 +80,7 @@ package tk_pkg;
     logic [PROF_W-1:0]  profile_id;
     logic [SEQ_W-1:0]   seq;
     ingress_e           verdict;
+    logic [STORE_W-1:0] base;
     logic [SLOT_W-1:0]  slot;
   } frame_desc_t;
 
