@@ -1160,6 +1160,247 @@ void test_random(Env& env, const Options& options) {
 }
 
 // -----------------------------------------------------------------------------
+// Frame store and decode slots
+// -----------------------------------------------------------------------------
+constexpr int kSlots         = 16;
+constexpr int kStoreBeats    = 1024;
+constexpr int kStoreKept     = 128;
+constexpr int kStoreInFlight = 2;
+
+int frame_beats(const tkm::Profile& prof) { return (prof.rows * prof.length + 15) / 16; }
+
+// Beats a frame writes to the ring: discarded beats of a long frame and every
+// beat of a profile-error frame stay out of it
+int stored_beats(const Frame& frame) {
+  if (frame.kind == Kind::kNoise) return 0;
+  if (frame.kind == Kind::kLong) return frame_beats(frame.prof);
+  return int(frame.beats.size());
+}
+
+// Frames and beats taken at the ingress, and the clocks the offered beat has
+// waited so far
+struct IngressWatch {
+  uint64_t frames = 0;
+  uint64_t beats = 0;
+  uint64_t waiting = 0;
+  uint64_t last_take = 0;
+  bool     in_frame = false;
+  void sample(const Env& env, const PinsOut& out) {
+    const PinsIn& in = env.pins_in();
+    if (!in.dec_in_tvalid) {
+      waiting = 0;
+      return;
+    }
+    if (!out.dec_in_tready) {
+      ++waiting;
+      return;
+    }
+    waiting = 0;
+    last_take = env.cycles;
+    ++beats;
+    if (!in_frame) ++frames;
+    in_frame = !in.dec_in_tlast;
+  }
+};
+
+// Runs until the ingress has kept a beat waiting for the given clocks, and
+// fails when every frame went in instead
+void wait_ingress_stopped(Env& env, const IngressWatch& watch, uint64_t clocks,
+                          const std::string& what) {
+  env.wait_for([&] { return env.queued() == 0 || watch.waiting >= clocks; }, 1000000, what);
+  require(env, env.queued() > 0,
+          "every frame went in with " + what + ", so the return of dec_in_tready_o is not "
+          "checked");
+}
+
+// Releases the data egress and returns the clocks until the next beat goes in
+uint64_t release_and_time(Env& env, const IngressWatch& watch, uint64_t limit,
+                          const std::string& what) {
+  const uint64_t released = env.cycles;
+  env.dec_out_ready.release();
+  env.wait_for([&] { return watch.last_take >= released; }, 100000, "dec_in_tready_o after " + what);
+  const uint64_t clocks = watch.last_take - released;
+  require(env, clocks <= limit,
+          "dec_in_tready_o back " + std::to_string(clocks) + " clocks after " + what + ", limit " +
+              std::to_string(limit));
+  return clocks;
+}
+
+// Frames of every depth and of lengths with odd and even beat counts, with
+// short, long and profile-error frames among them, under random backpressure
+// on both output streams. The ring turns many times.
+void test_store_wrap(Env& env, const Options& options) {
+  const std::pair<int, int> shapes[] = {{1, 32},  {1, 33},  {2, 47},  {3, 100}, {4, 129},
+                                        {5, 160}, {6, 200}, {7, 254}, {8, 255}, {8, 37},
+                                        {2, 255}, {3, 61},  {5, 77},  {7, 33},  {4, 64}};
+  constexpr int kUncommitted = 15;
+  std::vector<tkm::Profile> profs;
+  int odd = 0;
+  for (const auto& shape : shapes) {
+    const tkm::Profile prof = random_profile(env.rng, shape.first, shape.second,
+                                             uniform(env.rng, 0, 1) != 0, uniform(env.rng, 0, 2));
+    commit_ok(env, int(profs.size()), prof);
+    odd += frame_beats(prof) % 2;
+    profs.push_back(prof);
+  }
+  require(env, odd > 0 && odd < int(profs.size()), "profiles without odd and even beat counts");
+
+  env.dec_in_gaps = GapShape{0.02, 8};
+  env.dec_out_ready.shape = ReadyShape{0.2, 0.003, 600};
+  env.sts_ready.shape = ReadyShape{0.2, 0.003, 600};
+  env.watchdog_limit = 30000;
+  const int frames = options.count > 0 ? options.count : 640;
+  uint64_t stored = 0;
+  uint64_t kinds[4] = {};
+  for (int i = 0; i < frames; ++i) {
+    const int id = uniform(env.rng, 0, int(profs.size()) - 1);
+    const tkm::Profile& prof = profs[size_t(id)];
+    const int t = uniform(env.rng, 0, 3) == 0 ? 0 : uniform(env.rng, 0, prof.cap + 3);
+    Frame frame = error_frame(env.rng, id, prof, t);
+    const int kind = uniform(env.rng, 0, 9);
+    if (kind == 1) make_short(env.rng, frame);
+    if (kind == 2) make_long(env.rng, frame);
+    if (kind == 3) frame = noise_frame(env.rng, kUncommitted, uniform(env.rng, 1, 130));
+    ++kinds[kind <= 3 ? kind : 0];
+    stored += uint64_t(stored_beats(frame));
+    env.send(frame);
+    if (env.queued() > 20) env.wait_for([&env] { return env.queued() < 10; }, 500000, "ingress");
+  }
+  env.drain(10000000);
+  std::printf("store_wrap: %llu good, %llu short, %llu long and %llu profile-error frames, %llu "
+              "beats written, %.1f turns of the ring\n",
+              (unsigned long long)kinds[0], (unsigned long long)kinds[1],
+              (unsigned long long)kinds[2], (unsigned long long)kinds[3],
+              (unsigned long long)stored, double(stored) / kStoreBeats);
+  require(env, env.tally.frames == uint64_t(frames),
+          std::to_string(env.tally.frames) + " frames out of " + std::to_string(frames));
+  require(env, kinds[1] > 0 && kinds[2] > 0 && kinds[3] > 0, "a kind of bad frame was never sent");
+  require(env, stored >= 10 * uint64_t(kStoreBeats), "the ring turned fewer than 10 times");
+  env.check_stats();
+  print_tally(env, "store_wrap");
+}
+
+// Two-beat frames with the data egress held until the ingress stops: every
+// decode slot fills, and the ingress must take the next frame within a few
+// clocks of the release. Then long random stalls of the data egress.
+void test_slot_pressure(Env& env, const Options& options) {
+  const tkm::Profile prof = make_profile(1, 32, {24}, -1, 0);
+  commit_ok(env, 1, prof);
+  IngressWatch watch;
+  env.sample_hook = [&](const PinsOut& out) { watch.sample(env, out); };
+
+  // The head frame's two beats leave first, the next verdict is taken with
+  // the last of them and its slot comes back one clock later.
+  constexpr uint64_t kReturnLimit = 16;
+  constexpr int kHeld = 48;
+  uint64_t fewest = ~0ull;
+  uint64_t most = 0;
+  uint64_t slowest = 0;
+  int sent = 0;
+  const int rounds = 6;
+  for (int round = 0; round < rounds; ++round) {
+    env.drain();
+    env.dec_out_ready.hold(false);
+    const uint64_t before = watch.frames;
+    for (int i = 0; i < kHeld; ++i, ++sent) {
+      env.send(error_frame(env.rng, 1, prof, uniform(env.rng, 0, prof.cap)));
+    }
+    wait_ingress_stopped(env, watch, 2000, "the data egress held");
+    const uint64_t taken = watch.frames - before;
+    fewest = std::min(fewest, taken);
+    most = std::max(most, taken);
+    require(env, taken >= uint64_t(kSlots),
+            "only " + std::to_string(taken) + " frames went in with the data egress held, fewer "
+            "than the " + std::to_string(kSlots) + " decode slots");
+    slowest = std::max(slowest, release_and_time(env, watch, kReturnLimit, "the data egress release"));
+  }
+  std::printf("slot_pressure: %llu to %llu frames in with the data egress held, dec_in_tready_o "
+              "back at most %llu clocks after the release\n",
+              (unsigned long long)fewest, (unsigned long long)most, (unsigned long long)slowest);
+  env.drain();
+
+  env.dec_out_ready.shape = ReadyShape{0.0, 0.005, 1000};
+  env.watchdog_limit = 30000;
+  const int frames = options.count > 0 ? options.count : 400;
+  for (int i = 0; i < frames; ++i, ++sent) {
+    env.send(error_frame(env.rng, 1, prof, uniform(env.rng, 0, prof.cap)));
+  }
+  env.drain(10000000);
+  env.sample_hook = nullptr;
+  require(env, env.tally.frames == uint64_t(sent),
+          std::to_string(env.tally.frames) + " frames out of " + std::to_string(sent));
+  require(env, env.tally.decoded == env.tally.with_truth,
+          "decoded " + std::to_string(env.tally.decoded) + " of " +
+              std::to_string(env.tally.with_truth) + " frames inside the radius");
+  print_tally(env, "slot_pressure");
+}
+
+// Deep frames with many errors, then a train of l = 1 frames, with the data
+// egress held: the ring fills before the decode slots do. The ingress must
+// take exactly the frames that the allocation rule allows, and the next one
+// once the head frame's beats are released.
+void test_deep_then_shallow(Env& env, const Options&) {
+  const tkm::Profile deep = make_profile(8, 255, {223}, 28, 0);
+  const tkm::Profile shallow = make_profile(1, 255, {223}, 16, 0);
+  commit_ok(env, 8, deep);
+  commit_ok(env, 1, shallow);
+  IngressWatch watch;
+  env.sample_hook = [&](const PinsOut& out) { watch.sample(env, out); };
+
+  // The head frame's beats are released once the egress has read them, which
+  // is when all but the read-ahead buffer of its data has left.
+  const uint64_t return_limit = uint64_t((info_symbols(deep) + 15) / 16) + 16;
+  constexpr int kDeep = 6;
+  constexpr int kShallow = 24;
+  uint64_t slowest = 0;
+  int sent = 0;
+  for (int round = 0; round < 3; ++round) {
+    env.drain();
+    env.dec_out_ready.hold(false);
+    std::vector<Frame> train;
+    for (int i = 0; i < kDeep; ++i) train.push_back(error_frame(env.rng, 8, deep, uniform(env.rng, 20, 28)));
+    for (int i = 0; i < kShallow; ++i) {
+      train.push_back(error_frame(env.rng, 1, shallow, uniform(env.rng, 0, 16)));
+    }
+
+    // Frames the ring admits: room for 128 beats beyond those written and
+    // the two in flight, nothing released while the data egress is held
+    int admitted = 0;
+    int used = 0;
+    for (const Frame& frame : train) {
+      if (admitted == kSlots || used + kStoreInFlight + kStoreKept > kStoreBeats) break;
+      used += stored_beats(frame);
+      ++admitted;
+    }
+    require(env, admitted < kSlots, "the train does not fill the ring before the decode slots");
+
+    const uint64_t before = watch.frames;
+    for (Frame& frame : train) {
+      env.send(frame);
+      ++sent;
+    }
+    wait_ingress_stopped(env, watch, 3000, "the data egress held behind deep frames");
+    const uint64_t taken = watch.frames - before;
+    std::printf("deep_then_shallow: %llu frames in with the data egress held, %d beats, the ring "
+                "admits %d\n",
+                (unsigned long long)taken, used, admitted);
+    require(env, taken == uint64_t(admitted),
+            std::to_string(taken) + " frames went in with the data egress held, the ring admits " +
+                std::to_string(admitted));
+    slowest = std::max(slowest, release_and_time(env, watch, return_limit, "the data egress release"));
+  }
+  env.drain(10000000);
+  env.sample_hook = nullptr;
+  std::printf("deep_then_shallow: dec_in_tready_o back at most %llu clocks after the release, "
+              "limit %llu\n",
+              (unsigned long long)slowest, (unsigned long long)return_limit);
+  require(env, env.tally.frames == uint64_t(sent),
+          std::to_string(env.tally.frames) + " frames out of " + std::to_string(sent));
+  require(env, env.tally.miscorrected == 0, "miscorrection inside the cap");
+  print_tally(env, "deep_then_shallow");
+}
+
+// -----------------------------------------------------------------------------
 // Reset tests
 // -----------------------------------------------------------------------------
 void test_reset_mid(Env& env, const Options&) {
@@ -1371,20 +1612,23 @@ struct StallCounter {
 };
 
 // Terms of the sustained frame period of the architecture specification,
-// section 6, for one frame
+// section 6, summed over frames
 struct PeriodTerms {
   double beats = 0.0;
   double engine = 0.0;
   double slot = 0.0;
+  double store = 0.0;
   void add(const tkm::Profile& prof, int engines) {
     const double frame_beats = std::ceil(prof.rows * prof.length / 16.0);
     double steps = 0.0;
     for (int r = 0; r < prof.rows; ++r) steps += prof.length - prof.dim[r];
     beats += frame_beats;
     engine += (2.0 * steps + 20.0) / (2.0 * engines);
-    slot += (frame_beats + 2.0 * steps + 60.0) / 8.0;
+    slot += (frame_beats + 2.0 * steps + 60.0) / kSlots;
+    store += frame_beats * (2.0 * frame_beats + 2.0 * steps + 60.0) / (kStoreBeats - kStoreKept);
   }
-  double period(int frames) const { return std::max(beats, std::max(engine, slot)) / frames; }
+  double bound() const { return std::max(std::max(engine, slot), store); }
+  double period(int frames) const { return std::max(beats, bound()) / frames; }
 };
 
 // Ingress stall with the egress always ready. A stall is a clock in which a
@@ -1492,22 +1736,23 @@ void measure_depths(Env& env, const Options& options) {
   }
 
   const double period = double(counter.span()) / frames;
-  const bool within = terms.beats >= std::max(terms.engine, terms.slot);
+  const bool within = terms.beats >= terms.bound();
   std::printf("DEPTHS %s: %d frames, %llu beats in %llu cycles, %llu stall cycles, %.1f cycles per "
-              "frame, formula %.1f (beats %.0f, engines %.0f, slots %.0f)\n",
+              "frame, formula %.1f (beats %.0f, engines %.0f, slots %.0f, store %.0f)\n",
               random ? "random" : options.depths.c_str(), frames,
               (unsigned long long)counter.beats, (unsigned long long)counter.span(),
               (unsigned long long)counter.stalls, period, terms.period(frames), terms.beats,
-              terms.engine, terms.slot);
+              terms.engine, terms.slot, terms.store);
   report_latency(env, "depths " + (random ? std::string("random") : options.depths),
                  options.latency_max);
   require(env, env.tally.miscorrected == 0, "miscorrection inside the cap");
   if (within) {
     require(env, counter.stalls == 0,
             "ingress stalled " + std::to_string(counter.stalls) +
-                " cycles on a sequence within the slot and engine rate");
+                " cycles on a sequence within the engine, slot and store rate");
   } else {
-    std::printf("DEPTHS: sequence bound by the slots or engines, stalls not required to be 0\n");
+    std::printf("DEPTHS: sequence bound by the engines, slots or store, stalls not required to be "
+                "0\n");
   }
 }
 
@@ -1566,6 +1811,9 @@ const std::map<std::string, TestFn>& registry() {
       {"backpressure_l1", test_backpressure_l1},
       {"status_first", test_status_first},
       {"random", test_random},
+      {"store_wrap", test_store_wrap},
+      {"slot_pressure", test_slot_pressure},
+      {"deep_then_shallow", test_deep_then_shallow},
       {"reset_mid", test_reset_mid},
       {"reset_first_cycle", test_reset_first_cycle},
       {"encoder", test_encoder},
