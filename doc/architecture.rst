@@ -157,9 +157,11 @@ overflow    some row has more than ``N - K_r`` erasures
 fast        every raw syndrome of the frame is zero and there is no overflow
 ==========  ====================================================================
 
-``tk_ctx_store`` holds one ``fakeram7_256x256`` behind ``tk_ram_1p``. A
-word holds 32 symbols, and its address is region, slot and row. The regions
-(``ctx_kind_e``) are listed in the next table.
+``tk_ctx_store`` holds two ``fakeram7_256x256`` behind ``tk_ram_1p``. A
+word holds 32 symbols, and its address is region, slot and row. The top bit
+of the region selects the macro, so CTX_SYN and CTX_MOD share the first and
+CTX_ERASED has the second, which a build without erasures leaves out. The
+regions (``ctx_kind_e``) are listed in the next table.
 
 ==========  ====================================================================
 Region      Word of slot ``s``, row ``r``
@@ -569,38 +571,40 @@ engine, ``2 * steps + 8``                     <= 520           <= 72
 tracker release and root search               <= 16            <= 12
 error evaluator                               <= 100           <= 16
 egress start and data beats                   <= 8 + 112       14
-slot busy time, ingress included             about 910        below 128
+store beats held, ingress to release          about 910        below 128
 ============================================  ===============  ===============
 
 The decoder takes a frame every ``P`` clocks on average, with
 
-``P = max(B, (2S + 20) / (2E), (B + 2S + 60) / 8)``
+``P = max(B, (2S + 20) / (2E), (B + 2S + 60) / 16, B (2B + 2S + 60) / 896)``
 
 where ``B = ceil(l*N/16)`` is the frame's beat count, ``S`` is the sum over
 rows of ``N - K_r`` (the engine steps) and ``E`` is the number of engines
 (3). The first term is the ingress itself. The second is the ``2E`` engine
 contexts, each busy for about ``2S + 20`` clocks per frame with its load. The
-third is the 8 slots, each busy from the first beat to the verdict, for about
-``B + 2S + 60`` clocks. At N = 255 and 32 parity columns the ingress term
-wins at every l, so frames arrive without stall. Shorter frames with the same
-redundancy are bound by the engines (l = 8, N = 128: 89 clocks for 64 beats)
-or by the slots (l = 1, N = 64: 16 clocks for 4 beats). The formula holds
-within 10% for frames that decode, and failing frames leave the slots earlier.
+third is the 16 decode slots, each busy from the first beat to the verdict,
+for about ``B + 2S + 60`` clocks. The fourth is the frame store: a frame
+holds its ``B`` beats through its decode and its egress, and 128 of the
+1,024 beats are kept free for the next frame. For a sequence of frames each
+term is summed over the sequence. At N = 255 and 32 parity columns the
+ingress term wins at every l, so frames arrive without stall. Shorter frames
+with the same redundancy are bound by the engines (l = 8, N = 128: 89 clocks
+for 64 beats; l = 1, N = 64: 14 clocks for 4 beats). The formula holds within
+10% for frames that decode, and failing frames leave the slots earlier.
 
 At N = 255 the syndrome unit keeps ``start_ready`` high for frames back to
-back at any mix of depths and erasure counts, so in a sequence whose
-average period is at least ``P`` a drop of ``dec_in_tready_o`` can come
-only from the slots or the engines. Every such frame lasts at least 16
-clocks, a frame's accumulator set is free ``l + 3 <= 11`` clocks after its
-last beat, and its erasure products take at most 8 clocks per row against
-the 16 per row it took to arrive. With shorter frames the drain or the
-erasure jobs of a deep frame can still be busy when the next-but-one frame
-starts, and ``start_ready`` can then drop for a few clocks.
+back at any mix of depths and erasure counts. Every such frame lasts at least
+16 clocks, a frame's accumulator set is free ``l + 3 <= 11`` clocks after its
+last beat, and its erasure products take at most 8 clocks per row against the
+16 per row it took to arrive. With shorter frames the drain or the erasure
+jobs of a deep frame can still be busy when the next-but-one frame starts,
+and ``start_ready`` can then drop for a few clocks.
 
-The slot term assumes that a frame leaves its slot after its own decode.
-Because decoding is in order, a frame at l = 1 that follows one at l = 8
-keeps its slot until the deeper frame is through, so sequences that
-alternate depths are bound by the slots below the rate of the formula.
+Decoding and egress are in arrival order, so a shallow frame that follows a
+deeper one waits for it. It waits in its decode slot and with its own beats
+only: the slot count covers the wait, and the store is shared by beats rather
+than by whole frames. A sequence whose summed terms stay within its beats is
+therefore taken without a drop of ``dec_in_tready_o`` at any mix of depths.
 
 Timing follows one stage rule: a pipeline stage holds no more than one
 general GF(2^8) multiply and one 33-input XOR tree, or two multiplies in
@@ -615,12 +619,13 @@ array is held in flops.
 ===============================  =====================  ======  ===========================
 Array                            Macro                  Count   Organisation
 ===============================  =====================  ======  ===========================
-frame store data                 fakeram7_256x256       2       four slots of 64 words each
-frame store erasure flags        fakeram7_256x32        2       four slots of 64 words each
-per-slot syndromes               fakeram7_256x256       1       address slot and row
+frame store data                 fakeram7_256x256       2       ring of 512 words, top bit selects
+frame store erasure flags        fakeram7_256x32        2       ring of 512 words, top bit selects
+per-slot syndromes               fakeram7_256x256       2       CTX_SYN and CTX_MOD in one
 ===============================  =====================  ======  ===========================
 
-A build without erasures leaves out the two flag macros.
+A build without erasures leaves out the two flag macros and the CTX_ERASED
+macro.
 
 8. Encoder
 ==========
