@@ -5,6 +5,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <deque>
 #include <cmath>
 #include <functional>
 #include <map>
@@ -1337,11 +1338,11 @@ void test_slot_pressure(Env& env, const Options& options) {
 
 // Deep frames with many errors, then a train of l = 1 frames, with the data
 // egress held: the ring fills before the decode slots do. The ingress must
-// take exactly the frames that the allocation rule allows, and the next one
-// once the head frame's beats are released.
+// take the frames that the allocation rule admits, and the next one once the
+// head frame's beats are released.
 void test_deep_then_shallow(Env& env, const Options&) {
   const tkm::Profile deep = make_profile(8, 255, {223}, 28, 0);
-  const tkm::Profile shallow = make_profile(1, 255, {223}, 16, 0);
+  const tkm::Profile shallow = make_profile(1, 240, {208}, 16, 0);
   commit_ok(env, 8, deep);
   commit_ok(env, 1, shallow);
   IngressWatch watch;
@@ -1363,16 +1364,20 @@ void test_deep_then_shallow(Env& env, const Options&) {
       train.push_back(error_frame(env.rng, 1, shallow, uniform(env.rng, 0, 16)));
     }
 
-    // Frames the ring admits: room for 128 beats beyond those written and
-    // the two in flight, nothing released while the data egress is held
-    int admitted = 0;
+    // Frames the ring admits with nothing released: room for 128 beats
+    // beyond those written and up to two in flight. The store may count the
+    // last beats of the frame before as written or as in flight, so the
+    // count lies between the two readings. A shallow frame of 15 beats keeps
+    // the ring's fill off the boundary, which makes them equal.
+    int fewest = 0;
+    int most = 0;
     int used = 0;
     for (const Frame& frame : train) {
-      if (admitted == kSlots || used + kStoreInFlight + kStoreKept > kStoreBeats) break;
+      if (fewest < kSlots && used + kStoreInFlight + kStoreKept <= kStoreBeats) ++fewest;
+      if (most < kSlots && used + kStoreKept <= kStoreBeats) ++most;
       used += stored_beats(frame);
-      ++admitted;
     }
-    require(env, admitted < kSlots, "the train does not fill the ring before the decode slots");
+    require(env, most < kSlots, "the train does not fill the ring before the decode slots");
 
     const uint64_t before = watch.frames;
     for (Frame& frame : train) {
@@ -1381,12 +1386,12 @@ void test_deep_then_shallow(Env& env, const Options&) {
     }
     wait_ingress_stopped(env, watch, 3000, "the data egress held behind deep frames");
     const uint64_t taken = watch.frames - before;
-    std::printf("deep_then_shallow: %llu frames in with the data egress held, %d beats, the ring "
-                "admits %d\n",
-                (unsigned long long)taken, used, admitted);
-    require(env, taken == uint64_t(admitted),
+    std::printf("deep_then_shallow: %llu frames in with the data egress held, the ring admits %d "
+                "to %d\n",
+                (unsigned long long)taken, fewest, most);
+    require(env, taken >= uint64_t(fewest) && taken <= uint64_t(most),
             std::to_string(taken) + " frames went in with the data egress held, the ring admits " +
-                std::to_string(admitted));
+                std::to_string(fewest) + " to " + std::to_string(most));
     slowest = std::max(slowest, release_and_time(env, watch, return_limit, "the data egress release"));
   }
   env.drain(10000000);
@@ -1611,6 +1616,37 @@ struct StallCounter {
   uint64_t span() const { return beats == 0 ? 0 : last - first + 1; }
 };
 
+// Frames taken and not yet out, and their beats. Every frame of a depth run
+// produces data, so its last data beat ends it.
+struct StallLoad {
+  std::deque<uint64_t> open;
+  uint64_t beats = 0;
+  uint64_t fewest_frames = ~0ull;
+  uint64_t most_frames = 0;
+  uint64_t fewest_beats = ~0ull;
+  uint64_t most_beats = 0;
+  bool     in_frame = false;
+  void sample(const Env& env, const PinsOut& out, bool stalled) {
+    const PinsIn& in = env.pins_in();
+    if (stalled) {
+      fewest_frames = std::min<uint64_t>(fewest_frames, open.size());
+      most_frames = std::max<uint64_t>(most_frames, open.size());
+      fewest_beats = std::min(fewest_beats, beats);
+      most_beats = std::max(most_beats, beats);
+    }
+    if (in.dec_in_tvalid && out.dec_in_tready) {
+      if (!in_frame) open.push_back(0);
+      ++open.back();
+      ++beats;
+      in_frame = !in.dec_in_tlast;
+    }
+    if (out.dec_out_tvalid && in.dec_out_tready && out.dec_out_tlast && !open.empty()) {
+      beats -= open.front();
+      open.pop_front();
+    }
+  }
+};
+
 // Terms of the sustained frame period of the architecture specification,
 // section 6, summed over frames
 struct PeriodTerms {
@@ -1710,14 +1746,51 @@ void measure_depths(Env& env, const Options& options) {
   StallCounter counter;
   std::vector<uint64_t> waited(size_t(frames) + 1, 0);
   size_t started = 0;
+
+  // Upper bounds seen from the ports at each stall: frames whose last data
+  // beat has not left hold at most that many slots, and their beats at most
+  // that much of the ring
+  StallLoad load;
+  double to_status[9] = {};
+  double to_end[9] = {};
+  uint64_t done[9] = {};
+  uint64_t status_low[9];
+  uint64_t status_high[9] = {};
+  std::fill(std::begin(status_low), std::end(status_low), ~0ull);
+  env.on_frame_done = [&](const Pending& pending) {
+    const int rows = pending.prof.rows;
+    if (!pending.committed || rows < 1 || rows > 8 || pending.beats.empty()) return;
+    const uint64_t wait = pending.status_cycle - pending.last_in_cycle;
+    status_low[rows] = std::min(status_low[rows], wait);
+    status_high[rows] = std::max(status_high[rows], wait);
+    to_status[rows] += double(wait);
+    to_end[rows] += double(pending.last_out_cycle - pending.last_in_cycle);
+    ++done[rows];
+  };
   env.sample_hook = [&](const PinsOut& out) {
     const uint64_t before = counter.stalls;
     counter.sample(env, out);
+    load.sample(env, out, counter.stalls != before);
     if (counter.stalls != before) ++waited[std::min(started, size_t(frames))];
     if (env.pins_in().dec_in_tvalid && out.dec_in_tready && env.pins_in().dec_in_tlast) ++started;
   };
   env.drain(50000000);
   env.sample_hook = nullptr;
+  env.on_frame_done = nullptr;
+  for (int rows = 1; rows <= 8; ++rows) {
+    if (done[rows] == 0) continue;
+    std::printf("DEPTHS l %d: %llu frames, %llu to %llu clocks from the last beat in to the "
+                "status record (mean %.1f), mean %.1f to the last beat out\n",
+                rows, (unsigned long long)done[rows], (unsigned long long)status_low[rows],
+                (unsigned long long)status_high[rows], to_status[rows] / done[rows],
+                to_end[rows] / done[rows]);
+  }
+  if (counter.stalls > 0) {
+    std::printf("DEPTHS at stalls: at most %llu to %llu frames open, at most %llu to %llu beats "
+                "held\n",
+                (unsigned long long)load.fewest_frames, (unsigned long long)load.most_frames,
+                (unsigned long long)load.fewest_beats, (unsigned long long)load.most_beats);
+  }
 
   uint64_t changes[9][9] = {};
   uint64_t cycles[9][9] = {};
