@@ -1228,8 +1228,9 @@ uint64_t release_and_time(Env& env, const IngressWatch& watch, uint64_t limit,
 }
 
 // Frames of every depth and of lengths with odd and even beat counts, with
-// short, long and profile-error frames among them, under random backpressure
-// on both output streams. The ring turns many times.
+// erasure flags and with short, long and profile-error frames among them,
+// under random backpressure on both output streams. The ring turns many
+// times.
 void test_store_wrap(Env& env, const Options& options) {
   const std::pair<int, int> shapes[] = {{1, 32},  {1, 33},  {2, 47},  {3, 100}, {4, 129},
                                         {5, 160}, {6, 200}, {7, 254}, {8, 255}, {8, 37},
@@ -1238,8 +1239,9 @@ void test_store_wrap(Env& env, const Options& options) {
   std::vector<tkm::Profile> profs;
   int odd = 0;
   for (const auto& shape : shapes) {
-    const tkm::Profile prof = random_profile(env.rng, shape.first, shape.second,
-                                             uniform(env.rng, 0, 1) != 0, uniform(env.rng, 0, 2));
+    tkm::Profile prof = random_profile(env.rng, shape.first, shape.second,
+                                       uniform(env.rng, 0, 1) != 0, uniform(env.rng, 0, 2));
+    prof.erasure_en = env.erasure_built && profs.size() % 2 == 1 ? 1 : 0;
     commit_ok(env, int(profs.size()), prof);
     odd += frame_beats(prof) % 2;
     profs.push_back(prof);
@@ -1257,7 +1259,8 @@ void test_store_wrap(Env& env, const Options& options) {
     const int id = uniform(env.rng, 0, int(profs.size()) - 1);
     const tkm::Profile& prof = profs[size_t(id)];
     const int t = uniform(env.rng, 0, 3) == 0 ? 0 : uniform(env.rng, 0, prof.cap + 3);
-    Frame frame = error_frame(env.rng, id, prof, t);
+    const bool beyond = uniform(env.rng, 0, 3) == 0;
+    Frame frame = errata_frame(env.rng, id, prof, t, random_erasures(env.rng, prof, t, beyond), 0.5);
     const int kind = uniform(env.rng, 0, 9);
     if (kind == 1) make_short(env.rng, frame);
     if (kind == 2) make_long(env.rng, frame);
