@@ -21,14 +21,15 @@ module tk_egress
 
   output logic                       rd_valid_o,
   input  logic                       rd_ready_i,
-  output logic [SLOT_W-1:0]          rd_slot_o,
-  output logic [BEAT_W-1:0]          rd_beat_o,
+  output logic [STORE_W-1:0]         rd_pos_o,
   input  logic                       rsp_valid_i,
   input  logic [DATA_W-1:0]          rsp_data_i,
   input  logic [LANES-1:0]           rsp_flags_i,
 
   output logic                       release_valid_o,
-  output logic [SLOT_W-1:0]          release_slot_o,
+
+  output logic                       slot_release_valid_o,
+  output logic [SLOT_W-1:0]          slot_release_o,
 
   output logic                       dec_out_tvalid_o,
   input  logic                       dec_out_tready_i,
@@ -65,6 +66,7 @@ module tk_egress
   typedef logic [QUEUE_PTR_W-1:0] queue_ptr_t;
   typedef logic [INFO_POS_W-1:0] info_pos_t;
   typedef logic [BEATS_W-1:0] beats_t;
+  typedef logic [STORE_W-1:0] store_pos_t;
   typedef logic [BUFFER_PTR_W-1:0] buffer_ptr_t;
   typedef logic [BUFFER_CNT_W-1:0] buffer_cnt_t;
 
@@ -89,19 +91,19 @@ module tk_egress
   logic [FRAMES_W-1:0]            frames_d;
 
   logic                           intake_valid_q;
-  logic [SLOT_W-1:0]              intake_slot_q;
+  store_pos_t                     intake_base_q;
   logic                           intake_ok_q;
   logic [ROWS_W-1:0]              intake_rows_q;
   logic [MAX_ROWS-1:0][COL_W-1:0] intake_dims_q;
 
   logic                           position_valid_q;
-  logic [SLOT_W-1:0]              position_slot_q;
+  store_pos_t                     position_base_q;
   logic                           position_ok_q;
   info_pos_t [MAX_ROWS-1:0]       position_q;
   info_pos_t [MAX_ROWS-1:0]       row_position;
 
   logic                           reduce_valid_q;
-  logic [SLOT_W-1:0]              reduce_slot_q;
+  store_pos_t                     reduce_base_q;
   logic                           reduce_ok_q;
   info_pos_t [MAX_ROWS/2-1:0]     reduce_q;
   info_pos_t [MAX_ROWS/2-1:0]     pair_max;
@@ -113,7 +115,7 @@ module tk_egress
   assign unused_order_fields = ^{order_i.erasures, order_i.erased, order_i.overflow, order_i.fast,
                                  order_i.desc.prof.policy, order_i.desc.prof.erasure_en,
                                  order_i.desc.prof.cap, order_i.desc.prof.length,
-                                 order_i.desc.profile_id, order_i.desc.seq};
+                                 order_i.desc.profile_id, order_i.desc.seq, order_i.desc.slot};
   assign order_ready_o       = order_ready_q;
   assign order_take          = order_valid_i && order_ready_o;
 
@@ -154,18 +156,18 @@ module tk_egress
 
   always_ff @(posedge clk_i) begin
     if (order_take) begin
-      intake_slot_q <= order_i.desc.slot;
+      intake_base_q <= order_i.desc.base;
       intake_ok_q   <= (order_i.desc.verdict == ING_OK);
       intake_rows_q <= order_i.desc.prof.rows;
       intake_dims_q <= order_i.desc.prof.dim;
     end
     if (intake_valid_q) begin
-      position_slot_q <= intake_slot_q;
+      position_base_q <= intake_base_q;
       position_ok_q   <= intake_ok_q;
       position_q      <= row_position;
     end
     if (position_valid_q) begin
-      reduce_slot_q <= position_slot_q;
+      reduce_base_q <= position_base_q;
       reduce_ok_q   <= position_ok_q;
       reduce_q      <= pair_max;
     end
@@ -174,7 +176,7 @@ module tk_egress
   // ---------------------------------------------------------------------------
   // Frame queue
   // ---------------------------------------------------------------------------
-  logic [SLOT_W-1:0] queue_slot_q[SLOTS];
+  store_pos_t        queue_base_q[SLOTS];
   beats_t            queue_beats_q[SLOTS];
   logic [SLOTS-1:0]  queue_read_done_q;
   logic [SLOTS-1:0]  queue_verdict_done_q;
@@ -203,8 +205,7 @@ module tk_egress
   logic                 request_load;
   logic [BEAT_W-1:0]    fetch_beat_q;
   logic                 rd_valid_q;
-  logic [SLOT_W-1:0]    rd_slot_q;
-  logic [BEAT_W-1:0]    rd_beat_q;
+  store_pos_t           rd_pos_q;
   buffer_cnt_t          claimed_q;
 
   read_tag_t            tag_mem_q[TAG_DEPTH];
@@ -226,13 +227,11 @@ module tk_egress
       fetch_ptr_q  <= '0;
       fetch_beat_q <= '0;
       rd_valid_q   <= 1'b0;
-      rd_slot_q    <= '0;
-      rd_beat_q    <= '0;
+      rd_pos_q     <= '0;
     end else begin
       if (request_load) begin
         rd_valid_q <= 1'b1;
-        rd_slot_q  <= queue_slot_q[fetch_index];
-        rd_beat_q  <= fetch_beat_q;
+        rd_pos_q   <= queue_base_q[fetch_index] + store_pos_t'(fetch_beat_q);
       end else if (rd_ready_i) begin
         rd_valid_q <= 1'b0;
       end
@@ -247,8 +246,7 @@ module tk_egress
   end
 
   assign rd_valid_o = rd_valid_q;
-  assign rd_slot_o  = rd_slot_q;
-  assign rd_beat_o  = rd_beat_q;
+  assign rd_pos_o   = rd_pos_q;
 
   // ---------------------------------------------------------------------------
   // Outstanding read tags
@@ -375,13 +373,13 @@ module tk_egress
   end
 
   // ---------------------------------------------------------------------------
-  // Queue entries and release
+  // Queue entries and store release
   // ---------------------------------------------------------------------------
-  // A slot goes back to the store once its needed beats are in the buffer and
-  // its verdict is taken. The data may still wait in the buffer after that.
-  logic              release_now;
-  logic              release_valid_q;
-  logic [SLOT_W-1:0] release_slot_q;
+  // The store beats of the head frame are released once its needed beats are
+  // in the buffer and its verdict is taken. The data may still wait in the
+  // buffer after that.
+  logic release_now;
+  logic release_valid_q;
 
   assign frames_d    = frames_q + FRAMES_W'(order_take) - FRAMES_W'(release_now);
   assign release_now = (head_ptr_q != wr_ptr_q) && queue_read_done_q[head_index]
@@ -396,14 +394,13 @@ module tk_egress
       queue_read_done_q    <= '0;
       queue_verdict_done_q <= '0;
       release_valid_q      <= 1'b0;
-      release_slot_q       <= '0;
       for (int i = 0; i < SLOTS; i++) begin
-        queue_slot_q[i]  <= '0;
+        queue_base_q[i]  <= '0;
         queue_beats_q[i] <= '0;
       end
     end else begin
       if (reduce_valid_q) begin
-        queue_slot_q[wr_index]         <= reduce_slot_q;
+        queue_base_q[wr_index]         <= reduce_base_q;
         queue_beats_q[wr_index]        <= info_beats;
         queue_read_done_q[wr_index]    <= 1'b0;
         queue_verdict_done_q[wr_index] <= 1'b0;
@@ -424,12 +421,32 @@ module tk_egress
       frames_q        <= frames_d;
       order_ready_q   <= (frames_d < FRAMES_W'(SLOTS));
       release_valid_q <= release_now;
-      release_slot_q  <= queue_slot_q[head_index];
     end
   end
 
   assign release_valid_o = release_valid_q;
-  assign release_slot_o  = release_slot_q;
+
+  // ---------------------------------------------------------------------------
+  // Slot release
+  // ---------------------------------------------------------------------------
+  // The verdict is the last use of the decode slot outside the egress.
+  logic              slot_release_valid_q;
+  logic [SLOT_W-1:0] slot_release_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_release_valid_q <= 1'b0;
+      slot_release_q       <= '0;
+    end else begin
+      slot_release_valid_q <= verdict_take;
+      if (verdict_take) begin
+        slot_release_q <= verdict_i.sd.desc.slot;
+      end
+    end
+  end
+
+  assign slot_release_valid_o = slot_release_valid_q;
+  assign slot_release_o       = slot_release_q;
 
   // ---------------------------------------------------------------------------
   // Status FIFO and event
@@ -524,14 +541,24 @@ module tk_egress
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `TK_ASSERT_HANDSHAKE(ReadHold_A, rd_valid_o, rd_ready_i, {rd_slot_o, rd_beat_o})
+  `TK_ASSERT_HANDSHAKE(OrderHold_A, order_valid_i, order_ready_o, order_i)
+  `TK_ASSERT_HANDSHAKE(VerdictHold_A, verdict_valid_i, verdict_ready_o, verdict_i)
+  `TK_ASSERT_HANDSHAKE(ReadHold_A, rd_valid_o, rd_ready_i, rd_pos_o)
   `TK_ASSERT_HANDSHAKE(StatusHold_A, sts_tvalid_o, sts_tready_i, sts_tdata_o)
   `TK_ASSERT(QuietInReset_A,
-             !rst_ni |-> !sts_tvalid_o && !rd_valid_o && !release_valid_o && !event_valid_o
-                         && !order_ready_o && !verdict_ready_o, clk_i, 1'b1)
+             !rst_ni |-> !sts_tvalid_o && !rd_valid_o && !release_valid_o && !slot_release_valid_o
+                         && !event_valid_o && !order_ready_o && !verdict_ready_o, clk_i, 1'b1)
+  `TK_ASSERT_KNOWN(OrderValidKnown_A, order_valid_i)
+  `TK_ASSERT_KNOWN(VerdictValidKnown_A, verdict_valid_i)
+  `TK_ASSERT_KNOWN(ResponseValidKnown_A, rsp_valid_i)
   `TK_ASSERT_KNOWN(StatusValidKnown_A, sts_tvalid_o)
   `TK_ASSERT_KNOWN(ReleaseValidKnown_A, release_valid_o)
+  `TK_ASSERT_KNOWN(SlotReleaseValidKnown_A, slot_release_valid_o)
   `TK_ASSERT_KNOWN(ReadValidKnown_A, rd_valid_o)
+  `TK_ASSERT(ReadPosKnown_A, rd_valid_o |-> !$isunknown(rd_pos_o))
+  `TK_ASSERT(SlotReleaseKnown_A, slot_release_valid_o |-> !$isunknown(slot_release_o))
+  `TK_ASSERT(OrderKnown_A, order_valid_i |-> !$isunknown({order_i.desc.base, order_i.desc.slot}))
+  `TK_ASSERT(VerdictSlotKnown_A, verdict_valid_i |-> !$isunknown(verdict_i.sd.desc.slot))
   `TK_ASSERT(ResponseExpected_A, rsp_valid_i |-> (tag_count_q != '0))
   `TK_ASSERT(BufferNoOverflow_A, rsp_valid_i |-> (buffer_count_q < buffer_cnt_t'(BUFFER_DEPTH)))
   `TK_ASSERT(BufferClaimBounded_A, claimed_q <= buffer_cnt_t'(BUFFER_DEPTH))
@@ -547,32 +574,46 @@ module tk_egress
   `TK_ASSERT(TagsNoOverflow_A, tag_count_q <= TAG_CNT_W'(TAG_DEPTH))
   `TK_ASSERT(StatusNoOverflow_A, sts_count_q <= STS_CNT_W'(STATUS_DEPTH))
   `TK_ASSERT(OrderQueueBounded_A, frames_q <= FRAMES_W'(SLOTS))
+  `TK_COVER(OrderQueueFull_C, order_valid_i && (frames_q == FRAMES_W'(SLOTS)))
   `TK_ASSERT(VerdictMatchesOrder_A,
-             verdict_take |-> (verdict_i.sd.desc.slot == queue_slot_q[verdict_index])
+             verdict_take |-> (verdict_i.sd.desc.base == queue_base_q[verdict_index])
                               && ((verdict_i.sd.desc.verdict == ING_OK) == (take_beats != '0)))
   `TK_ASSERT(ReleaseComplete_A,
              release_now |-> queue_read_done_q[head_index] && queue_verdict_done_q[head_index])
+  `TK_COVER(ReadRingEnd_C,
+            rd_valid_o && rd_ready_i && (rd_pos_o == store_pos_t'(STORE_BEATS - 1)))
+  `TK_ASSERT(SlotReleaseAfterVerdict_A,
+             verdict_take |=> slot_release_valid_o
+                              && (slot_release_o == $past(verdict_i.sd.desc.slot)))
+  `TK_ASSERT(SlotReleaseOnlyAfterVerdict_A, slot_release_valid_o |-> $past(verdict_take))
 
 `ifdef TK_SVA_ON
-  // Slots held between order and release
+  // Slots held between order and slot release, frames between order and
+  // store release
   logic [SLOTS-1:0] held_q;
+  int unsigned      unreleased_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q <= '0;
+      held_q       <= '0;
+      unreleased_q <= 0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
         if (order_take && (order_i.desc.slot == SLOT_W'(s))) begin
           held_q[s] <= 1'b1;
-        end else if (release_valid_q && (release_slot_q == SLOT_W'(s))) begin
+        end else if (slot_release_valid_q && (slot_release_q == SLOT_W'(s))) begin
           held_q[s] <= 1'b0;
         end
       end
+      unreleased_q <= unreleased_q + 32'(order_take) - 32'(release_valid_q);
     end
   end
 
   `TK_ASSERT(OrderSlotFree_A, order_take |-> !held_q[order_i.desc.slot])
-  `TK_ASSERT(ReleaseSlotHeld_A, release_valid_o |-> held_q[release_slot_o])
+  `TK_ASSERT(SlotReleaseHeld_A, slot_release_valid_o |-> held_q[slot_release_o])
+  `TK_ASSERT(VerdictSlotHeld_A, verdict_take |-> held_q[verdict_i.sd.desc.slot])
+  `TK_ASSERT(ReleaseWithinTaken_A, release_valid_o |-> (unreleased_q != 0))
+  `TK_ASSERT(UnreleasedBounded_A, unreleased_q <= SLOTS + 1)
 `endif
 
 endmodule

@@ -85,6 +85,13 @@ def make_frame(rng, index, seq, profile_id, outcome, full_rate):
 
     total_beats = -(-rows * length // LANES)
     frame["total_beats"] = total_beats if frame["ingress"] == ING_OK else 0
+    # Beats the ingress writes to the store ring: a short frame stops early,
+    # a long frame drops its extra beats and a profile error writes none
+    written = {ING_OK: total_beats, ING_LONG: total_beats, ING_PROFILE: 0}
+    if frame["ingress"] == ING_SHORT:
+        frame["written"] = rng.randrange(1, total_beats)
+    else:
+        frame["written"] = written[frame["ingress"]]
     symbols = [rng.randrange(256) for _ in range(total_beats * LANES)]
     flags = [int(rng.random() < 0.1) for _ in range(total_beats * LANES)]
     # A corrected frame that decodes erasures holds at most N - K_r per row.
@@ -197,6 +204,12 @@ def build(seed, count):
     for profile_id in range(len(PROFILES)):
         frames.append(make_frame(rng, len(frames), seq, profile_id, OUT_FAILED, 0))
         seq = (seq + 1) & 0xFFFF
+    # Frames of 128 beats with late verdicts, more than the ring holds
+    for index in range(12):
+        frames.append(make_frame(rng, len(frames), seq, 3,
+                                 rng.choice([OUT_CLEAN, OUT_CORRECTED, OUT_FAILED]), 0))
+        frames[-1]["ring_fill"] = 1
+        seq = (seq + 1) & 0xFFFF
     # A run of data-free frames to fill the status FIFO under a stall
     for index in range(24):
         frames.append(make_frame(rng, len(frames), seq, rng.randrange(len(PROFILES)),
@@ -234,6 +247,8 @@ def write(folder, frames):
             word.add(frame["cap"], 6)
             word.add(frame["erasure_en"], 1)
             word.add(frame.get("stall_status", 0), 1)
+            word.add(frame["written"], 8)
+            word.add(frame.get("ring_fill", 0), 1)
             info.write(hexline(word.value, 128) + "\n")
             packed = 0
             for row, k in enumerate(frame["dims"]):

@@ -9,6 +9,7 @@ module tb_egress;
   localparam int unsigned TIMEOUT     = 400000;
   localparam int unsigned RSP_SLOTS   = 16;
   localparam int unsigned MAX_LATENCY = 4;
+  localparam int unsigned FIRST_BASE  = STORE_BEATS - 8;
 
   // Frame record fields, as written by gen_vectors.py
   localparam int unsigned F_ROWS       = 0;
@@ -31,66 +32,68 @@ module tb_egress;
   localparam int unsigned F_CAP        = 101;
   localparam int unsigned F_ERASURE_EN = 107;
   localparam int unsigned F_STALL_STS  = 108;
+  localparam int unsigned F_WRITTEN    = 109;
+  localparam int unsigned F_RING_FILL  = 117;
 
   // ---------------------------------------------------------------------------
   // DUT
   // ---------------------------------------------------------------------------
   logic              clk;
   logic              rst_n;
-  logic              order_valid;
-  logic              order_ready;
-  syn_desc_t         order;
-  logic              verdict_valid;
-  logic              verdict_ready;
-  verdict_t          verdict;
-  logic              rd_valid;
-  logic              rd_ready;
-  logic [SLOT_W-1:0] rd_slot;
-  logic [BEAT_W-1:0] rd_beat;
-  logic              rsp_valid;
-  logic [DATA_W-1:0] rsp_data;
-  logic [LANES-1:0]  rsp_flags;
-  logic              release_valid;
-  logic [SLOT_W-1:0] release_slot;
-  logic              out_valid;
-  logic              out_ready;
-  logic [DATA_W-1:0] out_data;
-  logic [LANES:0]    out_user;
-  logic              out_last;
-  logic              sts_valid;
-  logic              sts_ready;
-  logic [63:0]       sts_data;
-  logic              event_valid;
-  status_t           event_record;
+  logic               order_valid;
+  logic               order_ready;
+  syn_desc_t          order;
+  logic               verdict_valid;
+  logic               verdict_ready;
+  verdict_t           verdict;
+  logic               rd_valid;
+  logic               rd_ready;
+  logic [STORE_W-1:0] rd_pos;
+  logic               rsp_valid;
+  logic [DATA_W-1:0]  rsp_data;
+  logic [LANES-1:0]   rsp_flags;
+  logic               release_valid;
+  logic               slot_release_valid;
+  logic [SLOT_W-1:0]  slot_release;
+  logic               out_valid;
+  logic               out_ready;
+  logic [DATA_W-1:0]  out_data;
+  logic [LANES:0]     out_user;
+  logic               out_last;
+  logic               sts_valid;
+  logic               sts_ready;
+  logic [63:0]        sts_data;
+  logic               event_valid;
+  status_t            event_record;
 
   tk_egress dut (
-    .clk_i           (clk),
-    .rst_ni          (rst_n),
-    .order_valid_i   (order_valid),
-    .order_ready_o   (order_ready),
-    .order_i         (order),
-    .verdict_valid_i (verdict_valid),
-    .verdict_ready_o (verdict_ready),
-    .verdict_i       (verdict),
-    .rd_valid_o      (rd_valid),
-    .rd_ready_i      (rd_ready),
-    .rd_slot_o       (rd_slot),
-    .rd_beat_o       (rd_beat),
-    .rsp_valid_i     (rsp_valid),
-    .rsp_data_i      (rsp_data),
-    .rsp_flags_i     (rsp_flags),
-    .release_valid_o (release_valid),
-    .release_slot_o  (release_slot),
-    .dec_out_tvalid_o(out_valid),
-    .dec_out_tready_i(out_ready),
-    .dec_out_tdata_o (out_data),
-    .dec_out_tuser_o (out_user),
-    .dec_out_tlast_o (out_last),
-    .sts_tvalid_o    (sts_valid),
-    .sts_tready_i    (sts_ready),
-    .sts_tdata_o     (sts_data),
-    .event_valid_o   (event_valid),
-    .event_o         (event_record)
+    .clk_i               (clk),
+    .rst_ni              (rst_n),
+    .order_valid_i       (order_valid),
+    .order_ready_o       (order_ready),
+    .order_i             (order),
+    .verdict_valid_i     (verdict_valid),
+    .verdict_ready_o     (verdict_ready),
+    .verdict_i           (verdict),
+    .rd_valid_o          (rd_valid),
+    .rd_ready_i          (rd_ready),
+    .rd_pos_o            (rd_pos),
+    .rsp_valid_i         (rsp_valid),
+    .rsp_data_i          (rsp_data),
+    .rsp_flags_i         (rsp_flags),
+    .release_valid_o     (release_valid),
+    .slot_release_valid_o(slot_release_valid),
+    .slot_release_o      (slot_release),
+    .dec_out_tvalid_o    (out_valid),
+    .dec_out_tready_i    (out_ready),
+    .dec_out_tdata_o     (out_data),
+    .dec_out_tuser_o     (out_user),
+    .dec_out_tlast_o     (out_last),
+    .sts_tvalid_o        (sts_valid),
+    .sts_tready_i        (sts_ready),
+    .sts_tdata_o         (sts_data),
+    .event_valid_o       (event_valid),
+    .event_o             (event_record)
   );
 
   initial clk = 1'b0;
@@ -119,13 +122,15 @@ module tb_egress;
     return int'((info_mem[f] >> lsb) & ((128'd1 << width) - 1));
   endfunction
 
-  function automatic syn_desc_t make_desc(int f, logic [SLOT_W-1:0] slot);
+  function automatic syn_desc_t make_desc(int f, logic [SLOT_W-1:0] slot,
+                                          logic [STORE_W-1:0] base);
     syn_desc_t sd;
     sd                      = '0;
     sd.erasures             = CNT9_W'(field(f, F_ERASURES, 9));
     sd.overflow             = 1'(field(f, F_OVERFLOW, 1));
     sd.fast                 = 1'(field(f, F_FAST, 1));
     sd.desc.slot            = slot;
+    sd.desc.base            = base;
     sd.desc.verdict         = ingress_e'(field(f, F_INGRESS, 2));
     sd.desc.seq             = SEQ_W'(field(f, F_SEQ, 16));
     sd.desc.profile_id      = PROF_W'(field(f, F_PROFILE, 4));
@@ -138,10 +143,11 @@ module tb_egress;
     return sd;
   endfunction
 
-  function automatic verdict_t make_verdict(int f, logic [SLOT_W-1:0] slot);
+  function automatic verdict_t make_verdict(int f, logic [SLOT_W-1:0] slot,
+                                            logic [STORE_W-1:0] base);
     verdict_t v;
     v           = '0;
-    v.sd        = make_desc(f, slot);
+    v.sd        = make_desc(f, slot, base);
     v.outcome   = outcome_e'(field(f, F_OUTCOME, 3));
     v.cause     = cause_e'(field(f, F_CAUSE, 4));
     v.t         = LEN_W'(field(f, F_T, 6));
@@ -181,8 +187,16 @@ module tb_egress;
   int order_time[MAX_FRAMES];
   int last_order_time;
   int frame_slot[MAX_FRAMES];
-  int slot_frame[SLOTS];
   bit slot_busy[SLOTS];
+
+  // Store ring: the frames' written beats at consecutive positions
+  logic [143:0] ring[STORE_BEATS];
+  int frame_base[MAX_FRAMES];
+  int write_pos;
+  int ring_used;
+  int ring_waits;
+  int wrap_frames;
+  int fetch_frame;
 
   int next_verdict;
   int verdict_delay[MAX_FRAMES];
@@ -192,13 +206,18 @@ module tb_egress;
   int responded[MAX_FRAMES];
   int rsp_due[RSP_SLOTS];
   int rsp_frame[RSP_SLOTS];
-  int rsp_beat[RSP_SLOTS];
+  int rsp_pos[RSP_SLOTS];
   int rsp_head;
   int rsp_tail;
   int last_due;
 
-  bit released[MAX_FRAMES];
   int releases;
+  int verdict_cycle[MAX_FRAMES];
+  int last_response[MAX_FRAMES];
+  bit slot_release_due;
+  int slot_release_expected;
+  int slot_releases;
+  int queue_full_cycles;
 
   int out_index;
   int sts_index;
@@ -232,6 +251,11 @@ module tb_egress;
       seed = 1;
     end
     rng_state = 32'h9e3779b9 ^ seed;
+    write_pos = int'(FIRST_BASE);
+    for (int p = 0; p < int'(STORE_BEATS); p++) begin
+      ring[p] = {rnd(65536), rnd(32'hffffffff), rnd(32'hffffffff), rnd(32'hffffffff),
+                 rnd(32'hffffffff)};
+    end
     $readmemh({dir, "/info.hex"}, info_mem);
     $readmemh({dir, "/dims.hex"}, dims_mem);
     $readmemh({dir, "/status.hex"}, status_mem);
@@ -259,6 +283,8 @@ module tb_egress;
         verdict_delay[f] = 20;
       end else if (field(f, F_STALL_STS, 1) != 0) begin
         verdict_delay[f] = 2;
+      end else if (field(f, F_RING_FILL, 1) != 0) begin
+        verdict_delay[f] = 400;
       end else begin
         verdict_delay[f] = int'(rnd(60));
       end
@@ -295,7 +321,8 @@ module tb_egress;
     cycle++;
 
     if (!rst_n) begin
-      if (out_valid || sts_valid || rd_valid || release_valid || event_valid) begin
+      if (out_valid || sts_valid || rd_valid || release_valid || slot_release_valid
+          || event_valid) begin
         fail_check("output valid during reset");
       end
     end else if (!done) begin
@@ -356,34 +383,59 @@ module tb_egress;
         out_index++;
       end
 
-      // Releases
+      // Store releases, one per frame in arrival order
       if (release_valid) begin
         int f;
-        f = slot_frame[release_slot];
-        if (!slot_busy[release_slot]) begin
-          fail_check($sformatf("release of idle slot %0d", release_slot));
-        end else if (released[f]) begin
-          fail_check($sformatf("second release of frame %0d", f));
-        end else if (!verdict_taken[f] || (responded[f] != field(f, F_INFO_BEATS, 8))) begin
-          fail_check($sformatf("early release of frame %0d", f));
+        f = releases;
+        if (f >= next_order) begin
+          fail_check($sformatf("release %0d with %0d frames ordered", f, next_order));
+        end else if (!verdict_taken[f] || (verdict_cycle[f] >= cycle)) begin
+          fail_check($sformatf("release of frame %0d before its verdict", f));
+        end else if ((responded[f] != field(f, F_INFO_BEATS, 8))
+                     || (last_response[f] >= cycle)) begin
+          fail_check($sformatf("release of frame %0d after %0d of %0d reads", f, responded[f],
+                               field(f, F_INFO_BEATS, 8)));
         end else begin
-          released[f]             = 1'b1;
-          slot_busy[release_slot] = 1'b0;
-          releases++;
+          // Overwrite the freed beats so a late read returns garbage
+          for (int b = 0; b < field(f, F_WRITTEN, 8); b++) begin
+            ring[(frame_base[f]+b)%STORE_BEATS] = {rnd(65536), rnd(32'hffffffff),
+                                                  rnd(32'hffffffff), rnd(32'hffffffff),
+                                                  rnd(32'hffffffff)};
+          end
+          ring_used -= field(f, F_WRITTEN, 8);
         end
+        releases++;
       end
 
-      // Read requests
+      // Slot releases, one clock after each verdict
+      if (slot_release_valid != slot_release_due) begin
+        fail_check($sformatf("slot release %0b, expected %0b", slot_release_valid,
+                             slot_release_due));
+      end else if (slot_release_valid) begin
+        if (int'(slot_release) != slot_release_expected) begin
+          fail_check($sformatf("slot %0d released, expected %0d", slot_release,
+                               slot_release_expected));
+        end
+        slot_busy[slot_release] = 1'b0;
+        slot_releases++;
+      end
+      slot_release_due = 1'b0;
+
+      // Read requests, in ring order of the frames with info beats
       if (rd_valid && rd_ready) begin
-        int f;
         int due;
-        f = slot_frame[rd_slot];
-        if (!slot_busy[rd_slot] || released[f]) begin
-          fail_check($sformatf("read of idle slot %0d", rd_slot));
-        end else if ((int'(rd_beat) != requested[f])
-                     || (requested[f] >= field(f, F_INFO_BEATS, 8))) begin
-          fail_check($sformatf("frame %0d read beat %0d, expected %0d of %0d", f, rd_beat,
-                               requested[f], field(f, F_INFO_BEATS, 8)));
+        while ((fetch_frame < next_order)
+               && (requested[fetch_frame] >= field(fetch_frame, F_INFO_BEATS, 8))) begin
+          fetch_frame++;
+        end
+        if (fetch_frame >= next_order) begin
+          fail_check($sformatf("read of position %0d with no frame to read", rd_pos));
+        end else if (int'(rd_pos) != (frame_base[fetch_frame] + requested[fetch_frame])
+                                     % int'(STORE_BEATS)) begin
+          fail_check($sformatf("frame %0d read position %0d, expected %0d (beat %0d)",
+                               fetch_frame, rd_pos, (frame_base[fetch_frame]
+                               + requested[fetch_frame]) % int'(STORE_BEATS),
+                               requested[fetch_frame]));
         end else begin
           due = cycle + 1 + int'(rnd(MAX_LATENCY));
           if (due <= last_due) begin
@@ -391,21 +443,22 @@ module tb_egress;
           end
           last_due            = due;
           rsp_due[rsp_tail]   = due;
-          rsp_frame[rsp_tail] = f;
-          rsp_beat[rsp_tail]  = int'(rd_beat);
+          rsp_frame[rsp_tail] = fetch_frame;
+          rsp_pos[rsp_tail]   = int'(rd_pos);
           rsp_tail            = (rsp_tail + 1) % RSP_SLOTS;
-          requested[f]++;
+          requested[fetch_frame]++;
         end
       end
 
-      // Read responses, sampled by the DUT on their due edge
+      // Read responses from the ring, sampled by the DUT on their due edge
       if ((rsp_head != rsp_tail) && (rsp_due[rsp_head] == cycle + 1)) begin
         logic [143:0] word;
-        word = store_mem[rsp_frame[rsp_head]*MAX_BEATS+rsp_beat[rsp_head]];
+        word = ring[rsp_pos[rsp_head]];
         rsp_valid <= 1'b1;
         rsp_data  <= word[DATA_W-1:0];
         rsp_flags <= word[143:DATA_W];
         responded[rsp_frame[rsp_head]]++;
+        last_response[rsp_frame[rsp_head]] = cycle + 1;
         rsp_head = (rsp_head + 1) % RSP_SLOTS;
       end else begin
         rsp_valid <= 1'b0;
@@ -416,16 +469,23 @@ module tb_egress;
       // Verdicts
       if (verdict_valid && verdict_ready) begin
         verdict_taken[next_verdict] = 1'b1;
+        verdict_cycle[next_verdict] = cycle;
+        slot_release_due            = 1'b1;
+        slot_release_expected       = frame_slot[next_verdict];
         next_verdict++;
         verdict_valid <= 1'b0;
       end
       if ((!verdict_valid || verdict_ready) && (next_verdict < next_order)
           && (cycle >= order_time[next_verdict] + verdict_delay[next_verdict])) begin
         verdict_valid <= 1'b1;
-        verdict       <= make_verdict(next_verdict, SLOT_W'(frame_slot[next_verdict]));
+        verdict       <= make_verdict(next_verdict, SLOT_W'(frame_slot[next_verdict]),
+                                      STORE_W'(frame_base[next_verdict]));
       end
 
       // Orders
+      if (order_valid && !order_ready) begin
+        queue_full_cycles++;
+      end
       if (order_valid && order_ready) begin
         order_time[next_order] = cycle;
         last_order_time        = cycle;
@@ -436,13 +496,15 @@ module tb_egress;
         next_order++;
         order_valid <= 1'b0;
         if ((next_order < frames) && ((field(next_order, F_FULL_RATE, 1) != 0)
-                                      || (field(next_order, F_STALL_STS, 1) != 0))) begin
+                                      || (field(next_order, F_STALL_STS, 1) != 0)
+                                      || (field(next_order, F_RING_FILL, 1) != 0))) begin
           order_gap = 0;
         end else begin
           order_gap = int'(rnd(24));
         end
       end else if (!order_valid && (next_order < frames)) begin
         int slot;
+        int written;
         bit send;
         slot = -1;
         for (int s = int'(SLOTS) - 1; s >= 0; s--) begin
@@ -450,16 +512,31 @@ module tb_egress;
             slot = s;
           end
         end
-        send = (slot >= 0) && (cycle >= last_order_time + order_gap);
+        written = field(next_order, F_WRITTEN, 8);
+        send    = (slot >= 0) && (cycle >= last_order_time + order_gap);
         if ((field(next_order, F_FULL_RATE, 1) == 0) && full_phase) begin
           send = 1'b0;
         end
+        if (send && (ring_used + written > int'(STORE_BEATS))) begin
+          ring_waits++;
+          send = 1'b0;
+        end
         if (send) begin
+          // The ingress writes the frame's beats from the next free position
           slot_busy[slot]        = 1'b1;
-          slot_frame[slot]       = next_order;
           frame_slot[next_order] = slot;
+          frame_base[next_order] = write_pos;
+          for (int b = 0; b < written; b++) begin
+            ring[(write_pos+b)%STORE_BEATS] = store_mem[next_order*MAX_BEATS+b];
+          end
+          if (frame_base[next_order] + field(next_order, F_INFO_BEATS, 8)
+              > int'(STORE_BEATS)) begin
+            wrap_frames++;
+          end
+          write_pos = (write_pos + written) % int'(STORE_BEATS);
+          ring_used += written;
           order_valid <= 1'b1;
-          order       <= make_desc(next_order, SLOT_W'(slot));
+          order       <= make_desc(next_order, SLOT_W'(slot), STORE_W'(frame_base[next_order]));
         end
       end
 
@@ -493,8 +570,8 @@ module tb_egress;
       end
 
       // End of run
-      if ((releases == frames) && (out_index == out_total) && (sts_index == frames)
-          && (event_index == frames)) begin
+      if ((releases == frames) && (slot_releases == frames) && (out_index == out_total)
+          && (sts_index == frames) && (event_index == frames)) begin
         done = 1'b1;
       end
     end
@@ -509,15 +586,22 @@ module tb_egress;
       @(posedge clk);
     end
     repeat (100) @(posedge clk);
-    if (out_valid || sts_valid || rd_valid || release_valid || event_valid) begin
+    if (out_valid || sts_valid || rd_valid || release_valid || slot_release_valid
+        || event_valid) begin
       fail_check("activity after the last frame");
+    end
+    if (done && (ring_used != 0)) begin
+      fail_check($sformatf("%0d ring beats never released", ring_used));
     end
     $display("frames %0d, egress beats %0d, cycles %0d", frames, out_total, cycle);
     $display("status FIFO full for %0d clocks, largest gap between full-rate frames %0d",
              status_full_cycles, frame_gap_max);
+    $display("frames read across the ring end %0d, orders held by a full queue %0d clocks",
+             wrap_frames, queue_full_cycles);
+    $display("orders held for ring space %0d clocks", ring_waits);
     if (!done) begin
-      $display("stopped with %0d of %0d frames released, beat %0d of %0d, record %0d",
-               releases, frames, out_index, out_total, sts_index);
+      $display("stopped with %0d of %0d frames released, %0d slots, beat %0d of %0d, record %0d",
+               releases, frames, slot_releases, out_index, out_total, sts_index);
       $display("TEST egress_smoke: FAIL timeout");
       $fatal(1);
     end else if (errors != 0) begin
@@ -528,6 +612,12 @@ module tb_egress;
       $fatal(1);
     end else if (status_full_cycles == 0) begin
       $display("TEST egress_smoke: FAIL status FIFO never filled");
+      $fatal(1);
+    end else if (wrap_frames == 0) begin
+      $display("TEST egress_smoke: FAIL no frame read across the ring end");
+      $fatal(1);
+    end else if ((ring_waits == 0) || (queue_full_cycles == 0)) begin
+      $display("TEST egress_smoke: FAIL ring or frame queue never filled");
       $fatal(1);
     end
     $display("TEST egress_smoke: PASS");
