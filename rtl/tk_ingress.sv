@@ -19,10 +19,10 @@ module tk_ingress
   input  logic        [NUM_PROFILES-1:0] profile_valid_i,
   input  logic                           alloc_valid_i,
   input  logic        [      SLOT_W-1:0] alloc_slot_i,
+  input  logic        [     STORE_W-1:0] alloc_base_i,
   output logic                           alloc_take_o,
   output logic                           wr_valid_o,
-  output logic        [      SLOT_W-1:0] wr_slot_o,
-  output logic        [      BEAT_W-1:0] wr_beat_o,
+  output logic        [     STORE_W-1:0] wr_pos_o,
   output logic        [      DATA_W-1:0] wr_data_o,
   output logic        [       LANES-1:0] wr_flags_o,
   input  logic                           start_ready_i,
@@ -83,8 +83,7 @@ module tk_ingress
   logic started_q;
   logic in_frame_d, in_frame_q;
   logic discard_d, discard_q;
-  logic [ SEQ_W-1:0] seq_q;
-  logic [BEAT_W-1:0] beat_index_q;
+  logic [SEQ_W-1:0] seq_q;
   pos_t [LANES-1:0] pos_d, pos_q;
   frame_desc_t desc_d, desc_q;
 
@@ -150,8 +149,9 @@ module tk_ingress
   profile_t              entry;
   logic                  entry_valid;
 
-  // The slot is taken with the staged beat. No other start can fall in
-  // between, so alloc_valid_i still holds.
+  // The slot and base are taken with the staged beat. No other start can fall
+  // in between, so the slot is still free. The base counts the write of the
+  // previous frame's last beat in the same clock.
   assign fire         = stage_valid_q;
   assign start        = stage_start_q;
   assign alloc_take_o = start;
@@ -206,12 +206,10 @@ module tk_ingress
   // ---------------------------------------------------------------------------
   // Frame control
   // ---------------------------------------------------------------------------
-  logic                  send;
-  logic                  close;
-  logic     [BEAT_W-1:0] beat_index;
-  ingress_e              end_verdict;
+  logic     send;
+  logic     close;
+  ingress_e end_verdict;
 
-  assign beat_index  = in_frame_q ? beat_index_q : '0;
   assign end_verdict = is_last ? ING_OK : ING_SHORT;
 
   always_comb begin
@@ -226,6 +224,7 @@ module tk_ingress
       desc_d.profile_id = profile_id;
       desc_d.seq        = seq_q;
       desc_d.slot       = alloc_slot_i;
+      desc_d.base       = alloc_base_i;
       desc_d.verdict    = ING_OK;
     end
 
@@ -258,13 +257,12 @@ module tk_ingress
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      started_q    <= 1'b0;
-      in_frame_q   <= 1'b0;
-      discard_q    <= 1'b0;
-      seq_q        <= '0;
-      beat_index_q <= '0;
-      pos_q        <= '0;
-      desc_q       <= '0;
+      started_q  <= 1'b0;
+      in_frame_q <= 1'b0;
+      discard_q  <= 1'b0;
+      seq_q      <= '0;
+      pos_q      <= '0;
+      desc_q     <= '0;
     end else begin
       started_q  <= start;
       in_frame_q <= in_frame_d;
@@ -274,8 +272,7 @@ module tk_ingress
         seq_q <= seq_q + 1'b1;
       end
       if (send) begin
-        beat_index_q <= beat_index + 1'b1;
-        pos_q        <= pos_d;
+        pos_q <= pos_d;
       end
     end
   end
@@ -283,15 +280,19 @@ module tk_ingress
   // ---------------------------------------------------------------------------
   // Beat outputs
   // ---------------------------------------------------------------------------
-  logic               beat_valid_q;
-  logic               beat_first_q;
-  logic               close_valid_q;
-  logic  [BEAT_W-1:0] beat_index_out_q;
-  logic  [DATA_W-1:0] data_q;
-  logic  [ LANES-1:0] flags_q;
-  lane_t [ LANES-1:0] lane_q;
-  logic  [ LANES-1:0] flags;
-  lane_t [ LANES-1:0] lanes;
+  logic                beat_valid_q;
+  logic                beat_first_q;
+  logic                close_valid_q;
+  logic  [STORE_W-1:0] store_pos_q;
+  logic  [STORE_W-1:0] store_pos;
+  logic  [ DATA_W-1:0] data_q;
+  logic  [  LANES-1:0] flags_q;
+  lane_t [  LANES-1:0] lane_q;
+  logic  [  LANES-1:0] flags;
+  lane_t [  LANES-1:0] lanes;
+
+  // Beats of a frame go to consecutive ring positions from its base
+  assign store_pos = start ? alloc_base_i : store_pos_q + 1'b1;
 
   if (ERASURE_EN) begin : g_flags
     assign flags = stage_q.user[FLAGS_LSB+:LANES] & lane_valid;
@@ -310,20 +311,20 @@ module tk_ingress
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_valid_q     <= 1'b0;
-      beat_first_q     <= 1'b0;
-      close_valid_q    <= 1'b0;
-      beat_index_out_q <= '0;
-      flags_q          <= '0;
-      lane_q           <= '0;
+      beat_valid_q  <= 1'b0;
+      beat_first_q  <= 1'b0;
+      close_valid_q <= 1'b0;
+      store_pos_q   <= '0;
+      flags_q       <= '0;
+      lane_q        <= '0;
     end else begin
       beat_valid_q  <= send;
       beat_first_q  <= send && start;
       close_valid_q <= close;
       if (send) begin
-        beat_index_out_q <= beat_index;
-        flags_q          <= flags;
-        lane_q           <= lanes;
+        store_pos_q <= store_pos;
+        flags_q     <= flags;
+        lane_q      <= lanes;
       end
     end
   end
@@ -335,8 +336,7 @@ module tk_ingress
   end
 
   assign wr_valid_o    = beat_valid_q;
-  assign wr_slot_o     = desc_q.slot;
-  assign wr_beat_o     = beat_index_out_q;
+  assign wr_pos_o      = store_pos_q;
   assign wr_data_o     = data_q;
   assign wr_flags_o    = flags_q;
   assign beat_valid_o  = beat_valid_q;
@@ -352,23 +352,29 @@ module tk_ingress
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  logic [STORE_W-1:0] beat_offset;
+
+  assign beat_offset = wr_pos_o - beat_desc_o.base;
+
   `TK_ASSERT(ReadyInsideFrame_A, active_q && src_frame_q |-> dec_in_tready_o)
   `TK_ASSERT(StageFrameAgrees_A, fire |-> (start == !in_frame_q))
-  `TK_ASSERT(TakeNeedsSlot_A, alloc_take_o |-> alloc_valid_i)
+  `TK_ASSERT(TakeNeedsSlot_A, alloc_take_o |-> $past(alloc_valid_i))
   `TK_ASSERT(
       CommittedProfileSane_A,
       start && entry_valid |-> (entry.rows != '0) && (entry.rows <= ROWS_W'(MAX_ROWS)) && (entry.length >= COL_W'(MIN_LENGTH)))
   `TK_ASSERT(
       GoodFrameLength_A,
-      close_valid_o && (close_desc_o.verdict == ING_OK) |-> beat_valid_o && (BEATS_W'(wr_beat_o) + 1'b1 == frame_beats(
+      close_valid_o && (close_desc_o.verdict == ING_OK) |-> beat_valid_o && (BEATS_W'(beat_offset) + 1'b1 == frame_beats(
       close_desc_o.prof.rows, close_desc_o.prof.length)))
-  `TK_ASSERT(BeatIndexNoWrap_A, beat_valid_o && !beat_first_o |-> wr_beat_o != '0)
-  `TK_ASSERT(FirstBeatAtZero_A, beat_first_o |-> wr_beat_o == '0)
+  `TK_ASSERT(BeatInsideFrame_A, beat_valid_o |-> beat_offset < STORE_W'(MAX_BEATS))
+  `TK_ASSERT(BeatAfterBase_A, beat_valid_o && !beat_first_o |-> beat_offset != '0)
+  `TK_ASSERT(FirstBeatAtBase_A, beat_first_o |-> wr_pos_o == beat_desc_o.base)
   `TK_ASSERT(ProfileErrorSendsNothing_A, beat_valid_o |-> close_desc_o.verdict != ING_PROFILE)
   `TK_ASSERT_HANDSHAKE(DecIn_A, dec_in_tvalid_i, dec_in_tready_o, {dec_in_tdata_i, dec_in_tuser_i,
                                                                  dec_in_tlast_i})
   `TK_ASSERT_KNOWN(ReadyKnown_A, dec_in_tready_o)
   `TK_ASSERT_KNOWN(ControlKnown_A, {alloc_take_o, beat_valid_o, beat_first_o, close_valid_o})
+  `TK_ASSERT_KNOWN(WritePosKnown_A, wr_valid_o ? wr_pos_o : '0)
   `TK_ASSERT_KNOWN(DescKnown_A, close_valid_o || beat_first_o ? close_desc_o : '0)
 
 endmodule

@@ -10,9 +10,20 @@ module tb_ingress_store
 );
 
   localparam int unsigned MAX_TX = 160;
+  localparam int unsigned READ_CHASE = 0;
+  localparam int unsigned READ_CLOSED = 1;
+  localparam int unsigned READ_SPOT = 2;
+  localparam int unsigned SEGMENT = 25;
+  localparam int unsigned SEGMENT_KINDS = 4;
+  localparam int unsigned SEG_RACE = 0;
+  localparam int unsigned SEG_MIX = 1;
+  localparam int unsigned SEG_FILL = 2;
+  localparam int unsigned SEG_SPOT = 3;
   localparam int unsigned TIMEOUT = 200000;
   localparam int unsigned MAX_LATENCY = 4;
   localparam int unsigned COMMITTED = 12;
+  localparam int unsigned ROOM_LIMIT = STORE_BEATS - 2 - MAX_BEATS;
+  localparam int unsigned BASE_QUEUE = 32;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and design
@@ -32,10 +43,10 @@ module tb_ingress_store
   logic        [NUM_PROFILES-1:0] profile_valid;
   logic                           alloc_valid;
   logic        [      SLOT_W-1:0] alloc_slot;
+  logic        [     STORE_W-1:0] alloc_base;
   logic                           alloc_take;
   logic                           wr_valid;
-  logic        [      SLOT_W-1:0] wr_slot;
-  logic        [      BEAT_W-1:0] wr_beat;
+  logic        [     STORE_W-1:0] wr_pos;
   logic        [      DATA_W-1:0] wr_data;
   logic        [       LANES-1:0] wr_flags;
   logic                           start_ready;
@@ -48,12 +59,12 @@ module tb_ingress_store
   logic                           close_valid;
   frame_desc_t                    close_desc;
   logic                           frame_event;
+  logic                           slot_release_valid;
+  logic        [      SLOT_W-1:0] slot_release;
   logic                           release_valid;
-  logic        [      SLOT_W-1:0] release_slot;
   logic                           rd_valid;
   logic                           rd_ready;
-  logic        [      SLOT_W-1:0] rd_slot;
-  logic        [      BEAT_W-1:0] rd_beat;
+  logic        [     STORE_W-1:0] rd_pos;
   logic                           rsp_valid;
   logic        [      DATA_W-1:0] rsp_data;
   logic        [       LANES-1:0] rsp_flags;
@@ -72,10 +83,10 @@ module tb_ingress_store
     .profile_valid_i(profile_valid),
     .alloc_valid_i  (alloc_valid),
     .alloc_slot_i   (alloc_slot),
+    .alloc_base_i   (alloc_base),
     .alloc_take_o   (alloc_take),
     .wr_valid_o     (wr_valid),
-    .wr_slot_o      (wr_slot),
-    .wr_beat_o      (wr_beat),
+    .wr_pos_o       (wr_pos),
     .wr_data_o      (wr_data),
     .wr_flags_o     (wr_flags),
     .start_ready_i  (start_ready),
@@ -93,25 +104,25 @@ module tb_ingress_store
   tk_frame_store #(
     .ERASURE_EN(ERASURE_EN)
   ) u_store (
-    .clk_i          (clk),
-    .rst_ni         (rst_n),
-    .alloc_valid_o  (alloc_valid),
-    .alloc_slot_o   (alloc_slot),
-    .alloc_take_i   (alloc_take),
-    .release_valid_i(release_valid),
-    .release_slot_i (release_slot),
-    .wr_valid_i     (wr_valid),
-    .wr_slot_i      (wr_slot),
-    .wr_beat_i      (wr_beat),
-    .wr_data_i      (wr_data),
-    .wr_flags_i     (wr_flags),
-    .rd_valid_i     (rd_valid),
-    .rd_ready_o     (rd_ready),
-    .rd_slot_i      (rd_slot),
-    .rd_beat_i      (rd_beat),
-    .rsp_valid_o    (rsp_valid),
-    .rsp_data_o     (rsp_data),
-    .rsp_flags_o    (rsp_flags)
+    .clk_i               (clk),
+    .rst_ni              (rst_n),
+    .alloc_valid_o       (alloc_valid),
+    .alloc_slot_o        (alloc_slot),
+    .alloc_base_o        (alloc_base),
+    .alloc_take_i        (alloc_take),
+    .slot_release_valid_i(slot_release_valid),
+    .slot_release_i      (slot_release),
+    .release_valid_i     (release_valid),
+    .wr_valid_i          (wr_valid),
+    .wr_pos_i            (wr_pos),
+    .wr_data_i           (wr_data),
+    .wr_flags_i          (wr_flags),
+    .rd_valid_i          (rd_valid),
+    .rd_ready_o          (rd_ready),
+    .rd_pos_i            (rd_pos),
+    .rsp_valid_o         (rsp_valid),
+    .rsp_data_o          (rsp_data),
+    .rsp_flags_o         (rsp_flags)
   );
 
   // ---------------------------------------------------------------------------
@@ -124,6 +135,10 @@ module tb_ingress_store
   int unsigned         f_gap      [         FRAMES];
   ingress_e            f_verdict  [         FRAMES];
   int unsigned         f_slot     [         FRAMES];
+  int unsigned         f_base     [         FRAMES];
+  int unsigned         f_mode     [         FRAMES];
+  int unsigned         f_delay    [         FRAMES];
+  int unsigned         f_hold     [         FRAMES];
   logic        [127:0] f_data     [FRAMES * MAX_TX];
   logic        [ 15:0] f_flags    [FRAMES * MAX_TX];
 
@@ -185,6 +200,7 @@ module tb_ingress_store
   initial begin
     int unsigned pick;
     int unsigned seed;
+    int unsigned segment;
     seed = SEED;
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
@@ -206,12 +222,18 @@ module tb_ingress_store
     end
     profile_valid[COMMITTED-1:0] = '1;
 
+    // Segments of 25 frames take turns: reads that race the writes, a mix,
+    // large frames behind one late reader that fill the ring, and reads of a
+    // single word while the ring wraps, which find the word rewritten
     for (int frame = 0; frame < FRAMES; frame++) begin
-      pick = $urandom_range(99);
+      segment = (frame / SEGMENT) % SEGMENT_KINDS;
+      pick    = $urandom_range(99);
       if (pick < 10) begin
         f_profile[frame] = COMMITTED + $urandom_range(NUM_PROFILES - COMMITTED - 1);
       end else if (pick < 20) begin
         f_profile[frame] = $urandom_range(1);
+      end else if (((segment == SEG_FILL) || (segment == SEG_SPOT)) && (pick < 80)) begin
+        f_profile[frame] = ($urandom_range(1) == 0) ? 2 : 6;
       end else begin
         f_profile[frame] = $urandom_range(COMMITTED - 1);
       end
@@ -237,6 +259,32 @@ module tb_ingress_store
       end
       pick         = $urandom_range(3);
       f_gap[frame] = (pick < 2) ? 0 : ((pick == 2) ? 10 : 40);
+
+      // Reader start: as the beats are written, or some clocks after the close
+      pick         = $urandom_range(99);
+      if ((segment == SEG_RACE && pick < 85) || (segment == SEG_MIX && pick < 40)) begin
+        f_mode[frame]  = READ_CHASE;
+        f_delay[frame] = 0;
+      end else if ((segment == SEG_FILL) && (frame % SEGMENT == 0)) begin
+        f_mode[frame]  = READ_CLOSED;
+        f_delay[frame] = 1200 + $urandom_range(400);
+      end else if ((segment == SEG_SPOT) && (frame % SEGMENT != 0)) begin
+        f_mode[frame]  = READ_SPOT;
+        f_delay[frame] = 4 + $urandom_range(8);
+      end else begin
+        f_mode[frame]  = READ_CLOSED;
+        f_delay[frame] = $urandom_range(12);
+      end
+
+      // Clocks from the close to the slot release
+      pick = $urandom_range(99);
+      if ((segment != SEG_MIX) || (pick < 70)) begin
+        f_hold[frame] = $urandom_range(8);
+      end else if (pick < 92) begin
+        f_hold[frame] = 20 + $urandom_range(40);
+      end else begin
+        f_hold[frame] = 300 + $urandom_range(600);
+      end
       for (int beat = 0; beat < f_tx[frame]; beat++) begin
         f_data[key(frame, beat)]  = {$urandom, $urandom, $urandom, $urandom};
         f_flags[key(frame, beat)] = 16'($urandom);
@@ -305,25 +353,98 @@ module tb_ingress_store
   end
 
   // ---------------------------------------------------------------------------
-  // Slot bookkeeping
+  // Store model
   // ---------------------------------------------------------------------------
+  // Positions are counted without wrap: written beats, frame bases and the
+  // tail. The allocation of the next clock follows from this clock's state.
   int unsigned             take_count = 0;
+  int unsigned             free_count = 0;
+  int unsigned             written = 0;
+  int unsigned             written_beats       [FRAMES];
   logic        [SLOTS-1:0] tb_busy = '0;
+  bit                      expect_alloc = 1'b0;
+  int unsigned             max_used = 0;
+  int unsigned             room_stalls = 0;
+  int unsigned             slot_stalls = 0;
+
+  function automatic int unsigned model_tail();
+    if (free_count < take_count) begin
+      return f_base[free_count];
+    end
+    return written;
+  endfunction
+
+  initial begin
+    for (int frame = 0; frame < FRAMES; frame++) begin
+      written_beats[frame] = 0;
+    end
+  end
 
   always @(posedge clk) begin
-    if (rst_n && alloc_take) begin
-      if (tb_busy[alloc_slot]) begin
-        fail("slot handed out twice");
+    logic [SLOTS-1:0] busy_next;
+    int unsigned tail, written_next, queued_next;
+
+    if (rst_n) begin
+      if (alloc_valid != expect_alloc) begin
+        fail($sformatf("alloc_valid %0d, expected %0d", alloc_valid, expect_alloc));
       end
-      f_slot[take_count] = int'(alloc_slot);
-      take_count         = take_count + 1;
-      tb_busy[alloc_slot] <= 1'b1;
-    end
-    if (rst_n && release_valid) begin
-      tb_busy[release_slot] <= 1'b0;
-    end
-    if (rst_n && alloc_valid && (&tb_busy)) begin
-      fail("alloc_valid with every slot busy");
+      if (alloc_valid && (tb_busy[alloc_slot])) begin
+        fail($sformatf("alloc_slot %0d is busy", alloc_slot));
+      end
+      if (!alloc_valid && !(&tb_busy)) begin
+        room_stalls++;
+      end
+      if (&tb_busy) begin
+        slot_stalls++;
+      end
+
+      tail         = model_tail();
+      written_next = written + int'(wr_valid);
+      busy_next    = tb_busy;
+
+      if (alloc_take) begin
+        if (take_count >= FRAMES) begin
+          fail("take after the last frame");
+        end else begin
+          if (tb_busy[alloc_slot]) begin
+            fail("slot handed out twice");
+          end
+          if (int'(alloc_base) != written_next % STORE_BEATS) begin
+            fail($sformatf("alloc_base %0d, expected %0d", alloc_base, written_next % STORE_BEATS));
+          end
+          f_slot[take_count]    = int'(alloc_slot);
+          f_base[take_count]    = written_next;
+          take_count            = take_count + 1;
+          busy_next[alloc_slot] = 1'b1;
+        end
+      end
+      if (slot_release_valid) begin
+        if (!tb_busy[slot_release]) begin
+          fail("release of a free slot");
+        end
+        busy_next[slot_release] = 1'b0;
+      end
+      if (wr_valid) begin
+        if (written - tail >= STORE_BEATS) begin
+          fail($sformatf("write over the tail, %0d beats live", written - tail));
+        end
+        written = written_next;
+      end
+      if (written - tail > max_used) begin
+        max_used = written - tail;
+      end
+      if (release_valid) begin
+        if (free_count >= take_count) begin
+          fail("store release without a frame");
+        end else begin
+          free_count = free_count + 1;
+        end
+      end
+
+      // Releases are seen by the room check one clock late
+      queued_next  = take_count - free_count;
+      expect_alloc = !(&busy_next) && (written - tail <= ROOM_LIMIT) && (queued_next < BASE_QUEUE);
+      tb_busy <= busy_next;
     end
   end
 
@@ -333,8 +454,14 @@ module tb_ingress_store
   int unsigned mon_frame = 0;
   int unsigned mon_beat = 0;
   int unsigned close_count = 0;
-  int unsigned closed_q        [$];
-  int unsigned closed_at_q     [$];
+  bit          f_closed        [FRAMES];
+  int unsigned f_close_at      [FRAMES];
+
+  initial begin
+    for (int frame = 0; frame < FRAMES; frame++) begin
+      f_closed[frame] = 1'b0;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && beat_valid) begin
@@ -347,7 +474,8 @@ module tb_ingress_store
         if (beat_first && ((beat_desc.seq != SEQ_W'(mon_frame)) ||
                            (beat_desc.profile_id != PROF_W'(f_profile[mon_frame])) ||
                            (beat_desc.prof != profiles[f_profile[mon_frame]]) ||
-                           (int'(beat_desc.slot) != f_slot[mon_frame]))) begin
+                           (int'(beat_desc.slot) != f_slot[mon_frame]) ||
+                           (int'(beat_desc.base) != f_base[mon_frame] % STORE_BEATS))) begin
           fail($sformatf("first beat descriptor wrong, frame %0d", mon_frame));
         end
         if (beat_data != f_data[key(mon_frame, mon_beat)]) begin
@@ -370,10 +498,12 @@ module tb_ingress_store
                  ));
           end
         end
-        if (!wr_valid || (int'(wr_beat) != mon_beat) || (int'(wr_slot) != f_slot[mon_frame]) ||
+        if (!wr_valid || (int'(wr_pos) != (f_base[mon_frame] + mon_beat) % STORE_BEATS) ||
             (wr_data != beat_data) || (wr_flags != beat_flags)) begin
-          fail($sformatf("store write wrong, frame %0d beat %0d", mon_frame, mon_beat));
+          fail($sformatf("store write wrong, frame %0d beat %0d at %0d", mon_frame, mon_beat, wr_pos
+               ));
         end
+        written_beats[mon_frame] = mon_beat + 1;
       end
       mon_beat = mon_beat + 1;
     end else if (rst_n && wr_valid) begin
@@ -386,7 +516,9 @@ module tb_ingress_store
       end else begin
         if ((close_desc.verdict != f_verdict[mon_frame]) ||
             (close_desc.seq != SEQ_W'(mon_frame)) ||
-            (int'(close_desc.slot) != f_slot[mon_frame]) || (mon_beat != f_sent[mon_frame])) begin
+            (int'(close_desc.slot) != f_slot[mon_frame]) ||
+            (int'(close_desc.base) != f_base[mon_frame] % STORE_BEATS) ||
+            (mon_beat != f_sent[mon_frame])) begin
           fail($sformatf(
                "close wrong, frame %0d verdict %0d expected %0d, beats %0d of %0d",
                mon_frame,
@@ -396,8 +528,8 @@ module tb_ingress_store
                f_sent[mon_frame]
                ));
         end
-        closed_q.push_back(mon_frame);
-        closed_at_q.push_back(cycle);
+        f_closed[mon_frame]   = 1'b1;
+        f_close_at[mon_frame] = cycle;
       end
       if (!frame_event) begin
         fail("frame_event missing at close");
@@ -409,35 +541,72 @@ module tb_ingress_store
   end
 
   // ---------------------------------------------------------------------------
-  // Reader, in the manner of the egress
+  // Slot release, in close order after a random wait
   // ---------------------------------------------------------------------------
-  int unsigned rd_frame = 0;
-  int unsigned rd_next = 0;
-  int unsigned rd_start = 0;
-  int unsigned rsp_total = 0;
-  int unsigned rsp_base = 0;
-  int unsigned rd_gap = 0;
-  bit          rd_busy = 1'b0;
-  bit          rd_fire = 1'b0;
-  int unsigned released = 0;
-  int unsigned pend_frame_q      [$];
-  int unsigned pend_beat_q       [$];
-  int unsigned pend_at_q         [$];
-  int unsigned ready_low_run = 0;
+  int unsigned slot_frame = 0;
+  bit          f_slot_back    [FRAMES];
 
   initial begin
-    rd_valid      = 1'b0;
-    rd_slot       = '0;
-    rd_beat       = '0;
-    release_valid = 1'b0;
-    release_slot  = '0;
+    slot_release_valid = 1'b0;
+    slot_release       = '0;
+    for (int frame = 0; frame < FRAMES; frame++) begin
+      f_slot_back[frame] = 1'b0;
+    end
+  end
+
+  always @(negedge clk) begin
+    slot_release_valid <= 1'b0;
+    if (rst_n && (slot_frame < FRAMES) && f_closed[slot_frame] &&
+        (cycle >= f_close_at[slot_frame] + f_hold[slot_frame])) begin
+      slot_release_valid <= 1'b1;
+      slot_release       <= SLOT_W'(f_slot[slot_frame]);
+      f_slot_back[slot_frame] = 1'b1;
+      slot_frame = slot_frame + 1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reader, frames in order
+  // ---------------------------------------------------------------------------
+  // The reader moves to the next frame once every beat is requested, so it
+  // can read ahead of the slot release, as the egress does
+  int unsigned rd_frame = 0;
+  int unsigned rd_next = 0;
+  int unsigned rd_gap = 0;
+  bit          rd_fire = 1'b0;
+  int unsigned f_answered        [FRAMES];
+  int unsigned f_requested       [FRAMES];
+  int unsigned spot_word = 0;
+  int unsigned pend_frame_q      [     $];
+  int unsigned pend_beat_q       [     $];
+  int unsigned pend_at_q         [     $];
+  int unsigned ready_low_run = 0;
+
+  function automatic bit readable(int unsigned frame, int unsigned beat);
+    if (f_mode[frame] == READ_CHASE) begin
+      return written_beats[frame] > beat;
+    end
+    return f_closed[frame] && (cycle >= f_close_at[frame] + f_delay[frame]);
+  endfunction
+
+  initial begin
+    rd_valid = 1'b0;
+    rd_pos   = '0;
+    for (int frame = 0; frame < FRAMES; frame++) begin
+      f_answered[frame]  = 0;
+      f_requested[frame] = 0;
+    end
   end
 
   always @(posedge clk) begin
     rd_fire <= rd_valid && rd_ready;
     if (rst_n && rd_valid && rd_ready) begin
+      f_requested[rd_frame] = f_requested[rd_frame] + 1;
+      if (f_mode[rd_frame] != READ_SPOT) begin
+        spot_word = int'(rd_pos) / 2;
+      end
       pend_frame_q.push_back(rd_frame);
-      pend_beat_q.push_back(int'(rd_beat));
+      pend_beat_q.push_back(rd_next);
       pend_at_q.push_back(cycle);
     end
     if (rst_n && rd_valid && !rd_ready) begin
@@ -460,49 +629,105 @@ module tb_ingress_store
           fail($sformatf("response after %0d clocks", cycle - at));
         end
         if (rsp_data != f_data[key(frame, beat)]) begin
-          fail($sformatf("read data wrong, frame %0d beat %0d", frame, beat));
+          fail($sformatf(
+               "read data wrong, frame %0d beat %0d at %0d",
+               frame,
+               beat,
+               (f_base[frame] + beat) % STORE_BEATS
+               ));
         end
         if (rsp_flags != stored_flags(frame, beat)) begin
           fail($sformatf("read flags wrong, frame %0d beat %0d", frame, beat));
         end
-        rsp_total <= rsp_total + 1;
+        f_answered[frame] = f_answered[frame] + 1;
       end
     end
   end
 
   always @(negedge clk) begin
-    release_valid <= 1'b0;
     if (rst_n) begin
       if (rd_fire) begin
         rd_next = rd_next + 1;
       end
-      if (!rd_busy && (closed_q.size() != 0)) begin
-        rd_frame = closed_q.pop_front();
-        rd_start = closed_at_q.pop_front() + 4 + $urandom_range(12);
+      if ((rd_frame < take_count) && (rd_next == f_sent[rd_frame]) && f_closed[rd_frame] &&
+          ((f_mode[rd_frame] == READ_CHASE) ||
+           (cycle >= f_close_at[rd_frame] + f_delay[rd_frame]))) begin
+        rd_frame = rd_frame + 1;
         rd_next  = 0;
-        rsp_base = rsp_total;
-        rd_gap   = ($urandom_range(2) == 0) ? 30 : 0;
-        rd_busy  = 1'b1;
+        rd_gap   = 0;
+        if ((rd_frame < FRAMES) && (f_mode[rd_frame] != READ_CHASE) && ($urandom_range(
+                2
+            ) == 0)) begin
+          rd_gap = 30;
+        end
+      end
+      // Spot frames read only the beats of the word read last before them
+      while (!(rd_valid && !rd_fire) && (rd_frame < take_count) &&
+             (f_mode[rd_frame] == READ_SPOT) && (rd_next < f_sent[rd_frame]) &&
+             readable(
+          rd_frame, rd_next
+      ) && ((f_base[rd_frame] + rd_next) % STORE_BEATS / 2 != spot_word)) begin
+        rd_next = rd_next + 1;
       end
       if (rd_valid && !rd_fire) begin
         // hold the request
-      end else if (rd_busy && (cycle >= rd_start) && (rd_next < f_sent[rd_frame]) &&
-                   ($urandom_range(
+      end else if ((rd_frame < take_count) && (rd_next < f_sent[rd_frame]) && readable(
+              rd_frame, rd_next
+          ) && ($urandom_range(
               99
           ) >= rd_gap)) begin
         rd_valid <= 1'b1;
-        rd_slot  <= SLOT_W'(f_slot[rd_frame]);
-        rd_beat  <= BEAT_W'(rd_next);
+        rd_pos   <= STORE_W'((f_base[rd_frame] + rd_next) % STORE_BEATS);
       end else begin
         rd_valid <= 1'b0;
       end
-      if (rd_busy && !rd_valid && (rd_next == f_sent[rd_frame]) &&
-          (rsp_total - rsp_base == f_sent[rd_frame]) && (cycle >= rd_start)) begin
-        release_valid <= 1'b1;
-        release_slot  <= SLOT_W'(f_slot[rd_frame]);
-        released = released + 1;
-        rd_busy  = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Store release, in order
+  // ---------------------------------------------------------------------------
+  // A frame's beats go back once they are all answered and its slot is back,
+  // as the egress does after the verdict
+  int unsigned released = 0;
+
+  initial begin
+    release_valid = 1'b0;
+  end
+
+  always @(negedge clk) begin
+    release_valid <= 1'b0;
+    if (rst_n && (released < rd_frame) && (f_answered[released] == f_requested[released]) &&
+        f_slot_back[released]) begin
+      release_valid <= 1'b1;
+      released = released + 1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Coverage of the read sources and the ring
+  // ---------------------------------------------------------------------------
+  int unsigned hold_reads = 0;
+  int unsigned paired_reads = 0;
+  int unsigned word_reads = 0;
+  int unsigned buffer_reads = 0;
+  int unsigned tag_drops = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_store.req_go) begin
+      if (u_store.req_hold_hit) begin
+        hold_reads++;
+        if (u_store.wr_odd) begin
+          paired_reads++;
+        end
+      end else if (u_store.req_word_hit) begin
+        word_reads++;
+      end else if (u_store.req_buffer_hit) begin
+        buffer_reads++;
       end
+    end
+    if (rst_n && u_store.buffer_valid_q && !u_store.buffer_valid_d) begin
+      tag_drops++;
     end
   end
 
@@ -511,7 +736,17 @@ module tb_ingress_store
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
     if (released == FRAMES) begin
-      $display("%0d frames in %0d clocks", FRAMES, cycle);
+      $display("%0d frames in %0d clocks, %0d beats, %0d wraps, most live %0d", FRAMES, cycle,
+               written, written / STORE_BEATS, max_used);
+      $display("reads from hold %0d (%0d while paired), word %0d, buffer %0d, tags dropped %0d",
+               hold_reads, paired_reads, word_reads, buffer_reads, tag_drops);
+      $display("clocks without allocation: %0d for room or queue, %0d for slots", room_stalls,
+               slot_stalls);
+      if (written / STORE_BEATS < 3 || max_used <= ROOM_LIMIT || room_stalls == 0 ||
+          slot_stalls == 0 || hold_reads == 0 || paired_reads == 0 || word_reads == 0 ||
+          buffer_reads == 0 || tag_drops == 0) begin
+        fail("a ring case was not reached");
+      end
       if (errors == 0 && take_count == FRAMES) begin
         $display("TEST ingress_store: PASS");
       end else begin
