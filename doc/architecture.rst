@@ -48,7 +48,7 @@ tk_reset_sync          synchronized release of the reset
 tk_regs                APB4 slave, profile staging, commit and validation, IRQ
 tk_stats               statistics counters and histogram of t
 tk_ingress             beat intake, profile capture, length check, lane steering
-tk_frame_store         8 slots in SRAM macros, slot allocation and release
+tk_frame_store         ring of 1,024 beats in SRAM macros, decode slot list
 tk_syndrome            syndromes of every row with its own K, fast path
 tk_erasure_capture     erased columns and erasure counts of every row
 tk_erasure             modified syndromes of the rows with erasures
@@ -59,7 +59,7 @@ tk_root_search         root search and validity checks
 tk_error_eval          errata evaluation: locator and value units, final verdict
 tk_errata_locator      per-row errata locator, Omega, errata check
 tk_errata_values       errata values, consistency and zero checks, verdict
-tk_egress              read-ahead, status FIFO, slot release
+tk_egress              read-ahead, status FIFO, slot and store release
 tk_egress_pack         fixes, parity removal, packing, failure policy
 tk_fifo, tk_ram_1p     flop FIFO and single-port RAM wrapper
 =====================  ==========================================================
