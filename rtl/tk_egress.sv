@@ -321,35 +321,92 @@ module tk_egress
   // ---------------------------------------------------------------------------
   // Verdict and beat consumer
   // ---------------------------------------------------------------------------
-  // The next verdict is taken on the clock that pops the last beat of the
-  // current frame, so back-to-back frames leave no gap.
+  // A verdict that arrives while the current frame still pops its beats waits
+  // in a hold register, so the evaluator can go on with the next frame. A
+  // frame starts on the clock that pops the last beat of the current one,
+  // directly from the verdict when the hold register is empty, so
+  // back-to-back frames leave no gap.
+  typedef struct packed {
+    erasure_values_t                values;
+    fix_t [MAX_PARITY-1:0]          fixes;
+    logic [MAX_ROWS-1:0][COL_W-1:0] dims;
+    logic [COL_W-1:0]               length;
+    logic [ROWS_W-1:0]              rows;
+    logic [LEN_W-1:0]               count;
+    logic                           failed;
+    logic                           mark;
+    logic                           erasure;
+    logic                           emit;
+    beats_t                         beats;
+  } start_t;
+
   logic                 consume_active_q;
   logic                 consume_emit_q;
   beats_t               beats_left_q;
   logic                 pack_ready;
   logic                 pop_last;
+  logic                 consume_free;
   logic                 verdict_present;
   logic                 verdict_take;
-  beats_t               take_beats;
-  logic                 take_emit;
   logic                 take_failed;
   policy_e              take_policy;
+  start_t               take_start;
+  logic                 held_valid_q;
+  start_t               held_start_q;
+  logic                 start_now;
+  start_t               start;
   logic                 pack_start;
   logic [STS_CNT_W-1:0] sts_count_q;
 
   assign pop             = consume_active_q && (buffer_count_q != '0)
                            && (!consume_emit_q || pack_ready);
   assign pop_last        = pop && (beats_left_q == beats_t'(1));
+  assign consume_free    = !consume_active_q || pop_last;
   assign verdict_present = (verdict_ptr_q != wr_ptr_q);
   assign verdict_ready_o = verdict_present && (sts_count_q < STS_CNT_W'(STATUS_DEPTH))
-                           && (!consume_active_q || pop_last);
+                           && (!held_valid_q || consume_free);
   assign verdict_take    = verdict_valid_i && verdict_ready_o;
-  assign take_beats      = queue_beats_q[verdict_index];
   assign take_policy     = verdict_i.sd.desc.prof.policy;
   assign take_failed     = (verdict_i.outcome == OUT_FAILED);
-  assign take_emit       = (verdict_i.outcome == OUT_CLEAN) || (verdict_i.outcome == OUT_CORRECTED)
-                           || (take_failed && (take_policy != POLICY_DROP));
-  assign pack_start      = verdict_take && take_emit && (take_beats != '0);
+
+  always_comb begin
+    take_start         = '0;
+    take_start.fixes   = verdict_i.fixes;
+    take_start.dims    = verdict_i.sd.desc.prof.dim;
+    take_start.length  = verdict_i.sd.desc.prof.length;
+    take_start.rows    = verdict_i.sd.desc.prof.rows;
+    take_start.count   = (verdict_i.outcome == OUT_CORRECTED) ? verdict_i.count : '0;
+    take_start.failed  = take_failed;
+    take_start.mark    = take_failed && (take_policy == POLICY_MARKED);
+    take_start.erasure = ERASURE_EN && (verdict_i.outcome == OUT_CORRECTED)
+                         && verdict_i.sd.desc.prof.erasure_en;
+    take_start.emit    = (verdict_i.outcome == OUT_CLEAN) || (verdict_i.outcome == OUT_CORRECTED)
+                         || (take_failed && (take_policy != POLICY_DROP));
+    take_start.beats   = queue_beats_q[verdict_index];
+    if (ERASURE_EN) begin
+      take_start.values = verdict_i.erasure_values;
+    end
+  end
+
+  assign start_now  = consume_free && (held_valid_q || verdict_take);
+  assign start      = held_valid_q ? held_start_q : take_start;
+  assign pack_start = start_now && start.emit && (start.beats != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= 1'b0;
+    end else if (verdict_take && (held_valid_q || !consume_free)) begin
+      held_valid_q <= 1'b1;
+    end else if (start_now) begin
+      held_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (verdict_take && (held_valid_q || !consume_free)) begin
+      held_start_q <= take_start;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -359,10 +416,12 @@ module tk_egress
       verdict_ptr_q    <= '0;
     end else begin
       if (verdict_take) begin
-        consume_active_q <= (take_beats != '0);
-        consume_emit_q   <= take_emit;
-        beats_left_q     <= take_beats;
-        verdict_ptr_q    <= verdict_ptr_q + 1'b1;
+        verdict_ptr_q <= verdict_ptr_q + 1'b1;
+      end
+      if (start_now) begin
+        consume_active_q <= (start.beats != '0);
+        consume_emit_q   <= start.emit;
+        beats_left_q     <= start.beats;
       end else if (pop_last) begin
         consume_active_q <= 1'b0;
         beats_left_q     <= '0;
@@ -504,28 +563,23 @@ module tk_egress
   // ---------------------------------------------------------------------------
   // Fixes and packing
   // ---------------------------------------------------------------------------
-  store_beat_t       pop_beat;
-  logic [LEN_W-1:0]  start_count;
-  logic              start_erasure;
+  store_beat_t pop_beat;
 
-  assign pop_beat      = buffer_q[buffer_rd_q];
-  assign start_count   = (verdict_i.outcome == OUT_CORRECTED) ? verdict_i.count : '0;
-  assign start_erasure = ERASURE_EN && (verdict_i.outcome == OUT_CORRECTED)
-                         && verdict_i.sd.desc.prof.erasure_en;
+  assign pop_beat = buffer_q[buffer_rd_q];
 
   tk_egress_pack u_pack (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .start_valid_i   (pack_start),
-    .start_rows_i    (verdict_i.sd.desc.prof.rows),
-    .start_length_i  (verdict_i.sd.desc.prof.length),
-    .start_dims_i    (verdict_i.sd.desc.prof.dim),
-    .start_fixes_i   (verdict_i.fixes),
-    .start_count_i   (start_count),
-    .start_flags_i   (take_failed),
-    .start_mark_i    (take_failed && (take_policy == POLICY_MARKED)),
-    .start_erasure_i (start_erasure),
-    .start_values_i  (verdict_i.erasure_values),
+    .start_rows_i    (start.rows),
+    .start_length_i  (start.length),
+    .start_dims_i    (start.dims),
+    .start_fixes_i   (start.fixes),
+    .start_count_i   (start.count),
+    .start_flags_i   (start.failed),
+    .start_mark_i    (start.mark),
+    .start_erasure_i (start.erasure),
+    .start_values_i  (start.values),
     .beat_ready_o    (pack_ready),
     .beat_valid_i    (pop && consume_emit_q),
     .beat_last_i     (beats_left_q == beats_t'(1)),
@@ -577,7 +631,11 @@ module tk_egress
   `TK_COVER(OrderQueueFull_C, order_valid_i && (frames_q == FRAMES_W'(SLOTS)))
   `TK_ASSERT(VerdictMatchesOrder_A,
              verdict_take |-> (verdict_i.sd.desc.base == queue_base_q[verdict_index])
-                              && ((verdict_i.sd.desc.verdict == ING_OK) == (take_beats != '0)))
+                              && ((verdict_i.sd.desc.verdict == ING_OK)
+                                  == (take_start.beats != '0)))
+  `TK_ASSERT(HeldStartsFirst_A, held_valid_q && consume_free |-> start_now)
+  `TK_ASSERT(HeldNotOverwritten_A, held_valid_q && !consume_free |-> !verdict_take)
+  `TK_COVER(VerdictHeld_C, verdict_take && !consume_free)
   `TK_ASSERT(ReleaseComplete_A,
              release_now |-> queue_read_done_q[head_index] && queue_verdict_done_q[head_index])
   `TK_COVER(ReadRingEnd_C,
