@@ -269,9 +269,12 @@ including short, long and profile-error ones) once it has read every beat it
 needs and has taken the verdict, so the beats can be reused while the data
 still waits in the read-ahead buffer. Its frame queue has one entry per
 slot. The buffer holds
-24 beats, and its pointers wrap at 24. The egress writes the status record
-into the status FIFO no later than the first data beat, applies the fixes and
-the failure policy, and packs the information symbols.
+24 beats, and its pointers wrap at 24. A verdict that arrives while the
+current frame still leaves is taken into a hold register of one frame, so
+the evaluator and the decode slot are freed without waiting for the egress
+data. The egress writes the status record into the status FIFO when it takes
+the verdict, applies the fixes and the failure policy, and packs the
+information symbols.
 
 For a corrected frame whose build and profile enable erasures, the egress
 also applies the erasure values of the verdict. It counts the flags of every
@@ -283,8 +286,8 @@ of ``ceil(16/(r+1))`` values. Each flagged lane then picks its value from
 its row's window in the next stage, alongside the fix of its column. A
 located column has value 0 in the rows where it is erased, so the two
 corrections never meet on one symbol. The values of a frame are replaced
-when its verdict is taken, on the clock that takes the last beat of the
-previous frame, so back-to-back frames keep one beat per clock.
+when the frame starts, on the clock that takes the last beat of the previous
+frame, so back-to-back frames keep one beat per clock.
 
 4. Frame Store
 ==============
