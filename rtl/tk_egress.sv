@@ -620,7 +620,8 @@ module tk_egress
   `TK_ASSERT(BufferWriteIndexInRange_A, buffer_wr_q < buffer_ptr_t'(BUFFER_DEPTH))
   `TK_ASSERT(BufferReadIndexInRange_A, buffer_rd_q < buffer_ptr_t'(BUFFER_DEPTH))
   `TK_ASSERT(BufferWriteWrap_A,
-             rsp_valid_i && (buffer_wr_q == buffer_ptr_t'(BUFFER_DEPTH - 1)) |=> (buffer_wr_q == '0))
+             rsp_valid_i && (buffer_wr_q == buffer_ptr_t'(BUFFER_DEPTH - 1))
+             |=> (buffer_wr_q == '0))
   `TK_ASSERT(BufferReadWrap_A,
              pop && (buffer_rd_q == buffer_ptr_t'(BUFFER_DEPTH - 1)) |=> (buffer_rd_q == '0))
   `TK_ASSERT(BufferFill_A, buffer_fill(buffer_wr_q, buffer_rd_q, buffer_count_q))
