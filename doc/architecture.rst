@@ -268,8 +268,8 @@ tables are indexed by slot. It releases the frame's store beats
 including short, long and profile-error ones) once it has read every beat it
 needs and has taken the verdict, so the beats can be reused while the data
 still waits in the read-ahead buffer. Its frame queue has one entry per
-slot. The buffer holds
-24 beats, and its pointers wrap at 24. A verdict that arrives while the
+slot. The buffer holds 24 beats, and its pointers wrap at 24. A verdict that
+arrives while the
 current frame still leaves is taken into a hold register of one frame, so
 the evaluator and the decode slot are freed without waiting for the egress
 data. The egress writes the status record into the status FIFO when it takes
