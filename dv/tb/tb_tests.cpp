@@ -1219,7 +1219,8 @@ uint64_t release_and_time(Env& env, const IngressWatch& watch, uint64_t limit,
                           const std::string& what) {
   const uint64_t released = env.cycles;
   env.dec_out_ready.release();
-  env.wait_for([&] { return watch.last_take >= released; }, 100000, "dec_in_tready_o after " + what);
+  env.wait_for([&] { return watch.last_take >= released; }, 100000,
+               "dec_in_tready_o after " + what);
   const uint64_t clocks = watch.last_take - released;
   require(env, clocks <= limit,
           "dec_in_tready_o back " + std::to_string(clocks) + " clocks after " + what + ", limit " +
@@ -1260,7 +1261,8 @@ void test_store_wrap(Env& env, const Options& options) {
     const tkm::Profile& prof = profs[size_t(id)];
     const int t = uniform(env.rng, 0, 3) == 0 ? 0 : uniform(env.rng, 0, prof.cap + 3);
     const bool beyond = uniform(env.rng, 0, 3) == 0;
-    Frame frame = errata_frame(env.rng, id, prof, t, random_erasures(env.rng, prof, t, beyond), 0.5);
+    const std::vector<int> erasures = random_erasures(env.rng, prof, t, beyond);
+    Frame frame = errata_frame(env.rng, id, prof, t, erasures, 0.5);
     const int kind = uniform(env.rng, 0, 9);
     if (kind == 1) make_short(env.rng, frame);
     if (kind == 2) make_long(env.rng, frame);
@@ -1316,7 +1318,8 @@ void test_slot_pressure(Env& env, const Options& options) {
     require(env, taken >= uint64_t(kSlots),
             "only " + std::to_string(taken) + " frames went in with the data egress held, fewer "
             "than the " + std::to_string(kSlots) + " decode slots");
-    slowest = std::max(slowest, release_and_time(env, watch, kReturnLimit, "the data egress release"));
+    slowest = std::max(slowest,
+                       release_and_time(env, watch, kReturnLimit, "the data egress release"));
   }
   std::printf("slot_pressure: %llu to %llu frames in with the data egress held, dec_in_tready_o "
               "back at most %llu clocks after the release\n",
@@ -1362,7 +1365,9 @@ void test_deep_then_shallow(Env& env, const Options&) {
     env.drain();
     env.dec_out_ready.hold(false);
     std::vector<Frame> train;
-    for (int i = 0; i < kDeep; ++i) train.push_back(error_frame(env.rng, 8, deep, uniform(env.rng, 20, 28)));
+    for (int i = 0; i < kDeep; ++i) {
+      train.push_back(error_frame(env.rng, 8, deep, uniform(env.rng, 20, 28)));
+    }
     for (int i = 0; i < kShallow; ++i) {
       train.push_back(error_frame(env.rng, 1, shallow, uniform(env.rng, 0, 16)));
     }
@@ -1395,7 +1400,8 @@ void test_deep_then_shallow(Env& env, const Options&) {
     require(env, taken >= uint64_t(fewest) && taken <= uint64_t(most),
             std::to_string(taken) + " frames went in with the data egress held, the ring admits " +
                 std::to_string(fewest) + " to " + std::to_string(most));
-    slowest = std::max(slowest, release_and_time(env, watch, return_limit, "the data egress release"));
+    slowest = std::max(slowest,
+                       release_and_time(env, watch, return_limit, "the data egress release"));
   }
   env.drain(10000000);
   env.sample_hook = nullptr;
