@@ -158,13 +158,21 @@ module tk_enc_intake
   logic               beat_sent_q;
   logic               desc_sent_q;
 
+  // Balanced sum of the row dimensions, because a chained sum misses the clock
   always_comb begin
-    info_total = '0;
+    logic [MAX_ROWS-1:0][INFO_W-1:0]   row_info;
+    logic [MAX_ROWS/2-1:0][INFO_W-1:0] pair_info;
+    logic [MAX_ROWS/4-1:0][INFO_W-1:0] quad_info;
     for (int r = 0; r < int'(MAX_ROWS); r++) begin
-      if (r < int'(frame_prof_q.rows)) begin
-        info_total = info_total + INFO_W'(frame_prof_q.dim[r]);
-      end
+      row_info[r] = (r < int'(frame_prof_q.rows)) ? INFO_W'(frame_prof_q.dim[r]) : '0;
     end
+    for (int p = 0; p < int'(MAX_ROWS / 2); p++) begin
+      pair_info[p] = row_info[2*p] + row_info[2*p+1];
+    end
+    for (int q = 0; q < int'(MAX_ROWS / 4); q++) begin
+      quad_info[q] = pair_info[2*q] + pair_info[2*q+1];
+    end
+    info_total = quad_info[0] + quad_info[1];
   end
 
   assign expected = BEATS_W'((info_total + INFO_W'(15)) >> 4);

@@ -107,9 +107,18 @@ module tk_errata_locator
   assign accept       = eval_valid_i && eval_ready_o;
   assign row_take     = row_valid_o && row_ready_i;
 
+  // Erased entries of every row as a mask, so the split stage selects one
+  // instead of comparing the row's erasure count in its critical path
+  logic [FRAMES-1:0][MAX_ROWS-1:0][MAX_PARITY-1:0] erased_mask_q;
+
   always_ff @(posedge clk_i) begin
     if (accept) begin
       frame_q[accept_ptr_q] <= eval_i;
+      for (int r = 0; r < MAX_ROWS; r++) begin
+        for (int k = 0; k < MAX_PARITY; k++) begin
+          erased_mask_q[accept_ptr_q][r][k] <= (LEN_W'(k) < eval_i.sd.erased[r]);
+        end
+      end
     end
   end
 
@@ -228,6 +237,7 @@ module tk_errata_locator
   logic                                  split_active;
   logic                                  split_skip;
   logic      [     LEN_W-1:0]            split_erasures;
+  logic      [MAX_PARITY-1:0]            split_mask;
   logic      [  CREDIT_W-1:0]            split_words;
   logic                                  split_load;
   logic                                  split_last;
@@ -250,7 +260,8 @@ module tk_errata_locator
   assign split_active = split_pending_q[split_frame_q];
   assign split_skip = frame_skip(frame_q[split_frame_q].decode, frame_q[split_frame_q].cause);
   assign split_erasures = split_erased[split_row_q[ROW_W-1:0]];
-  assign split_words = (split_erasures == '0) ? CREDIT_W'(1) : CREDIT_W'(2);
+  assign split_mask = erased_mask_q[split_frame_q][split_row_q[ROW_W-1:0]];
+  assign split_words = split_mask[0] ? CREDIT_W'(2) : CREDIT_W'(1);
   assign split_last = split_skip || (split_row_q == split_rows - ROWS_W'(1));
   assign split_load     = split_active && (split_skip || (fifo_count_q >= split_words))
                        && (!split_valid_q || split_drain);
@@ -264,7 +275,7 @@ module tk_errata_locator
     col_t                                  column;
 
     for (int k = 0; k < MAX_PARITY; k++) begin
-      entry_valid[k]  = (LEN_W'(k) < split_erasures);
+      entry_valid[k]  = split_mask[k];
       column_valid[k] = (LEN_W'(k) < split_found);
     end
 
@@ -301,6 +312,9 @@ module tk_errata_locator
     split_meta_d.first  = (split_row_q == '0);
     split_meta_d.frame  = split_frame_q;
   end
+
+  `TK_ASSERT(SplitMaskMatchesCount_A,
+             split_active |-> split_mask == MAX_PARITY'((64'(1) << split_erasures) - 1))
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
