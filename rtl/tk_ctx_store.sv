@@ -40,7 +40,8 @@ module tk_ctx_store
   localparam int unsigned DEPTH = 256;
   localparam int unsigned WIDTH = MAX_PARITY * SYM_W;
   localparam int unsigned ADDR_W = 8;
-  localparam int unsigned INDEX_W = $bits(ctx_kind_e) + SLOT_W + ROW_W;
+  localparam int unsigned KIND_W = $bits(ctx_kind_e);
+  localparam int unsigned INDEX_W = KIND_W + SLOT_W + ROW_W;
 
   typedef enum logic [1:0] {
     ACCESS_IDLE  = 2'd0,
@@ -58,7 +59,12 @@ module tk_ctx_store
   logic                                zero_q;
   logic                                zero_rsp_q;
   syn_word_t                           wdata_q;
+  logic                                bank;
+  logic                                bank_rsp_q;
+  logic      [ ADDR_W-1:0]             addr;
   logic      [  WIDTH-1:0]             rdata;
+  logic      [  WIDTH-1:0]             syn_rdata;
+  logic      [  WIDTH-1:0]             erased_rdata;
   syn_word_t                           rsp_word;
 
   logic      [  SLOTS-1:0][MAX_ROWS-1:0] modified_q;
@@ -152,19 +158,52 @@ module tk_ctx_store
   end
 
   // ---------------------------------------------------------------------------
-  // Macro
+  // Macros
   // ---------------------------------------------------------------------------
+  // The top bit of the region picks the macro. CTX_SYN and CTX_MOD fill the
+  // first one, CTX_ERASED uses the lower half of the second.
+  if (INDEX_W != ADDR_W + 1) begin : g_bad_index
+    $fatal(1, "tk_ctx_store: index of %0d bits does not fit two macros", INDEX_W);
+  end
+
+  assign bank = index_q[INDEX_W-1];
+  assign addr   = index_q[ADDR_W-1:0];
+
   tk_ram_1p #(
     .DEPTH(DEPTH),
     .WIDTH(WIDTH)
-  ) u_ram (
+  ) u_ram_syn (
     .clk_i  (clk_i),
-    .ce_i   (access_q != ACCESS_IDLE),
+    .ce_i   ((access_q != ACCESS_IDLE) && !bank),
     .we_i   (access_q == ACCESS_WRITE),
-    .addr_i (ADDR_W'(index_q)),
+    .addr_i (addr),
     .wdata_i(wdata_q),
-    .rdata_o(rdata)
+    .rdata_o(syn_rdata)
   );
+
+  if (ERASURE_EN) begin : g_erased_ram
+
+    tk_ram_1p #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+    ) u_ram_erased (
+      .clk_i  (clk_i),
+      .ce_i   ((access_q != ACCESS_IDLE) && bank),
+      .we_i   (access_q == ACCESS_WRITE),
+      .addr_i (addr),
+      .wdata_i(wdata_q),
+      .rdata_o(erased_rdata)
+    );
+
+  end else begin : g_no_erased_ram
+
+    assign erased_rdata = '0;
+
+    `TK_ASSERT(NoErasedAccess_A, (access_q != ACCESS_IDLE) |-> !bank)
+
+  end
+
+  assign rdata = bank_rsp_q ? erased_rdata : syn_rdata;
 
   // ---------------------------------------------------------------------------
   // Responses
@@ -173,9 +212,13 @@ module tk_ctx_store
     if (!rst_ni) begin
       read_q     <= ACCESS_IDLE;
       zero_rsp_q <= 1'b0;
+      bank_rsp_q <= 1'b0;
     end else begin
       read_q     <= (access_q == ACCESS_WRITE) ? ACCESS_IDLE : access_q;
       zero_rsp_q <= zero_q;
+      if ((access_q == ACCESS_EVAL) || (access_q == ACCESS_LOAD)) begin
+        bank_rsp_q <= bank;
+      end
     end
   end
 
@@ -198,6 +241,7 @@ module tk_ctx_store
   `TK_ASSERT(WriteKindKnown_A, wr_valid_i |-> (wr_kind_i != ctx_kind_e'(2'd3)))
   `TK_ASSERT(EvalKindKnown_A, eval_req_valid_i |-> (eval_req_kind_i != ctx_kind_e'(2'd3)))
   `TK_ASSERT(ZeroOnlyEval_A, zero_rsp_q |-> eval_rsp_valid_o)
+  `TK_ASSERT(ErasedLowerHalf_A, (access_q != ACCESS_IDLE) && bank |-> !addr[ADDR_W-1])
 
   // Every request is answered exactly two clocks after its handshake
   `TK_ASSERT(LoadLatency_A, $past(rst_ni) && $past(rst_ni, 2) |-> load_rsp_valid_o == $past
@@ -211,6 +255,7 @@ module tk_ctx_store
   `TK_COVER(WriteBlocksEval_C, wr_valid_i && eval_req_valid_i)
   `TK_COVER(EvalBlocksLoad_C, eval_req_valid_i && load_req_valid_i && !wr_valid_i)
   `TK_COVER(ModifiedLoad_C, load_req_valid_i && load_req_ready_o && (load_kind == CTX_MOD))
+  `TK_COVER(ErasedRead_C, (read_q == ACCESS_EVAL) && bank_rsp_q && !zero_rsp_q)
   `TK_COVER(ErasedZero_C, eval_req_valid_i && eval_req_ready_o && eval_zero)
 
 endmodule

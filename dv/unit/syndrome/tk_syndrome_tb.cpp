@@ -25,7 +25,7 @@ constexpr int kFieldPoly = 0x11d;
 constexpr int kLanes = 16;
 constexpr int kMaxRows = 8;
 constexpr int kMaxParity = 32;
-constexpr int kSlots = 8;
+constexpr int kSlots = 16;
 
 uint8_t exp_table[512];
 int log_table[256];
