@@ -23,16 +23,19 @@ namespace {
 // -----------------------------------------------------------------------------
 // Layouts of engine_job_t and engine_result_t, least significant field first
 // -----------------------------------------------------------------------------
-constexpr int kJobSlot   = 0;
-constexpr int kJobRows   = 3;
-constexpr int kJobSeqLen = 7;
+constexpr int kSlotW     = 4;
+constexpr int kSlots     = 1 << kSlotW;
+constexpr int kRowsW     = 4;
 constexpr int kLenW      = 6;
+constexpr int kJobSlot   = 0;
+constexpr int kJobRows   = kJobSlot + kSlotW;
+constexpr int kJobSeqLen = kJobRows + kRowsW;
 
 constexpr int kResSlot      = 0;
-constexpr int kResCapacity  = 3;
-constexpr int kResAmbiguous = 4;
-constexpr int kResLen       = 5;
-constexpr int kResLambda    = 11;
+constexpr int kResCapacity  = kResSlot + kSlotW;
+constexpr int kResAmbiguous = kResCapacity + 1;
+constexpr int kResLen       = kResAmbiguous + 1;
+constexpr int kResLambda    = kResLen + kLenW;
 
 using Rows = std::vector<std::vector<uint8_t>>;
 
@@ -282,7 +285,8 @@ int Bench::run() {
   std::deque<Job> pending;
   for (int i = 0; i < opt_.jobs; i++) pending.push_back(make_job(i));
   std::map<int, Job> in_flight;
-  std::vector<int> free_slots = {0, 1, 2, 3, 4, 5, 6, 7};
+  std::vector<int> free_slots;
+  for (int s = 0; s < kSlots; s++) free_slots.push_back(s);
   int sending = -1;
   int next_row = 0;
   bool offering = false;
@@ -307,8 +311,8 @@ int Bench::run() {
       if (offering) {
         const Job& job = pending.front();
         uint64_t word = 0;
-        tkm::set_bits64(&word, kJobSlot, 3, offered_slot);
-        tkm::set_bits64(&word, kJobRows, 4, job.rows);
+        tkm::set_bits64(&word, kJobSlot, kSlotW, offered_slot);
+        tkm::set_bits64(&word, kJobRows, kRowsW, job.rows);
         for (int r = 0; r < job.rows; r++) {
           tkm::set_bits64(&word, kJobSeqLen + kLenW * r, kLenW, job.seqs[r].size());
         }
@@ -352,7 +356,7 @@ int Bench::run() {
     }
     held = false;
     if (result_valid) {
-      const int slot = static_cast<int>(tkm::get_bits(res, kResSlot, 3));
+      const int slot = static_cast<int>(tkm::get_bits(res, kResSlot, kSlotW));
       auto it = in_flight.find(slot);
       if (it == in_flight.end() || it->second.last_word_cycle < 0) {
         error("result for slot " + std::to_string(slot) + " before its job was loaded");

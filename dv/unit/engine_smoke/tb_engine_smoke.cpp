@@ -22,9 +22,9 @@ constexpr int kMaxRows   = 8;
 constexpr int kMaxParity = 32;
 constexpr int kTaps      = kMaxParity + 1;
 constexpr int kLenW      = 6;
-constexpr int kSlotW     = 3;
+constexpr int kSlotW     = 4;
 constexpr int kRowsW     = 4;
-constexpr int kSlots     = 8;
+constexpr int kSlots     = 16;
 constexpr int kFieldPoly = 0x11d;
 
 constexpr uint64_t kWatchdog = 20000;

@@ -21,6 +21,8 @@ ALPHA = GF(2)
 TAPS = 33
 MAX_PARITY = 32
 MAX_ROWS = 8
+SLOTS = 16
+STORE_BEATS = 1024
 
 
 
@@ -309,7 +311,7 @@ def evaluator_cases(rng):
     dense = profile(8, 255, [223] * 8, 28)
     columns = rng.sample(range(255), 28)
     cases.append(eval_case("l=8 twenty-eight", dense, random_pattern(rng, 8, columns, 0.6),
-                           slot=7, budget=100))
+                           slot=15, budget=100))
 
     for n in range(6):
         rows = rng.randint(1, 8)
@@ -416,7 +418,8 @@ def write_search(path, cases):
         lines.append(f"  rs_job[{n}].capacity = 1'b{job['capacity']};")
         lines.append(f"  rs_job[{n}].ambiguous = 1'b{job['ambiguous']};")
         lines.append(f"  rs_job[{n}].len = 6'd{job['len']};")
-        lines.append(f"  rs_job[{n}].sd.desc.slot = 3'd{n % 8};")
+        lines.append(f"  rs_job[{n}].sd.desc.slot = SLOT_W'({n % SLOTS});")
+        lines.append(f"  rs_job[{n}].sd.desc.base = STORE_W'({(n * 97) % STORE_BEATS});")
         lines.append(f"  rs_job[{n}].sd.desc.seq = 16'd{n};")
         for i, v in enumerate(job["lambda"]):
             lines.append(f"  rs_job[{n}].lambda[{i}] = 8'h{v:02x};")
@@ -456,7 +459,8 @@ def write_evaluator(path, cases):
         lines.append(f"  {p}.sd.fast = 1'b{job['fast']};")
         lines.append(f"  {p}.sd.overflow = 1'b{job['overflow']};")
         lines.append(f"  {p}.sd.desc.verdict = {job['verdict']};")
-        lines.append(f"  {p}.sd.desc.slot = 3'd{job['slot']};")
+        lines.append(f"  {p}.sd.desc.slot = SLOT_W'({job['slot']});")
+        lines.append(f"  {p}.sd.desc.base = STORE_W'({(n * 97) % STORE_BEATS});")
         lines.append(f"  {p}.sd.desc.seq = 16'd{100 + n};")
         for i, v in enumerate(job["lambda"]):
             lines.append(f"  {p}.lambda[{i}] = 8'h{v:02x};")
