@@ -62,11 +62,16 @@ module tk_frame_tracker
   logic                    order_valid_q;
   syn_desc_t               order_q;
 
+  logic                    slot_in_valid;
   logic                    slot_in_ready;
   logic                    slot_out_valid;
-  logic                    slot_out_ready;
-  logic [SLOT_W-1:0]       head_slot;
+  logic [SLOT_W-1:0]       slot_out;
   logic [SLOT_CNT_W-1:0]   slot_count;
+  logic                    head_load;
+  logic                    head_bypass;
+  logic                    head_valid_q;
+  logic [SLOT_W-1:0]       head_slot_q;
+  logic                    release_fire;
 
   logic                    job_in_ready;
   logic                    job_out_valid;
@@ -109,20 +114,37 @@ module tk_frame_tracker
   // ---------------------------------------------------------------------------
   // Slot tag queue
   // ---------------------------------------------------------------------------
+  // The head tag sits in a register of its own, because it selects from every
+  // per-slot table and the FIFO read in front of that misses the clock. A tag
+  // that arrives when the head is free goes straight to it.
+  assign head_load     = !head_valid_q || release_fire;
+  assign head_bypass   = head_load && !slot_out_valid;
+  assign slot_in_valid = desc_fire && !head_bypass;
+
   tk_fifo #(
     .WIDTH(SLOT_W),
     .DEPTH(SLOTS)
   ) u_slot_queue (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .in_valid_i (desc_fire),
+    .in_valid_i (slot_in_valid),
     .in_ready_o (slot_in_ready),
     .in_data_i  (desc_i.desc.slot),
     .out_valid_o(slot_out_valid),
-    .out_ready_i(slot_out_ready),
-    .out_data_o (head_slot),
+    .out_ready_i(head_load),
+    .out_data_o (slot_out),
     .count_o    (slot_count)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+      head_slot_q  <= '0;
+    end else if (head_load) begin
+      head_valid_q <= slot_out_valid || desc_fire;
+      head_slot_q  <= slot_out_valid ? slot_out : desc_i.desc.slot;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Dispatch queue
@@ -355,7 +377,6 @@ module tk_frame_tracker
   logic      [LEN_W-1:0] len_table_q      [SLOTS];
   logic      [SLOTS-1:0] capacity_table_q;
   logic      [SLOTS-1:0] ambiguous_table_q;
-  logic                  release_fire;
 
   assign result_ready_o = '1;
 
@@ -375,10 +396,10 @@ module tk_frame_tracker
     dispatched_d = dispatched_q;
     done_d       = done_q | result_write;
     if (release_fire) begin
-      queued_d[head_slot]     = 1'b0;
-      decode_d[head_slot]     = 1'b0;
-      dispatched_d[head_slot] = 1'b0;
-      done_d[head_slot]       = 1'b0;
+      queued_d[head_slot_q]     = 1'b0;
+      decode_d[head_slot_q]     = 1'b0;
+      dispatched_d[head_slot_q] = 1'b0;
+      done_d[head_slot_q]       = 1'b0;
     end
     if (desc_fire) begin
       queued_d[desc_i.desc.slot] = 1'b1;
@@ -432,19 +453,18 @@ module tk_frame_tracker
   locate_job_t locate_d;
   locate_job_t locate_q;
 
-  assign head_ready     = slot_out_valid && (!decode_q[head_slot] || done_q[head_slot]);
-  assign release_fire   = head_ready && (!locate_valid_q || locate_ready_i);
-  assign slot_out_ready = release_fire;
+  assign head_ready   = head_valid_q && (!decode_q[head_slot_q] || done_q[head_slot_q]);
+  assign release_fire = head_ready && (!locate_valid_q || locate_ready_i);
 
   always_comb begin
     locate_d    = '0;
-    locate_d.sd = desc_table_q[head_slot];
-    if (decode_q[head_slot]) begin
+    locate_d.sd = desc_table_q[head_slot_q];
+    if (decode_q[head_slot_q]) begin
       locate_d.decode   = 1'b1;
-      locate_d.capacity = capacity_table_q[head_slot];
-      locate_d.len      = len_table_q[head_slot];
-      locate_d.lambda   = lambda_table_q[head_slot];
-      locate_d.ambiguous = ambiguous_table_q[head_slot];
+      locate_d.capacity = capacity_table_q[head_slot_q];
+      locate_d.len      = len_table_q[head_slot_q];
+      locate_d.lambda   = lambda_table_q[head_slot_q];
+      locate_d.ambiguous = ambiguous_table_q[head_slot_q];
     end
   end
 
@@ -494,9 +514,11 @@ module tk_frame_tracker
   `TK_ASSERT(LoadReadIdle_A, load_fire |-> !req_active_q)
   `TK_ASSERT(RspExpected_A, ctx_rsp_valid_i |-> tag_out_valid)
   `TK_ASSERT(SlotFree_A, desc_fire |-> !queued_q[desc_i.desc.slot])
-  `TK_ASSERT(QueueOverflow_A, slot_count <= SLOT_CNT_W'(SLOTS))
-  `TK_ASSERT(QueueUnderflow_A, release_fire |-> slot_out_valid && queued_q[head_slot])
-  `TK_ASSERT(DispatchOrder_A, job_count <= slot_count)
+  `TK_ASSERT(QueueOverflow_A, slot_count + SLOT_CNT_W'(head_valid_q) <= SLOT_CNT_W'(SLOTS))
+  `TK_ASSERT(QueueUnderflow_A, release_fire |-> head_valid_q && queued_q[head_slot_q])
+  `TK_ASSERT(HeadFirst_A, !head_valid_q |-> !slot_out_valid)
+  `TK_ASSERT(HeadQueued_A, head_valid_q |-> queued_q[head_slot_q])
+  `TK_ASSERT(DispatchOrder_A, job_count <= slot_count + SLOT_CNT_W'(head_valid_q))
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : gen_engine_checks
     `TK_ASSERT_HANDSHAKE(LoadHold_A, load_valid_o[e], load_ready_i[e], load_job_o)
@@ -507,5 +529,9 @@ module tk_frame_tracker
                  result_valid_i[e] && result_valid_i[f] |-> result_i[e].slot != result_i[f].slot)
     end
   end
+
+  `TK_COVER(HeadBypass_C, desc_fire && head_bypass)
+  `TK_COVER(HeadFromQueue_C, release_fire && slot_out_valid)
+  `TK_COVER(AllSlotsQueued_C, slot_count + SLOT_CNT_W'(head_valid_q) == SLOT_CNT_W'(SLOTS))
 
 endmodule

@@ -12,7 +12,7 @@ module tb_tracker;
 
   logic desc_valid, desc_ready; syn_desc_t desc;
   logic order_valid, order_ready; syn_desc_t order;
-  logic ctx_req_valid, ctx_req_ready; logic [2:0] ctx_req_slot, ctx_req_row;
+  logic ctx_req_valid, ctx_req_ready; logic [SLOT_W-1:0] ctx_req_slot; logic [ROW_W-1:0] ctx_req_row;
   logic ctx_rsp_valid; syn_word_t ctx_rsp_word;
   logic [NE-1:0] load_valid, load_ready; engine_job_t load_job;
   logic [NE-1:0] syn_valid; logic [2:0] syn_row; syn_word_t syn_word;
@@ -42,8 +42,8 @@ module tb_tracker;
   endfunction
 
   int errors = 0;
-  int gen_of_slot[8];
-  bit slot_busy[8];
+  int gen_of_slot[SLOTS];
+  bit slot_busy[SLOTS];
   syn_desc_t sent_q[$];
   syn_desc_t order_exp[$];
   syn_desc_t locate_exp[$];
@@ -59,12 +59,13 @@ module tb_tracker;
       #0;
       if ((!desc_valid || desc_ready) && n_sent < NFRAMES && $urandom_range(0, 3) != 0) begin
         int free_slot; free_slot = -1;
-        for (int s = 0; s < 8; s++) if (!slot_busy[s] && free_slot < 0 && $urandom_range(0,1)) free_slot = s;
+        for (int s = 0; s < SLOTS; s++) if (!slot_busy[s] && free_slot < 0 && $urandom_range(0,1)) free_slot = s;
         if (free_slot >= 0) begin
           syn_desc_t d;
           d = '0;
-          d.desc.slot = 3'(free_slot);
+          d.desc.slot = SLOT_W'(free_slot);
           d.desc.seq = 16'(n_sent + (desc_valid && desc_ready ? 0 : 0));
+          d.desc.base = STORE_W'($urandom_range(0, STORE_BEATS - 1));
           d.desc.prof.rows = 4'($urandom_range(1, 8));
           d.desc.prof.length = 8'($urandom_range(40, 255));
           for (int r = 0; r < 8; r++) d.desc.prof.dim[r] = d.desc.prof.length - 8'($urandom_range(1, 32));
@@ -99,7 +100,7 @@ module tb_tracker;
   end
 
   // ctx store model: ready random, response 2 clocks later
-  logic [1:0] rsp_pipe_v; logic [2:0] rsp_slot[2]; logic [2:0] rsp_row[2];
+  logic [1:0] rsp_pipe_v; logic [SLOT_W-1:0] rsp_slot[2]; logic [ROW_W-1:0] rsp_row[2];
   always @(posedge clk) begin
     if (!rst_n) begin rsp_pipe_v <= 0; ctx_rsp_valid <= 0; ctx_req_ready <= 0; end
     else begin
