@@ -22,6 +22,14 @@ namespace {
 // -----------------------------------------------------------------------------
 // Layouts, least significant field first
 // -----------------------------------------------------------------------------
+// Field widths
+constexpr int kLenW   = 6;
+constexpr int kSlotW  = 4;
+constexpr int kSlots  = 1 << kSlotW;
+constexpr int kStoreW = 10;
+constexpr int kProfW  = 85;
+constexpr int kPolyW  = 33 * 8;
+
 // profile_t inside frame_desc_t
 constexpr int kProfRows    = 0;
 constexpr int kProfLength  = 4;
@@ -32,39 +40,39 @@ constexpr int kProfDim     = 21;
 
 // frame_desc_t inside syn_desc_t
 constexpr int kDescSlot      = 0;
-constexpr int kDescVerdict   = 3;
-constexpr int kDescSeq       = 5;
-constexpr int kDescProfileId = 21;
-constexpr int kDescProf      = 25;
+constexpr int kDescBase      = kDescSlot + kSlotW;
+constexpr int kDescVerdict   = kDescBase + kStoreW;
+constexpr int kDescSeq       = kDescVerdict + 2;
+constexpr int kDescProfileId = kDescSeq + 16;
+constexpr int kDescProf      = kDescProfileId + 4;
+constexpr int kDescW         = kDescProf + kProfW;
 
 // syn_desc_t
-constexpr int kSdFast     = 110;
-constexpr int kSdOverflow = 111;
-constexpr int kSdErased   = 112;
-constexpr int kSdErasures = 160;
-constexpr int kSdW        = 169;
+constexpr int kSdFast     = kDescW;
+constexpr int kSdOverflow = kSdFast + 1;
+constexpr int kSdErased   = kSdOverflow + 1;
+constexpr int kSdErasures = kSdErased + 8 * kLenW;
+constexpr int kSdW        = kSdErasures + 9;
 
 // eval_job_t
 constexpr int kJobLambda = kSdW;
-constexpr int kJobLen    = 433;
-constexpr int kJobDecode = 439;
-constexpr int kJobCause  = 440;
-constexpr int kJobFound  = 444;
-constexpr int kJobCols   = 450;
-constexpr int kJobW      = 706;
+constexpr int kJobLen    = kJobLambda + kPolyW;
+constexpr int kJobDecode = kJobLen + kLenW;
+constexpr int kJobCause  = kJobDecode + 1;
+constexpr int kJobFound  = kJobCause + 4;
+constexpr int kJobCols   = kJobFound + kLenW;
+constexpr int kJobW      = kJobCols + 32 * 8;
 
 // verdict_t
-constexpr int kVerOutcome   = kSdW;
-constexpr int kVerCause     = 172;
-constexpr int kVerT         = 176;
-constexpr int kVerCorrected = 182;
-constexpr int kVerCount     = 191;
-constexpr int kVerFixes     = 197;
 constexpr int kFixW         = 72;
-constexpr int kVerErasure   = 2501;
-constexpr int kVerW         = 4549;
-
-constexpr int kLenW = 6;
+constexpr int kVerOutcome   = kSdW;
+constexpr int kVerCause     = kVerOutcome + 3;
+constexpr int kVerT         = kVerCause + 4;
+constexpr int kVerCorrected = kVerT + kLenW;
+constexpr int kVerCount     = kVerCorrected + 9;
+constexpr int kVerFixes     = kVerCount + kLenW;
+constexpr int kVerErasure   = kVerFixes + 32 * kFixW;
+constexpr int kVerW         = kVerErasure + 8 * 32 * 8;
 
 enum Ingress { kIngOk = 0, kIngShort = 1, kIngLong = 2, kIngProfile = 3 };
 
@@ -170,7 +178,8 @@ tkm::Profile budget_profile(int rows) {
 void write_sd(Case& c, int verdict, bool fast, bool overflow, int erasure_en = 0) {
   uint32_t* w = c.job.data();
   const tkm::Profile& p = c.prof;
-  tkm::set_bits(w, kDescSlot, 3, c.slot);
+  tkm::set_bits(w, kDescSlot, kSlotW, c.slot);
+  tkm::set_bits(w, kDescBase, kStoreW, uniform(0, (1 << kStoreW) - 1));
   tkm::set_bits(w, kDescVerdict, 2, verdict);
   tkm::set_bits(w, kDescSeq, 16, uniform(0, 0xffff));
   tkm::set_bits(w, kDescProfileId, 4, uniform(0, 15));
@@ -625,6 +634,11 @@ class Bench {
 };
 
 void Bench::reset() {
+  // The field offsets above must span the ports exactly
+  if (static_cast<int>(sizeof(dut_->eval_i) / sizeof(uint32_t)) != (kJobW + 31) / 32 ||
+      static_cast<int>(sizeof(dut_->verdict_o) / sizeof(uint32_t)) != (kVerW + 31) / 32) {
+    error("eval_job_t or verdict_t layout differs from the bench");
+  }
   dut_->clk_i = 0;
   dut_->rst_ni = 0;
   dut_->eval_valid_i = 0;
@@ -705,7 +719,7 @@ void Bench::check_verdict(const Case& c, const uint32_t* v) {
 
 void Bench::run(std::deque<Case> cases, bool quiet, bool one_at_a_time) {
   std::map<int, Case> in_flight;
-  std::vector<std::array<std::array<Word, tkm::kMaxRows>, kCtxKinds>> store(tkm::kMaxRows);
+  std::vector<std::array<std::array<Word, tkm::kMaxRows>, kCtxKinds>> store(kSlots);
   std::deque<Response> responses;
   long last_due = -1;
   bool offering = false;
@@ -775,7 +789,7 @@ void Bench::run(std::deque<Case> cases, bool quiet, bool one_at_a_time) {
     }
     held = false;
     if (verdict_valid) {
-      const int slot = static_cast<int>(tkm::get_bits(v, kDescSlot, 3));
+      const int slot = static_cast<int>(tkm::get_bits(v, kDescSlot, kSlotW));
       auto it = in_flight.find(slot);
       if (it == in_flight.end()) {
         error("verdict for slot " + std::to_string(slot) + " without a job");
@@ -857,7 +871,7 @@ int main(int argc, char** argv) {
 
   // Random traffic with stalls
   std::deque<Case> cases;
-  for (int i = 0; i < opt.jobs; i++) cases.push_back(make_case(i, i % tkm::kMaxRows));
+  for (int i = 0; i < opt.jobs; i++) cases.push_back(make_case(i, i % kSlots));
   bench.run(cases, false, false);
 
   // Budgets, one job at a time without stalls
