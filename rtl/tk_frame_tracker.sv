@@ -373,7 +373,7 @@ module tk_frame_tracker
   logic      [SLOTS-1:0] done_q;
   logic      [SLOTS-1:0] result_write;
   syn_desc_t             desc_table_q     [SLOTS];
-  poly_t                 lambda_table_q   [SLOTS];
+  syn_word_t             lambda_table_q   [SLOTS];
   logic      [LEN_W-1:0] len_table_q      [SLOTS];
   logic      [SLOTS-1:0] capacity_table_q;
   logic      [SLOTS-1:0] ambiguous_table_q;
@@ -424,7 +424,8 @@ module tk_frame_tracker
     end
   end
 
-  // Descriptor and result tables
+  // Descriptor and result tables. Lambda_0 is always 1 and is not stored,
+  // which keeps the Lambda table at 4,096 bits for 16 slots.
   always_ff @(posedge clk_i) begin
     for (int s = 0; s < SLOTS; s++) begin
       if (desc_fire && (desc_i.desc.slot == SLOT_W'(s))) begin
@@ -436,7 +437,7 @@ module tk_frame_tracker
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < NUM_ENGINES; e++) begin
       if (result_valid_i[e]) begin
-        lambda_table_q[result_i[e].slot]    <= result_i[e].lambda;
+        lambda_table_q[result_i[e].slot]    <= result_i[e].lambda[MAX_PARITY:1];
         len_table_q[result_i[e].slot]       <= result_i[e].len;
         capacity_table_q[result_i[e].slot]  <= result_i[e].capacity;
         ambiguous_table_q[result_i[e].slot] <= result_i[e].ambiguous;
@@ -460,11 +461,12 @@ module tk_frame_tracker
     locate_d    = '0;
     locate_d.sd = desc_table_q[head_slot_q];
     if (decode_q[head_slot_q]) begin
-      locate_d.decode   = 1'b1;
-      locate_d.capacity = capacity_table_q[head_slot_q];
-      locate_d.len      = len_table_q[head_slot_q];
-      locate_d.lambda   = lambda_table_q[head_slot_q];
-      locate_d.ambiguous = ambiguous_table_q[head_slot_q];
+      locate_d.decode               = 1'b1;
+      locate_d.capacity             = capacity_table_q[head_slot_q];
+      locate_d.len                  = len_table_q[head_slot_q];
+      locate_d.lambda[0]            = sym_t'(1);
+      locate_d.lambda[MAX_PARITY:1] = lambda_table_q[head_slot_q];
+      locate_d.ambiguous            = ambiguous_table_q[head_slot_q];
     end
   end
 
@@ -524,6 +526,7 @@ module tk_frame_tracker
     `TK_ASSERT_HANDSHAKE(LoadHold_A, load_valid_o[e], load_ready_i[e], load_job_o)
     `TK_ASSERT(ResultDispatched_A, result_valid_i[e] |-> dispatched_q[result_i[e].slot])
     `TK_ASSERT(ResultOnce_A, result_valid_i[e] |-> !done_q[result_i[e].slot])
+    `TK_ASSERT(ResultMonic_A, result_valid_i[e] |-> (result_i[e].lambda[0] == sym_t'(1)))
     for (genvar f = e + 1; f < NUM_ENGINES; f++) begin : gen_pair
       `TK_ASSERT(ResultDistinct_A,
                  result_valid_i[e] && result_valid_i[f] |-> result_i[e].slot != result_i[f].slot)

@@ -36,6 +36,14 @@ module tb_tracker;
     return w;
   endfunction
 
+  // Lambda_0 is 1 in every engine result
+  function automatic poly_t lambda_of(int slot, int gen);
+    poly_t p;
+    p[0] = 8'h01;
+    for (int i = 1; i < TAPS; i++) p[i] = 8'(slot * 3 + i + gen);
+    return p;
+  endfunction
+
   // Result flags that vary with slot and generation
   function automatic logic flag_of(int slot, int gen, int period);
     return ((slot * 7 + gen) % period) == 0;
@@ -147,7 +155,7 @@ module tb_tracker;
             result[e].len <= 6'(j.slot + 3);
             result[e].capacity <= flag_of(j.slot, gen_of_slot[j.slot], 5);
             result[e].ambiguous <= flag_of(j.slot, gen_of_slot[j.slot], 3);
-            for (int i = 0; i < 33; i++) result[e].lambda[i] <= 8'(j.slot * 3 + i + gen_of_slot[j.slot]);
+            result[e].lambda <= lambda_of(j.slot, gen_of_slot[j.slot]);
             result_valid[e] <= 1;
             pend.delete(pick); delay.delete(pick);
           end
@@ -167,7 +175,7 @@ module tb_tracker;
       if (dec) begin
         n_decode++;
         if (locate.len != 6'(e.desc.slot + 3)) begin errors++; $display("len t=%0t slot %0d got %0d cap %0d", $time, e.desc.slot, locate.len, locate.capacity); end
-        if (locate.lambda[5] != 8'(e.desc.slot * 3 + 5 + gen_of_slot[e.desc.slot])) begin errors++; $display("lambda"); end
+        if (locate.lambda != lambda_of(e.desc.slot, gen_of_slot[e.desc.slot])) begin errors++; $display("lambda"); end
         if (locate.capacity != flag_of(e.desc.slot, gen_of_slot[e.desc.slot], 5)) begin errors++; $display("capacity flag"); end
         if (locate.ambiguous != flag_of(e.desc.slot, gen_of_slot[e.desc.slot], 3)) begin errors++; $display("ambiguous flag"); end
       end else if (locate.lambda != '0 || locate.len != 0 || locate.capacity || locate.ambiguous) begin errors++; $display("bypass payload"); end
