@@ -167,7 +167,7 @@ module tk_ctx_store
   end
 
   assign bank = index_q[INDEX_W-1];
-  assign addr   = index_q[ADDR_W-1:0];
+  assign addr = index_q[ADDR_W-1:0];
 
   tk_ram_1p #(
     .DEPTH(DEPTH),
