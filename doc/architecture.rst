@@ -201,7 +201,8 @@ is ``N - K_r - e_r``, with ``e_r`` from the ``erased`` field of the
 ``syn_desc_t``, and the words are the modified syndromes (CTX_MOD). The
 engine takes them without backpressure. An engine result
 (``result_valid``/``result_ready``) is stored per slot, with its capacity
-and ambiguous flags. The head of the queue is released to the root search
+and ambiguous flags. The table keeps Lambda_1 to Lambda_32 only (4,096
+bits), because an engine always returns Lambda_0 = 1. The head of the queue is released to the root search
 (``locate_job_t``) once its result is present, or at once for a bypass frame
 (``decode`` low). Every unit after the tracker takes one frame at a
 time and passes its results on in arrival order.
@@ -552,10 +553,10 @@ every row at 32 erasures                        73        17
 
 The erasure path adds 132 general GF(2^8) multipliers (128 in the product
 stage, 4 in the quadratic and quartic stages), four 256-entry ``alpha^c``
-tables, two 512-entry power tables for the products of root pairs, and about 10,600 flops: 4,096 for the two sets of column lists,
-4,096 for the job syndromes and columns, 1,300 for the frame queue at 8
-entries, and the rest in the pipeline, the product register and the
-writer. A build without erasures leaves out both modules and the store's
+tables, two 512-entry power tables for the products of root pairs, and
+about 12,000 flops: 4,096 for the two sets of column lists, 4,096 for the
+job syndromes and columns, about 2,700 for the frame queue at 16 entries,
+and the rest in the pipeline, the product register and the writer. A build without erasures leaves out both modules and the store's
 flags.
 
 6. Budgets
