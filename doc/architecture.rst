@@ -580,20 +580,22 @@ store beats held, ingress to release          about 910        below 128
 
 The decoder takes a frame every ``P`` clocks on average, with
 
-``P = max(B, (2S + 20) / (2E), (B + 2S + 60) / 16, B (2B + 2S + 60) / 896)``
+``P = max(B, (2S + l + 9) / (2E), (B + 2S + 60) / 16, B (2B + 2S + 60) / 896)``
 
 where ``B = ceil(l*N/16)`` is the frame's beat count, ``S`` is the sum over
 rows of ``N - K_r`` (the engine steps) and ``E`` is the number of engines
 (3). The first term is the ingress itself. The second is the ``2E`` engine
-contexts, each busy for about ``2S + 20`` clocks per frame with its load. The
+contexts, each busy for at most ``2S + l + 9`` clocks per frame: the job
+register, ``l`` syndrome words and the bound of ``2S + 8`` clocks after the
+last word. The
 third is the 16 decode slots, each busy from the first beat to the verdict,
 for about ``B + 2S + 60`` clocks. The fourth is the frame store: a frame
 holds its ``B`` beats through its decode and its egress, and 128 of the
 1,024 beats are kept free for the next frame. For a sequence of frames each
 term is summed over the sequence. At N = 255 and 32 parity columns the
 ingress term wins at every l, so frames arrive without stall. Shorter frames
-with the same redundancy are bound by the engines (l = 8, N = 128: 89 clocks
-for 64 beats; l = 1, N = 64: 14 clocks for 4 beats). The formula holds within
+with the same redundancy are bound by the engines (l = 8, N = 128: 88 clocks
+for 64 beats; l = 1, N = 64: 12.3 clocks for 4 beats). The formula holds within
 10% for frames that decode, and failing frames leave the slots earlier.
 
 At N = 255 the syndrome unit keeps ``start_ready`` high for frames back to

@@ -12,7 +12,7 @@ Design Review
 The architecture was reviewed before design work by reviewers who had no part
 in it, working concrete cases through it (DR-1 to DR-9). A second reading of
 the plan against the requirements added DR-10 to DR-14, and a review of the
-decode path as built added DR-15 and DR-16. Each finding, its fix and the
+decode path as built added DR-15 to DR-17. Each finding, its fix and the
 test or run that covers it are listed in the next table.
 
 .. list-table::
@@ -168,9 +168,20 @@ test or run that covers it are listed in the next table.
      - medium
      - The syndrome unit drains a frame's syndromes without waiting for its
        descriptor, so at N = 255 start_ready stays high for any mix of depths.
-       A stall remains at the slots, because frames leave in order and a
-       shallow frame keeps its slot while a deeper frame ahead of it decodes
-       (architecture specification, Section 6). That part is not fixed.
+       The stall that remained at the slots is DR-17.
      - test-syndrome (start_ready never low at full rate over mixed depths).
-       test-measure-depths-random, -l8_l1 and -l1_l8 still stall at the slots
-       and are listed as known issues.
+   * - DR-17
+     - Frames leave in order, so a shallow frame kept its frame-store slot,
+       which was also its decode context, while a deeper frame ahead of it
+       decoded and left. At l alternating 8 and 1 the ingress stalled 64
+       clocks before every l = 8 frame.
+     - high
+     - Decode slots (16) are separate from the store's space. The store is a
+       ring of 1,024 beats shared by beats, and a frame's slot returns when
+       its verdict is taken. The egress takes a verdict into a hold register
+       while the previous frame still leaves, so the evaluator is not held
+       up by the output of a deep frame. The frame-period formula counts the
+       slots and the ring (architecture specification, Section 6).
+     - test-measure-depths-random, -l8_l1 and -l1_l8 (no stall required),
+       test-top-store_wrap, test-top-slot_pressure,
+       test-top-deep_then_shallow, test-ingress, test-egress.

@@ -43,32 +43,37 @@ cells not used                  ``*x1p*``, ``*xp*``, ``SDF*``, ``ICG*``
 ==========
 
 The totals of the run are listed in the next table. Cell counts include the
-seven macros. Slack is timed on the netlist with an ideal clock, wires
+eight macros. Slack is timed on the netlist with an ideal clock, wires
 estimated by fan-out and no buffering of high-fan-out nets, which the layout
 will add. Earlier runs missed the clock by 333 ps at the ingress inputs, by
 62 ps on the engine load and, once the erasure front end, the errata
 evaluator and the encoder were in, by up to 263 ps in the encoder planner,
 86 to 267 ps in the syndrome and erasure unit and 13 to 183 ps in the
-evaluator. Each of these paths was pipelined or moved to registered operands,
-and the figures below are from the run on the design as it stands.
+evaluator. With the store ring and 16 slots in, the evaluator's split stage
+missed by 36.6 ps and the encoder's length check by 28.8 ps, neither of them
+changed by that work. The split stage now selects a mask of erased entries
+set when the frame arrives instead of comparing the erasure count, and the
+encoder sums the row dimensions as a tree. Each of these paths was pipelined
+or moved to registered operands, and the figures below are from the run on
+the design as it stands.
 
 ==============================  ==========================================
 Figure                          Value
 ==============================  ==========================================
-cells                           899,529
-registers                       107,491
-total area                      133,370.3 um²
-worst negative slack (WNS)      0 ps (worst slack +81.1 ps)
+cells                           943,848
+registers                       118,409
+total area                      142,904.3 um²
+worst negative slack (WNS)      0 ps (worst slack +91.3 ps)
 total negative slack (TNS)      0 ps
 failing endpoints               none
-slack by the layout estimate    +4 ps
-run time, memory                377 s of CPU, 2.2 GB
+slack by the layout estimate    +3.2 ps
+run time, memory                350 s of CPU, 2.2 GB
 ==============================  ==========================================
 
 The layout estimate counts a clock tree and buffers at the ports. Its
-latest path runs in the evaluator's Omega stage (``u_locator.quad_valid_q``
-to ``u_locator.omega_half_q``), so that stage is the first to watch once a
-layout is run.
+latest path runs in the encoder's lookahead LFSR (``u_lfsr.state_q`` to
+``u_lfsr.state_q``), so that stage is the first to watch once a layout is
+run.
 
 2.1 Worst path by unit
 ----------------------
@@ -79,20 +84,20 @@ counts the cells between the start and the end flop or port.
 ==========================  ==========  =====  ================================================================
 Unit                        Slack (ps)  Depth  Start, end
 ==========================  ==========  =====  ================================================================
-encoder                     +81.1       30     ``u_intake.frame_prof_q[3]``, ``u_lfsr.window_end_q[3]``
-``u_ingress``               +108.2      26     ``stage_q[19]``, ``pos_q[186]``
-``u_error_eval``            +116.0      21     ``u_locator.split_row_q[0]``, ``u_locator.root_q[72]``
-``u_egress``                +135.8      30     ``u_pack.row0_q[2]``, ``u_pack.seen_q[35]``
-``u_syndrome``              +172.4      25     ``s1_log_q[1][0]``, ``s2_slot_q[7][1][4]``
-engines (each)              +227.0      19     ``disc_q[7]``, ``aux_q[0][1940]``
-``u_root_search``           +252.4      30     ``job_q[31]``, ``count_q[7]``
-``u_stats``                 +290.8      35     ``count_q[192]``, ``count_q[202]``
-``u_frame_tracker``         +336.1      14     ``u_syndrome/queue_head_q[1]``, ``u_job_queue.mem_q[0][49]``
-top level                   +446.0      13     encoder ``u_intake.frame_prof_q[2]``, ``enc_in_tready_o``
-``u_regs``                  +572.5      10     ``apb_penable_i``, ``rdata_q[21]``
-``u_ctx_store``             +900.2      14     ``u_syndrome/drain_row_q[0]``, ``modified_q[24]``
-generator table             +1,078.5    11     ``u_regs/check_id_q[0]``, bank 0 macro ``addr_in[7]``
-``u_frame_store``           +1,150.6    15     ``req_slot_q[2]``, flag macro ``ce_in``
+``u_stats``                 +91.3       12     ``apb_paddr_i[4]``, ``count_q[254]``
+``u_egress``                +105.7      32     ``u_pack.rows_q[0]``, ``u_pack.seen_q[41]``
+``u_error_eval``            +122.4      26     ``u_locator.build_state_q[0]``, ``u_locator.omega_half_q[76]``
+``u_syndrome``              +153.3      27     ``s1_log_q[15][0]``, ``s2_slot_q[4][2][5]``
+encoder                     +211.1      22     ``u_intake.frame_profile_id_q[2]``, ``u_intake.frame_prof_q[35]``
+``u_ingress``               +227.9      28     ``stage_q[20]``, ``pos_q[151]``
+engines (each)              +234.7      20     ``disc_q[1]``, ``aux_q[0][2027]``
+``u_root_search``           +256.5      22     ``job_q[47]``, ``count_q[7]``
+top level                   +314.4      11     ``u_syndrome/drain_row_q[0]``, ``dec_in_tready_o``
+``u_frame_tracker``         +436.8      13     ``u_syndrome/queue_head_q[2]``, ``u_job_queue.mem_q[1][50]``
+``u_regs``                  +581.2      10     ``apb_penable_i``, ``rdata_q[13]``
+``u_frame_store``           +637.9      20     ``u_ingress/beat_valid_q``, ``alloc_valid_q``
+``u_ctx_store``             +669.3      14     ``u_syndrome/drain_row_q[0]``, ``modified_q[18]``
+generator table             +962.9      10     ``u_regs/check_id_q[0]``, bank 1 macro ``addr_in[7]``
 ``u_reset_sync``            +2,164.0    1      ``sync_q[0]``, ``sync_q[1]``
 ==========================  ==========  =====  ================================================================
 
@@ -105,21 +110,21 @@ is one of three identical instances.
 ==========================  =========  ============  ======
 Unit                        Cells      Area (um²)    Macros
 ==========================  =========  ============  ======
-encoder                     263,250    35,087.6      0
-``u_syndrome``              167,196    22,202.0      0
-``u_error_eval``            159,487    20,080.4      0
-``u_egress``                77,364     10,956.7      0
-``u_frame_store``           8,038      7,343.5       4
-``u_synth_engine`` (each)   48,056     6,973.2       0
-``u_root_search``           26,126     3,579.3       0
-``u_ctx_store``             1,913      2,984.7       1
-``u_frame_tracker``         19,703     2,874.9       0
-generator table             169        2,771.2       2
-``u_regs``                  16,093     2,277.8       0
-``u_stats``                 11,330     1,603.2       0
-``u_ingress``               4,685      688.4         0
+encoder                     265,940    35,529.2      0
+``u_syndrome``              174,977    23,233.3      0
+``u_error_eval``            161,580    20,438.4      0
+``u_egress``                96,678     13,796.4      0
+``u_frame_store``           5,423      7,006.8       4
+``u_synth_engine`` (each)   47,753     6,956.1       0
+``u_ctx_store``             2,174      5,797.8       2
+``u_frame_tracker``         35,888     5,344.2       0
+``u_root_search``           25,699     3,548.9       0
+generator table             170        2,771.2       2
+``u_regs``                  15,993     2,270.6       0
+``u_stats``                 11,312     1,601.0       0
+``u_ingress``               4,748      697.4         0
 ``u_reset_sync``            5          0.9           0
-**total**                   899,529    133,370.3     7
+**total**                   943,848    142,904.3     8
 ==========================  =========  ============  ======
 
 The encoder is the largest unit. Its 16 lanes of lookahead multipliers for
@@ -136,7 +141,7 @@ Macro                 Count  Instance
 ====================  =====  ======================================
 ``fakeram7_256x256``  2      ``u_frame_store`` (data)
 ``fakeram7_256x32``   2      ``u_frame_store`` (erasure flags)
-``fakeram7_256x256``  1      ``u_ctx_store`` (syndromes, modified
+``fakeram7_256x256``  2      ``u_ctx_store`` (syndromes and modified
                              syndromes, erased columns)
 ``fakeram_256x128``   2      generator table (two banks)
 ====================  =====  ======================================
@@ -144,8 +149,8 @@ Macro                 Count  Instance
 Arrays of up to 4,096 bits are built from flops. The largest are the two
 context arrays of each engine (``aux_q`` and ``window_q``, 2 x 2,048 bits),
 the syndrome accumulators and the erased-column lists (2 x 2,048 bits
-each), the erasure job queue (2 x 8 x 256 bits) and the egress read-ahead
-buffer (24 x 144 bits).
+each), the tracker's Lambda table (16 x 256 bits), the erasure job queue
+(2 x 8 x 256 bits) and the egress read-ahead buffer (24 x 144 bits).
 
 3. Findings of the run
 ======================
@@ -160,7 +165,7 @@ macro name resolved to its Liberty cell. The run reported the following.
   check that every read and write index stays below 24 and that both
   pointers wrap there. The RTL was left as it is, because a 32-entry buffer
   would cost 1,152 flops.
-- 9,137 nets exceed the slew limit and 234 the capacitance limit before
+- 7,135 nets exceed the slew limit and 235 the capacitance limit before
   buffering. The worst is the synchronized reset, which fans out to every
   unit and is buffered during layout.
 - An equivalence check of the netlist against the RTL has not been run, and
@@ -169,9 +174,10 @@ macro name resolved to its Liberty cell. The run reported the following.
 4. Timing
 =========
 
-The design meets 425 MHz at the slow corner after synthesis, with +81.1 ps
+The design meets 425 MHz at the slow corner after synthesis, with +91.3 ps
 of worst slack and no failing endpoint, and the layout estimate meets it with
-+4 ps. No timing exception is used and the clock was not relaxed. Margins of
-the same source moved by up to 100 ps between earlier runs, so the thin
-paths (the evaluator's Omega stage by the layout estimate, the encoder
-intake and the ingress) are the ones to watch in the layout.
++3.2 ps. No timing exception is used and the clock was not relaxed. Margins of
+the same source moved by up to 150 ps between earlier runs, so the thin
+paths (the encoder's lookahead LFSR by the layout estimate, the evaluator's
+split and Omega stages and the encoder intake) are the ones to watch in the
+layout.

@@ -175,6 +175,16 @@ stats_clear          a clear swept across an increment
 irq_all              every reachable interrupt event under each enable pattern
 build_options        BUILD bits, idle encoder ports, flags ignored without erasures
 random_s1 to s3      random profiles, errors and traffic on three seeds
+store_wrap           640 frames of l = 1 to 8 and N = 32 to 255 with odd and even beat
+                     counts, one in ten short, long or uncommitted, flags in every
+                     frame, backpressure on both streams, at least 10 turns of the
+                     store ring
+slot_pressure        l = 1, N = 32 frames with the data stream held until the ingress
+                     stops: at least 16 frames taken, ``dec_in_tready_o`` back within
+                     16 clocks of the release, then 400 frames under long stalls
+deep_then_shallow    six l = 8 frames of 20 to 28 error columns and 24 l = 1 frames
+                     with the data stream held: exactly the frames that the store's
+                     room rule admits, the next one within 128 clocks of the release
 ===================  ===========================================================
 
 The builds without the encoder or without erasure support run build_options,
@@ -207,7 +217,7 @@ no stall), the latency at l = 8 with 16 erasures per row
 (``test-measure-latency-era``), and N = 255 with l drawn from 1 to 8 for
 every frame or alternating between 8 and 1 (``test-measure-depths-random``,
 ``-l8_l1``, ``-l1_l8``). A depth sequence whose beat count is at least its
-engine and slot terms of the frame-period formula must not stall.
+engine, slot and store terms of the frame-period formula must not stall.
 
 ``make test`` runs the latency and ingress stall measurements in full, and
 the decode measurement with 500 frames per t (``test-measure-decode``, two
@@ -267,14 +277,21 @@ control lines (valid, ready, state, counters, conditions).
 
 The first run killed 26 of 30. Two survivors got new checks: mutant 24 (the
 tracker's input ready) is caught by the tracker unit test, because at the top
-level the slot limit keeps that queue from filling, and mutant 28 (APB access
+level the slot count keeps that queue from filling, and mutant 28 (APB access
 decoded in the setup phase) is caught by a check that a commit with none
-running takes no wait state. Mutants 3 and 5 change the reset value of a
-register that every frame load writes before it is read, so no input sequence
-can observe them. They are the two waived rows, with the reason in the table.
-No equivalence proof was run for them.
+running takes no wait state. Mutant 3 changes the reset value of a register
+that every job load writes before it is read, so no input sequence can
+observe it. Mutant 12 widens the syndrome unit's frame-queue bound, which
+the queue never reaches because it has one entry per decode slot and a frame
+keeps its slot until its descriptor is taken. They are the two waived rows,
+with the reason in the table. No equivalence proof was run for them.
 
 Later RTL changes moved some of the drawn lines. The run follows a row's old
 text to its nearest occurrence in the file. The line of mutant 15 (the
 ingress accept) is gone since the ingress registers its inputs, so the row
 left the table, and mutant 31 was drawn in its place from the same unit.
+Where a line was rewritten for the same job, the row moved to the new text
+with the same operator: the evaluator and root search rows when those units
+were restructured, mutant 18 to the slot list of the store ring, mutant 20
+to the egress's verdict-ready term with the hold register, and mutant 26 to
+the realigned line of the tracker.

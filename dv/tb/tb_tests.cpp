@@ -1668,7 +1668,7 @@ struct PeriodTerms {
     double steps = 0.0;
     for (int r = 0; r < prof.rows; ++r) steps += prof.length - prof.dim[r];
     beats += frame_beats;
-    engine += (2.0 * steps + 20.0) / (2.0 * engines);
+    engine += (2.0 * steps + prof.rows + 9.0) / (2.0 * engines);
     slot += (frame_beats + 2.0 * steps + 60.0) / kSlots;
     store += frame_beats * (2.0 * frame_beats + 2.0 * steps + 60.0) / (kStoreBeats - kStoreKept);
   }
