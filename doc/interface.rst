@@ -113,7 +113,8 @@ Short, long and profile-error frames produce a status record and no egress
 data, and are never decoded.
 
 ``dec_in_tready_o`` is low at the first beat of a frame while all 16 decode
-slots are in use or the frame store has no room for a frame of 128 beats. Within a frame it stays high, so a frame is accepted at one beat
+slots are in use or the frame store has no room for a frame of 128 beats.
+Within a frame it stays high, so a frame is accepted at one beat
 per clock whenever the source offers it.
 
 3.3 Decoder egress

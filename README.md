@@ -13,7 +13,7 @@ produces the frames that the decoder takes.
 ```
  dec_in ─► ingress ─┬─► syndrome and erasure ─► frame tracker ─► synthesis engine ─► frame tracker ─► root search ─► error evaluator ─► egress ─► dec_out
                     │       └─► context store ◄──────────────────────────────────────────────────────────────────────────┘              │    └─► status
-                    └─► frame store (8 slots) ◄──────────────────────────────────────────── read ahead, release ───────────────────────┘
+                    └─► frame store (ring) ◄─────────────────────────────────────────────── read ahead, release ───────────────────────┘
  apb ─► registers and profiles ─┬─► statistics ─► irq
                                 └─► generator banks ─► encoder ◄─ enc_in
                                                           └─► enc_out
@@ -29,7 +29,7 @@ produces the frames that the decoder takes.
 | Heterogeneous rows (N - K from 1 to 32 per row) | built, tested against galois row by row and the model frame for frame |
 | Erasure decoding: flags per symbol, per-row limit and overflow, modified syndromes, errata values with the least common multiple, consistency check | built (`ERASURE_EN`), tested against reedsolo row by row and the model |
 | Forney evaluation per row with the row's own K | built |
-| Frame store of 8 slots in SRAM macros, read ahead of the verdict | built |
+| Frame store as a ring of 1,024 beats in SRAM macros, 16 decode slots apart from it, read ahead of the verdict | built |
 | Failure policies: forward raw, forward marked, drop | built |
 | Short, long and uncommitted-profile frames closed and reported | built |
 | APB4 registers, profile staging and commit with validation, generator expansion into two banks per profile | built |
@@ -75,8 +75,8 @@ the make targets named in the table.
 | the same at l = 1 | none | none (32,000 beats in 32,000 cycles) | test-measure-rate-l1 |
 | l = 4, RS(255,223), cap 25, decoded at each t from 17 to 25, 1,000 frames per t | ≥ 99% | 1,000 of 1,000 at every t | measure-decode-full |
 | same profile, miscorrections at each t from 26 to 32, 20,000 frames per t | < 1 in 20,000 | 0 at every t (every frame failed) | measure-decode-full |
-| mutants killed | 30, at most 2 waived | 28 killed, 2 waived (a reset value that every load writes first, and a queue bound that one entry per slot leaves unreachable) | mutants |
-| clock at the slow corner, ASAP7, after synthesis | 425 MHz (2,353 ps) | met, worst slack +81.1 ps, no failing endpoint | synth |
+| mutants killed | 30, at most 2 waived | 28 killed, 2 waived (a reset value that every load writes first, and a queue bound that one entry per decode slot leaves unreachable) | mutants |
+| clock at the slow corner, ASAP7, after synthesis | 425 MHz (2,353 ps) | met, worst slack +91.3 ps, no failing endpoint | synth |
 
 `measure-decode-full` (149,000 frames in 74 shards) took about 10 minutes on
 seven cores and runs outside CI. `make test` runs the same measurement with
@@ -95,7 +95,8 @@ any of these runs:
 | l = 1, N = 255, 32 erasures per frame, 1,000 frames | no stall, latency 89 | test-measure-rate-l1_era |
 | l = 8, N = 255, 16 erasures per row, one frame at a time | latency 518 | test-measure-latency-era |
 | encoder, 16 output symbols per clock at l = 1, 2, 3 and 8 | no empty output clock | test-top-enc_rate |
-| frame period of shorter frames against the formula of `doc/architecture.rst` (section 6) | within 10% at l = 8 and l = 4, N = 128, and l = 2, N = 64 | test-measure-rate-l8_n128 and others |
+| N = 255 with l drawn from 1 to 8 for every frame, and l alternating 8 and 1 or 1 and 8, egress ready | no stall, 71.7 and 72.0 cycles per frame as the formula gives, latency 754 worst | test-measure-depths-random, -l8_l1, -l1_l8 |
+| frame period of shorter frames against the formula of `doc/architecture.rst` (section 6) | within 10% at l = 8 and l = 4, N = 128, and l = 2 and l = 1, N = 64 (84.9, 42.8, 22.5 and 11.8 cycles) | test-measure-rate-l8_n128 and others |
 
 CI (`.ci/run` on a clean clone with an empty HOME) took 21 minutes on eight
 shared cores with a cold compiler cache at a load average of 14 to 18 (11
@@ -112,13 +113,13 @@ parallel.
 
 ## Known issues
 
-Failing tests listed in `dv/known_issues.txt` stay in the suite and do not fail CI.
+No test is listed in `dv/known_issues.txt` at present. A failing test listed
+there stays in the suite and does not fail CI. The open items are these.
 
 | Item | Reason |
 |---|---|
-| Mixed depths back to back (test-measure-depths-random, -l8_l1, -l1_l8) | frames leave in order, so a shallow frame keeps its slot while a deeper frame ahead of it decodes; l alternating 8 and 1 at N = 255 stalls the ingress 64 cycles before every l = 8 frame that follows an l = 1 frame (19,131 stall cycles in 600 frames), random l 22,875 in 1,000 frames. The syndrome unit no longer stalls (test-syndrome). A fix needs decode contexts tagged apart from the data slots |
-| Frame period at l = 1, N = 64 (test-measure-rate-l1_n64) | 14.3 cycles per frame, faster than the 16.0 of the formula by more than its 10% tolerance; the formula's control latency has not been derived again for the faster evaluator |
 | Encoder profile changes | a stream that changes among more than two profiles on every frame at l = 1, N = 255 runs below 16 symbols per clock, because a new profile's lookahead vectors take 18 clocks against a 16-beat frame |
 | Coverage and formal proofs | not run yet |
 | Layout and equivalence check | not run yet; synthesis only |
 | Counter saturation | reached in the statistics unit test only; 2^32 events are out of reach at the top level |
+| Store and slot tests on the option builds | test-top-store_wrap, -slot_pressure and -deep_then_shallow run on the default build only |
