@@ -188,8 +188,8 @@ deep_then_shallow    six l = 8 frames of 20 to 28 error columns and 24 l = 1 fra
 ===================  ===========================================================
 
 The builds without the encoder or without erasure support run build_options,
-commit_live and random, and the build without erasures also enc_loopback and
-enc_length (``test-top-<build>-<test>``).
+commit_live, random and store_wrap, and the build without erasures also
+enc_loopback and enc_length (``test-top-<build>-<test>``).
 
 4. Targets
 ==========

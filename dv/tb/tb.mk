@@ -215,7 +215,7 @@ $(foreach seed,1 2 3,$(eval $(call TB_TEST_RULE,random_s$(seed),random,$(seed)))
 # One binary per source list, shared by its runs. Each run is a target
 # test-top-<build>-<test>.
 TB_OPTION_BUILDS  := enc0_era1 enc1_era0 enc0_era0
-TB_OPTION_TESTS   := build_options commit_live random
+TB_OPTION_TESTS   := build_options commit_live random store_wrap
 TB_OPTION_TESTS_enc1_era0 := enc_loopback enc_length
 TB_OPTION_BIN      = $(TB_BUILD)/obj_$(1)/tb_top
 TB_OPTION_VFLAGS   = $(subst --Mdir $(TB_OBJ),--Mdir $(TB_BUILD)/obj_$(1),$(subst \

@@ -122,4 +122,3 @@ there stays in the suite and does not fail CI. The open items are these.
 | Coverage and formal proofs | not run yet |
 | Layout and equivalence check | not run yet; synthesis only |
 | Counter saturation | reached in the statistics unit test only; 2^32 events are out of reach at the top level |
-| Store and slot tests on the option builds | test-top-store_wrap, -slot_pressure and -deep_then_shallow run on the default build only |
