@@ -98,16 +98,16 @@ any of these runs:
 | N = 255 with l drawn from 1 to 8 for every frame, and l alternating 8 and 1 or 1 and 8, egress ready | no stall, 71.7 and 72.0 cycles per frame as the formula gives, latency 754 worst | test-measure-depths-random, -l8_l1, -l1_l8 |
 | frame period of shorter frames against the formula of `doc/architecture.rst` (section 6) | within 10% at l = 8 and l = 4, N = 128, and l = 2 and l = 1, N = 64 (84.9, 42.8, 22.5 and 11.8 cycles) | test-measure-rate-l8_n128 and others |
 
-CI (`.ci/run` on a clean clone with an empty HOME) took 21 minutes on eight
-shared cores with a cold compiler cache at a load average of 14 to 18 (11
-for `make -k -j8 test lint elab` and 9 for the mutants), and 11 minutes with
-a warm cache (6 and 5). It ended with 103 checks passed, none failed and the
-4 known issues below. `.ci/run` installs ccache and keeps its cache in
+CI (`.ci/run` on a clean clone with an empty HOME) took 12 minutes on eight
+cores with a cold compiler cache at a load average of 5 to 8 (337 s for
+`make -k -j8 test lint elab` and 386 s for the mutants), and 4 minutes with
+a warm cache. It ended with 113 checks passed, none failed and no known
+issue. `.ci/run` installs ccache and keeps its cache in
 `/tmp/tackle-irs-ccache`, so a later run on the same machine recompiles only
 changed sources, and each mutant copy recompiles only the files its fault
 changes. `make summary` lists the ten longest checks. The top-level
-simulation runs at about 2,200 to 3,200 cycles per second on a loaded
-machine. Nearly all of that time is in the Verilated model, and two
+simulation runs at about 1,900 to 5,300 cycles per second, by test and
+load. Nearly all of that time is in the Verilated model, and two
 Verilator threads made it slower, so the tests run single-threaded and in
 parallel.
 
