@@ -10,9 +10,16 @@ orders the control and the datapath candidates, and the first lines of each
 are taken, half of them control. The operator is the first applicable one in
 a rotation of the fixed list, so a draw is repeatable. New rows are appended
 to the table, and existing rows are never changed.
+
+A unit given without a count gets one row per started LINES_PER_ROW lines of
+logic. Lines of logic are the code lines that the candidate filter keeps
+before it looks for an operator: no blank or comment-only line, no assertion
+or line that an assertion spans, no preprocessor line, and no module, import,
+parameter, port, logic, typedef or for line.
 """
 import argparse
 import csv
+import math
 import os
 import re
 import subprocess
@@ -42,7 +49,7 @@ def code_part(line):
     return line.split("//", 1)[0]
 
 
-def candidates(path):
+def logic_lines(path):
     """Code lines of a file, leaving out assertions and everything they span."""
     rows = []
     depth = 0
@@ -67,11 +74,16 @@ def candidates(path):
             if re.match(r"(module|import|parameter|localparam|input|output|logic|typedef|for)\b",
                         stripped):
                 continue
-            for name, pattern, _ in OPERATORS:
-                if pattern.search(code):
-                    rows.append((number, line.rstrip("\n")))
-                    break
+            rows.append((number, line))
     return rows
+
+
+def candidates(path):
+    """Lines of logic on which at least one operator applies."""
+    # The match runs on the line with its line end, as the first draw did, so
+    # an operator at the end of a line still counts
+    return [(number, line.rstrip("\n")) for number, line in logic_lines(path)
+            if any(pattern.search(code_part(line)) for _, pattern, _ in OPERATORS)]
 
 
 def apply(line, rotation):
@@ -99,7 +111,9 @@ def main():
     parser.add_argument("--table", required=True)
     parser.add_argument("--seed", required=True)
     parser.add_argument("--unit", action="append", required=True,
-                        help="FILE:TEST:COUNT, COUNT mutants of FILE caught by TEST")
+                        help="FILE:TEST[:COUNT], COUNT mutants of FILE caught by TEST, "
+                             "by default one per started LINES_PER_ROW lines of logic")
+    parser.add_argument("--lines-per-row", type=int, default=300)
     args = parser.parse_args()
 
     existing = []
@@ -111,9 +125,17 @@ def main():
 
     new_rows = []
     for spec in args.unit:
-        path, test, count = spec.split(":")
-        count = int(count)
+        fields = spec.split(":")
+        if len(fields) not in (2, 3):
+            parser.error(f"unit {spec} is not FILE:TEST[:COUNT]")
+        path, test = fields[:2]
+        logic = len(logic_lines(path))
+        if len(fields) == 3:
+            count = int(fields[2])
+        else:
+            count = math.ceil(logic / args.lines_per_row)
         lines = candidates(path)
+        print(f"{path}: {logic} lines of logic, {len(lines)} candidates, {count} rows")
         control = [f"{n}" for n, text in lines if CONTROL_WORDS.search(code_part(text))]
         data = [f"{n}" for n, text in lines if not CONTROL_WORDS.search(code_part(text))]
         texts = dict(lines)
