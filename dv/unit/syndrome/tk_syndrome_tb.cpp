@@ -230,6 +230,7 @@ struct Bench {
   int max_latency[kMaxRows + 1][2] = {};  // [rows][any erasure], full-rate runs only
   int phase_latency = 0;
   bool full_rate = true;
+  int resets = 0;
 
   // Knobs
   bool check_latency = true;
@@ -642,6 +643,49 @@ struct Bench {
     if (--rb.frame->reads_left == 0) slot_busy[rb.frame->slot] = false;
   }
 
+  // Reset in traffic. The frames in flight are lost, so the bench drops them
+  // and any later write, descriptor or response of theirs fails.
+  void reset_in_traffic() {
+    idle_inputs();
+    top->desc_ready_i = 0;
+    top->rst_ni = 0;
+    top->eval();
+    for (int i = 0; i < 4; i++) {
+      if (top->wr_valid_o || top->desc_valid_o || top->load_rsp_valid_o ||
+          top->eval_rsp_valid_o) {
+        fail("output valid in reset");
+      }
+      top->clk_i = 1;
+      top->eval();
+      top->clk_i = 0;
+      top->eval();
+    }
+    top->rst_ni = 1;
+    top->eval();
+    if (context->gotError()) fail("assertion failed");
+
+    for (auto& f : frames) retired.push_back(std::move(f));
+    frames.clear();
+    sending = nullptr;
+    load_reads.clear();
+    eval_reads.clear();
+    load_expect.clear();
+    eval_expect.clear();
+    load_pending = false;
+    eval_pending = false;
+    for (bool& busy : slot_busy) busy = false;
+    resets++;
+  }
+
+  // Frames for a fixed number of clocks, with no need to finish them
+  template <typename NextFrame>
+  void run_for(NextFrame next_frame, long clocks) {
+    long stop = cycle + clocks;
+    while (failure.empty() && cycle < stop) {
+      step([&]() -> std::unique_ptr<Frame> { return next_frame(); });
+    }
+  }
+
   bool drained() const {
     return sending == nullptr && frames.empty() && load_reads.empty() && eval_reads.empty() &&
            !load_pending && !eval_pending && load_expect.empty() && eval_expect.empty();
@@ -764,6 +808,36 @@ int main(int argc, char** argv) {
   bench.beat_gap_pct = 0;
   long before = bench.stalls;
   if (bench.failure.empty()) bench.run(random_frame, frames / 3, 600L * frames + 10000);
+
+  // Reset after traffic has drained, then resets at random points in traffic
+  // with backpressure. Frames after each reset start in its first clock and
+  // must check as before.
+  {
+    Shape shape;
+    shape.length = 255;
+    shape.parity = 32;
+    shape.flag_mode = kAtLimit;
+    shape.erasure_en = 1;
+    auto limit_frame = [&]() {
+      shape.rows = bench.random(1, kMaxRows);
+      return bench.new_frame(shape);
+    };
+    if (bench.failure.empty()) bench.run(limit_frame, 8, 100000);
+    bench.reset_in_traffic();
+    if (bench.failure.empty()) bench.run(random_frame, 20, 100000);
+
+    bench.desc_ready_pct = 70;
+    bench.read_pct = 60;
+    bench.beat_gap_pct = 5;
+    for (int turn = 0; turn < 40 && bench.failure.empty(); turn++) {
+      bool at_limit = bench.chance(50);
+      bench.run_for([&]() { return at_limit ? limit_frame() : random_frame(); },
+                    bench.random(1, 1500));
+      bench.reset_in_traffic();
+      if (bench.failure.empty()) bench.run(random_frame, 4, 100000);
+    }
+    std::printf("%d resets in traffic\n", bench.resets);
+  }
 
   for (int rows = 1; rows <= kMaxRows; rows++) {
     std::printf("rows %d at full rate: latency up to %d clocks without erasures, %d with\n", rows,
