@@ -267,13 +267,41 @@ both engine contexts busy, results out of order         test-engine
 6. Mutants
 ==========
 
-Thirty one-line faults are drawn across the units by ``dv/mutants/draw.py``
-and kept in ``dv/mutants/table.csv`` (old text, new text, the test that must
-catch it). These are deliberate test bugs. ``make mutants`` applies each to
-its own copy of the tree under ``build/mutants`` and runs its test there, and
-the product is never changed by them. The draw takes lines with ``shuf`` from
-a fixed seed, skips assertions, and takes half of each unit's share from
-control lines (valid, ready, state, counters, conditions).
+6.1 Table and Draw
+------------------
+
+The mutant table (``dv/mutants/table.csv``) holds one-line RTL faults, each
+with its old text, new text and the make target that must catch it. These
+are deliberate test bugs. ``make mutants`` applies each to its own copy of
+the tree under ``build/mutants`` and runs its test there, and the product is
+never changed by them. A failing test kills the mutant. A copy that does not
+build, a wall-clock time-out and a test on the known-issue list are no kill.
+At most two rows carry a waiver with its reason.
+
+``dv/mutants/draw.py`` draws the rows. It takes the seed and a list of
+units, each as ``FILE:TEST[:COUNT]``, on its command line. The candidates of
+a unit are its lines of logic on which an operator of the fixed list
+applies. ``shuf``, seeded from the seed and the file name, orders the control
+lines (valid, ready, state, counters, conditions) and the datapath lines, and
+half of each unit's share is taken from control lines. The operator is the
+first applicable one in a rotation of the list that starts at the row's id.
+New rows are appended with the next ids, existing rows are never changed,
+and the new rows are committed before any of them is run. A row leaves the
+table only if it does not build or its line is gone.
+
+A unit given without a count gets one row per started 300 lines of logic.
+Lines of logic are counted as the draw filters its candidates, before it
+looks for an operator. Blank lines, comment-only lines, preprocessor lines,
+assertions with every line they span, and lines that begin with
+``module``, ``import``, ``parameter``, ``localparam``, ``input``,
+``output``, ``logic``, ``typedef`` or ``for`` are not counted.
+
+6.2 First Draw
+--------------
+
+Thirty rows (1 to 31) were drawn across the units that existed before the
+erasure path, the encoder and the generator table, with counts given by
+hand.
 
 The first run killed 26 of 30. Two survivors got new checks: mutant 24 (the
 tracker's input ready) is caught by the tracker unit test, because at the top
@@ -295,3 +323,80 @@ with the same operator: the evaluator and root search rows when those units
 were restructured, mutant 18 to the slot list of the store ring, mutant 20
 to the egress's verdict-ready term with the hold register, and mutant 26 to
 the realigned line of the tracker.
+
+6.3 Erasure and Generator Units
+-------------------------------
+
+Rows 32 to 37 were drawn on the erasure units, the errata locator and the
+generator units with the seed ``later-units`` and counts from the lines of
+logic:
+
+.. code-block:: text
+
+   python3 dv/mutants/draw.py --table dv/mutants/table.csv --seed later-units \
+     --unit rtl/tk_erasure.sv:test-syndrome \
+     --unit rtl/tk_erasure_capture.sv:test-syndrome \
+     --unit rtl/tk_errata_locator.sv:test-eval \
+     --unit rtl/tk_gen_expand.sv:test-regs \
+     --unit rtl/tk_gen_table.sv:test-regs
+
+The counts of this draw are listed in the next table. The errata locator
+also keeps row 5 of the first draw.
+
+=========================  ==============  ==========  ====
+Unit                       Lines of logic  Candidates  Rows
+=========================  ==============  ==========  ====
+tk_erasure                 211             62          1
+tk_erasure_capture         92              24          1
+tk_errata_locator          426             123         2
+tk_gen_expand              140             26          1
+tk_gen_table               43              12          1
+=========================  ==============  ==========  ====
+
+The outcome of each row is listed in the next table. Every row is killed by
+its unit test, and no row is waived, so the table keeps its two waivers.
+
+==  ============================  ================  ==============  =============================
+Id  Line                          Operator          Test            Outcome
+==  ============================  ================  ==============  =============================
+32  tk_erasure.sv:216             zero-to-one       test-syndrome   killed by the reset check
+                                                                    (write without a frame)
+33  tk_erasure_capture.sv:132     zero-to-one       test-syndrome   killed (CountNeverDrops_A)
+34  tk_errata_locator.sv:177      negate-condition  test-eval       killed (values, ReqOffer_A)
+35  tk_errata_locator.sv:676      zero-to-one       test-eval       killed (SplitFollowsRequest_A)
+36  tk_gen_expand.sv:65           negate-condition  test-regs       killed (ExpandInCommit_A)
+37  tk_gen_table.sv:49            negate-condition  test-regs       killed (generator word
+                                                                    mismatch)
+==  ============================  ================  ==============  =============================
+
+Mutant 32 sets the reset value of the first valid flag of the erasure
+pipeline. The stage-1 registers keep the tag of the last group issued before
+a reset, which is the last group of a row, so one phantom row reaches the
+writer after every reset that follows erasure traffic. The syndrome test
+first let it survive, because it reset the unit only once, from random
+initial state. The test now resets the unit after drained traffic and at 40
+random points in traffic, and checks that the frames in flight are lost
+without a write, descriptor or response and that the frames sent from the
+first clock after each reset come out as before. Mutant 33 changes a term
+that feeds only the capture unit's own assertion, which fails on the first
+beat. The kills of 34 to 37 are assertion failures or mismatches against the
+software expansion and the model, none a build failure or a time-out. The
+unit tests of all six rows pass on the unchanged tree, and each row ran in
+8 to 129 s with three rows in parallel.
+
+6.4 Encoder Units
+-----------------
+
+The encoder units get their rows once their rework is finished, with the
+same seed and counts from their lines of logic at that time. The draw is
+run, and the table alone committed, before any of the new rows is run:
+
+.. code-block:: text
+
+   python3 dv/mutants/draw.py --table dv/mutants/table.csv --seed later-units \
+     --unit rtl/tk_encoder.sv:test-encoder-smoke \
+     --unit rtl/tk_enc_intake.sv:test-encoder-smoke \
+     --unit rtl/tk_enc_lookahead.sv:test-encoder-smoke \
+     --unit rtl/tk_enc_plan.sv:test-encoder-smoke \
+     --unit rtl/tk_enc_lfsr.sv:test-encoder-smoke \
+     --unit rtl/tk_enc_pkg.sv:test-encoder-smoke
