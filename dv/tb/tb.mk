@@ -321,7 +321,11 @@ TB_RATES        := l8 l1 l1_dec l8_n250 l3_n250 l8_n128 l4_n128 l1_n64 l2_n64 l8
 TB_DEPTH_random := --depths random --count 1000
 TB_DEPTH_l8_l1  := --depths 8,1 --count 600
 TB_DEPTH_l1_l8  := --depths 1,8 --count 600
-TB_DEPTHS       := random l8_l1 l1_l8
+# One l = 8 frame and five l = 1 frames in turn, 208 beats per group. About
+# 22 frames start within the latency of a deep frame, more than the 16 slots,
+# so the ingress stalls. Stall and frame period are checked against the formula.
+TB_DEPTH_l8_5l1 := --depths 8,1,1,1,1,1 --count 600 --formula
+TB_DEPTHS       := random l8_l1 l1_l8 l8_5l1
 
 TB_MEASURE_TARGETS := test-measure-latency test-measure-latency-era test-measure-decode \
                       $(foreach r,$(TB_RATES),test-measure-rate-$(r)) \

@@ -1167,6 +1167,8 @@ constexpr int kSlots         = 16;
 constexpr int kStoreBeats    = 1024;
 constexpr int kStoreKept     = 128;
 constexpr int kStoreInFlight = 2;
+// Clocks from a verdict take to the slot's next allocation
+constexpr double kSlotReuse  = 2.0;
 
 int frame_beats(const tkm::Profile& prof) { return (prof.rows * prof.length + 15) / 16; }
 
@@ -1657,23 +1659,54 @@ struct StallLoad {
 };
 
 // Terms of the sustained frame period of the architecture specification,
-// section 6, summed over frames
+// section 6, summed over frames. The slot term follows the frames through the
+// slot rule: a frame starts once the slot of the frame SLOTS places ahead is
+// free, and its verdict is taken in order, behind the egress of the frame two
+// places ahead.
 struct PeriodTerms {
   double beats = 0.0;
   double engine = 0.0;
   double slot = 0.0;
   double store = 0.0;
+
+  // Slot rule state, in clocks from the first beat of the sequence
+  std::deque<double> takes;
+  double start = 0.0;
+  double last_beats = 0.0;
+  double egress_end[2] = {0.0, 0.0};
+  int frames = 0;
+
   void add(const tkm::Profile& prof, int engines) {
     const double frame_beats = std::ceil(prof.rows * prof.length / 16.0);
     double steps = 0.0;
-    for (int r = 0; r < prof.rows; ++r) steps += prof.length - prof.dim[r];
+    double info = 0.0;
+    for (int r = 0; r < prof.rows; ++r) {
+      steps += prof.length - prof.dim[r];
+      info += prof.dim[r];
+    }
     beats += frame_beats;
     engine += (2.0 * steps + prof.rows + 9.0) / (2.0 * engines);
-    slot += (frame_beats + 2.0 * steps + 60.0) / kSlots;
     store += frame_beats * (2.0 * frame_beats + 2.0 * steps + 60.0) / (kStoreBeats - kStoreKept);
+
+    // Slot rule
+    if (frames > 0) start += last_beats;
+    if (takes.size() == size_t(kSlots)) {
+      start = std::max(start, takes.front() + kSlotReuse);
+      takes.pop_front();
+    }
+    double take = start + frame_beats + 2.0 * steps + 8.0 * prof.rows + 40.0;
+    if (frames > 0) take = std::max(take, takes.back() + 1.0);
+    if (frames > 1) take = std::max(take, egress_end[1]);
+    const double egress_start = frames > 0 ? std::max(take, egress_end[0]) : take;
+    egress_end[1] = egress_end[0];
+    egress_end[0] = egress_start + std::ceil(info / 16.0);
+    takes.push_back(take);
+    last_beats = frame_beats;
+    slot = start + frame_beats;
+    ++frames;
   }
   double bound() const { return std::max(std::max(engine, slot), store); }
-  double period(int frames) const { return std::max(beats, bound()) / frames; }
+  double period(int count) const { return std::max(beats, bound()) / count; }
 };
 
 // Ingress stall with the egress always ready. A stall is a clock in which a
@@ -1726,7 +1759,8 @@ void measure_rate(Env& env, const Options& options) {
 
 // N = 255 and K = 223 with l changing from frame to frame, errors within the
 // cap, egress always ready. --depths takes a list of l repeated in turn, or
-// "random" for l drawn from 1 to 8 for every frame.
+// "random" for l drawn from 1 to 8 for every frame. With --formula the stall
+// cycles and the frame period must be within 10% of the formula.
 void measure_depths(Env& env, const Options& options) {
   tkm::Profile profs[9];
   for (int rows = 1; rows <= 8; ++rows) {
@@ -1819,15 +1853,27 @@ void measure_depths(Env& env, const Options& options) {
 
   const double period = double(counter.span()) / frames;
   const bool within = terms.beats >= terms.bound();
+  const double expected_stalls = std::max(terms.beats, terms.bound()) - terms.beats;
   std::printf("DEPTHS %s: %d frames, %llu beats in %llu cycles, %llu stall cycles, %.1f cycles per "
-              "frame, formula %.1f (beats %.0f, engines %.0f, slots %.0f, store %.0f)\n",
+              "frame, formula %.1f and %.0f stall cycles (beats %.0f, engines %.0f, slots %.0f, "
+              "store %.0f)\n",
               random ? "random" : options.depths.c_str(), frames,
               (unsigned long long)counter.beats, (unsigned long long)counter.span(),
-              (unsigned long long)counter.stalls, period, terms.period(frames), terms.beats,
-              terms.engine, terms.slot, terms.store);
+              (unsigned long long)counter.stalls, period, terms.period(frames), expected_stalls,
+              terms.beats, terms.engine, terms.slot, terms.store);
   report_latency(env, "depths " + (random ? std::string("random") : options.depths),
                  options.latency_max);
   require(env, env.tally.miscorrected == 0, "miscorrection inside the cap");
+  if (options.formula) {
+    const double expected = terms.period(frames);
+    require(env, period <= 1.1 * expected && period >= 0.9 * expected,
+            "frame period " + std::to_string(period) + " outside 10 % of " +
+                std::to_string(expected));
+    require(env, double(counter.stalls) <= 1.1 * expected_stalls &&
+                     double(counter.stalls) >= 0.9 * expected_stalls,
+            "stall of " + std::to_string(counter.stalls) + " cycles outside 10 % of " +
+                std::to_string(expected_stalls));
+  }
   if (within) {
     require(env, counter.stalls == 0,
             "ingress stalled " + std::to_string(counter.stalls) +
