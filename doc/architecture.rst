@@ -580,20 +580,19 @@ store beats held, ingress to release          about 910        below 128
 
 The decoder takes a frame every ``P`` clocks on average, with
 
-``P = max(B, (2S + l + 9) / (2E), (B + 2S + 60) / 16, B (2B + 2S + 60) / 896)``
+``P = max(B, (2S + l + 9) / (2E), P_slot, B (2B + 2S + 60) / 896)``
 
 where ``B = ceil(l*N/16)`` is the frame's beat count, ``S`` is the sum over
 rows of ``N - K_r`` (the engine steps) and ``E`` is the number of engines
 (3). The first term is the ingress itself. The second is the ``2E`` engine
 contexts, each busy for at most ``2S + l + 9`` clocks per frame: the job
 register, ``l`` syndrome words and the bound of ``2S + 8`` clocks after the
-last word. The
-third is the 16 decode slots, each busy from the first beat to the verdict,
-for about ``B + 2S + 60`` clocks. The fourth is the frame store: a frame
-holds its ``B`` beats through its decode and its egress, and 128 of the
-1,024 beats are kept free for the next frame. For a sequence of frames each
-term is summed over the sequence. At N = 255 and 32 parity columns the
-ingress term wins at every l, so frames arrive without stall. Shorter frames
+last word. The third is the 16 decode slots, given below. The fourth is the
+frame store: a frame holds its ``B`` beats through its decode and its
+egress, and 128 of the 1,024 beats are kept free for the next frame. For a
+sequence of frames the engine and store terms are summed over the sequence.
+At N = 255 and 32 parity columns the ingress term wins at every l, so frames
+of one depth arrive without stall. Shorter frames
 with the same redundancy are bound by the engines (l = 8, N = 128: 88 clocks
 for 64 beats; l = 1, N = 64: 12.3 clocks for 4 beats). The formula holds within
 10% for frames that decode, and failing frames leave the slots earlier.
@@ -606,32 +605,83 @@ last beat, and its erasure products take at most 8 clocks per row against the
 jobs of a deep frame can still be busy when the next-but-one frame starts,
 and ``start_ready`` can then drop for a few clocks.
 
-Decoding and egress are in arrival order, so a shallow frame that follows a
-deeper one waits for it. It waits in its decode slot and with its own beats
-only: the slot count covers the wait, and the store is shared by beats rather
-than by whole frames. A sequence whose summed terms stay within its beats is
-therefore taken without a drop of ``dec_in_tready_o`` at any mix of depths.
+A frame holds its decode slot from its first beat until the egress takes
+its verdict, and verdicts are taken in arrival order. A frame therefore keeps
+its slot until the verdict of every earlier frame has been taken, and the
+slot term depends on the order of the frames as well as on the frames. For
+frame ``i`` with its first beat at ``a_i``, its verdict taken at ``v_i`` and
+its last information beat emitted at ``e_i``, the slots give
+
+::
+
+  a_i = max(a_(i-1) + B_(i-1), v_(i-16) + 2)
+  v_i = max(a_i + B_i + 2 S_i + 8 l_i + 40, v_(i-1) + 1, e_(i-2))
+  e_i = max(v_i, e_(i-1)) + ceil(K_i / 16)
+
+and ``P_slot`` is ``(a_n + B_n - a_1) / n`` over ``n`` frames, which equals
+the mean beat count while the slots do not run out. The decode time
+``2S + 8l + 40`` from the last beat to the verdict is the engine bound
+``2S + 8``, about 32 clocks of syndromes, dispatch and root search, and about
+8 clocks per row in the evaluator (616 clocks at l = 8 and N = 255).
+``K_i`` is the sum of the row dimensions, so ``ceil(K_i / 16)`` is the
+frame's information beats. The egress holds one verdict while it emits the
+frame ahead of it, so a verdict also waits until the frame two places ahead
+has left. A slot can be allocated again two clocks after its verdict is
+taken.
+
+For frames of one depth the slots hold ``B + 2S + 8l + 40`` clocks per frame
+and stay below the ingress at N = 255. In a mix of depths every shallow frame
+behind a deep one holds its slot until the deep frame has been decoded and
+has left the egress. The slot count covers l alternating 8 and 1 and l drawn
+at random from 1 to 8 for every frame, but not a deep frame followed by many
+shallow ones. With one l = 8 frame and five l = 1 frames in turn at N = 255
+(208 beats per group), about 22 frames start within the latency of one deep
+frame. The recurrence gives 47.5 clocks per frame against 34.7 beats, and
+``test-measure-depths-l8_5l1`` measured 47.2 clocks per frame with 7,543
+stall clocks in 600 frames, against 7,722 from the recurrence.
+
+By the recurrence 32 slots would take this mix without stall, and a trial
+build with 32 slots measured none in the same run. The trial synthesis took
+7.4% more area, mostly in the tracker's per-slot tables, the syndrome queue
+and a third context macro (Tackle-IRS Synthesis, Section 2.5). The block
+keeps 16 slots, so such a mix runs below the ingress rate.
+
+The frame store is shared by beats rather than by whole frames, so a frame
+that waits in order behind a deeper one holds only its own beats there. A
+sequence whose terms all stay within its beats is taken without a drop of
+``dec_in_tready_o``.
 
 Timing follows one stage rule: a pipeline stage holds no more than one
 general GF(2^8) multiply and one 33-input XOR tree, or two multiplies in
-series. Arrays over 4,096 bits are SRAM macros behind ``tk_ram_1p``.
+series. Arrays over 4,096 bits are SRAM macros behind ``tk_ram_1p``, unless
+they are read in parallel on every clock (Section 7).
 
 7. RAMs
 =======
 
-The SRAM macros of the design are listed in the next table. Every other
-array is held in flops.
+The SRAM macros of the design are listed in the next table. Each sits
+behind ``tk_ram_1p``.
 
-===============================  =====================  ======  ===========================
+===============================  =====================  ======  =====================================
 Array                            Macro                  Count   Organisation
-===============================  =====================  ======  ===========================
+===============================  =====================  ======  =====================================
 frame store data                 fakeram7_256x256       2       ring of 512 words, top bit selects
 frame store erasure flags        fakeram7_256x32        2       ring of 512 words, top bit selects
-per-slot syndromes               fakeram7_256x256       2       CTX_SYN and CTX_MOD in one
-===============================  =====================  ======  ===========================
+per-slot syndromes               fakeram7_256x256       1       CTX_SYN and CTX_MOD, 128 words each
+per-slot erased columns          fakeram7_256x256       1       CTX_ERASED in the lower 128 words
+generator coefficients           fakeram_256x128        2       one bank each
+===============================  =====================  ======  =====================================
 
-A build without erasures leaves out the two flag macros and the CTX_ERASED
-macro.
+A build without erasures leaves out the two flag macros and the
+CTX_ERASED macro, and a build without the encoder leaves out the generator
+macros.
+
+Every other array is held in flops, and none of them is over 4,096 bits
+except the encoder's lookahead vectors (two buffers of 21 vectors of 256
+bits, 10,752 bits). All 16 lanes of the lookahead LFSR read a vector of the
+active buffer on every clock, which a single-port macro cannot serve, so
+the vectors stay in flops. The largest flop arrays are listed by unit in the
+synthesis report (Tackle-IRS Synthesis, Section 2.4).
 
 8. Encoder
 ==========
