@@ -11,7 +11,7 @@ Tackle-IRS Synthesis
 
 The default build (``rtl/tk_irs.f``, top ``tk_irs_top``, ``NUM_ENGINES = 3``)
 is synthesized for the ASAP7 RVT cells at the slow corner (SS, 0.63 V,
-100 C) by ``make synth``. The three ``fakeram7_256x256``, two
+100 C) by ``make synth``. The four ``fakeram7_256x256``, two
 ``fakeram7_256x32`` and two ``fakeram_256x128`` macros are black boxes timed
 by their Liberty models.
 The units stay as modules, each timed in place with the whole design, so
@@ -146,11 +146,83 @@ Macro                 Count  Instance
 ``fakeram_256x128``   2      generator table (two banks)
 ====================  =====  ======================================
 
-Arrays of up to 4,096 bits are built from flops. The largest are the two
-context arrays of each engine (``aux_q`` and ``window_q``, 2 x 2,048 bits),
-the syndrome accumulators and the erased-column lists (2 x 2,048 bits
-each), the tracker's Lambda table (16 x 256 bits), the erasure job queue
-(2 x 8 x 256 bits) and the egress read-ahead buffer (24 x 144 bits).
+Arrays of up to 4,096 bits are built from flops, and their registers are
+counted in Section 2.4.
+
+2.4 Registers by unit
+---------------------
+
+The registers of each unit are listed in the next table. The counts are the
+flop cells of each module in the cell report (``build/synth/cells.rpt``),
+and the groups are the flops of the netlist (``build/synth/synth.v``)
+grouped by register name. The array sizes agree with the memory report
+(``build/synth/memories.rpt``). The engine row is one of three identical
+instances, and the counts add up to the 118,409 registers of Section 2.
+
+==========================  =========  ===========================================================
+Unit                        Registers  Largest groups (bits)
+==========================  =========  ===========================================================
+encoder                     22,033     ``u_lookahead.vectors_q`` 10,752, ``u_lfsr.s1_vectors_q``
+                                       4,096, ``u_lfsr.state_q`` 2,048, ``u_out_fifo.mem_q`` 1,064
+``u_syndrome``              18,405     ``u_capture.list_q`` 4,096, ``acc_q`` 4,096, ``queue_q``
+                                       2,736, ``u_erasure.job_columns_q`` 2,048,
+                                       ``u_erasure.job_syndromes_q`` 2,048
+``u_egress``                17,848     ``held_start_q`` 4,446, ``buffer_q`` 3,456,
+                                       ``u_pack.list_fix_q`` 2,304, ``u_pack.values_q`` 2,048
+``u_error_eval``            14,190     ``u_values.fixes_q`` 2,304, ``u_values.erasure_values_q``
+                                       2,048, ``u_locator.frame_q`` 1,418, ``u_locator.fifo_q``
+                                       1,024
+``u_synth_engine`` (each)   9,575      ``aux_q`` 4,096, ``window_q`` 4,096, ``lambda_q`` 512
+``u_frame_tracker``         9,124      ``lambda_table_q`` 4,096, ``desc_table_q`` 2,880,
+                                       ``u_job_queue.mem_q`` 896
+``u_regs``                  2,177      ``profiles_q`` 1,360, ``u_gen_expand.poly_q`` 256
+``u_stats``                 1,885      ``count_q`` 1,728
+``u_frame_store``           1,436      ``base_q`` 320, ``word_data_q`` 256, ``buffer_data_q`` 256
+``u_root_search``           1,348      ``job_q`` 453, ``chien_q`` 264, ``cols_q`` 256
+``u_ingress``               834        ``pos_q`` 192, ``lane_q`` 192, ``stage_q`` 149
+``u_ctx_store``             400        ``wdata_q`` 256, ``modified_q`` 128
+generator table             2          response valid and bank
+``u_reset_sync``            2          ``sync_q`` 2
+**total**                   118,409
+==========================  =========  ===========================================================
+
+The one array over 4,096 bits held in flops is the encoder's
+``u_lookahead.vectors_q`` (two buffers of 21 lookahead vectors). It stays in
+flops because all 16 lanes of the LFSR read a vector of the active buffer on
+every clock, which a single-port macro behind ``tk_ram_1p`` cannot serve.
+``held_start_q`` of the egress is a single register (the verdict held for the
+next frame) rather than an array, and every other array is at or below
+4,096 bits.
+
+2.5 Decode slot count
+---------------------
+
+A trial of 32 decode slots (``SLOTS``) was synthesized by ``make synth`` on
+a scratch copy of the design, to price the slot count against the ingress
+stall of a deep frame followed by many shallow ones (Tackle-IRS
+Architecture, Section 6). For the trial the context store took a third
+``fakeram7_256x256``, one per region. The tracker's Lambda table (8,192
+bits) and the syndrome unit's frame queue (5,504 bits), which pass the
+memory limit of synthesis at 32 slots, were split into two flop arrays
+each. The two runs are compared in the next table.
+
+==============================  ===============  ===============
+Figure                          16 slots         32 slots
+==============================  ===============  ===============
+cells                           943,848          1,002,161
+registers                       118,409          130,897
+total area                      142,904.3 um²    153,409.0 um²
+worst slack                     +91.3 ps         +19.2 ps
+``u_frame_tracker`` area        5,344.2 um²      10,271.3 um²
+``u_ctx_store`` area            5,797.8 um²      8,682.0 um²
+``u_syndrome`` area             23,233.3 um²     25,322.4 um²
+==============================  ===============  ===============
+
+The 32 slots cost 10,504.6 um² (7.4%) and 58,313 cells (6.2%), over the 5%
+of the block's area allowed for them, so the design keeps 16 slots. A
+32-slot design would also have to put the two split arrays and the tracker's
+descriptor table (5,760 bits) behind ``tk_ram_1p``, because arrays over
+4,096 bits are macros unless they are read in parallel on every clock.
 
 3. Findings of the run
 ======================
