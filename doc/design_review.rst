@@ -185,3 +185,33 @@ test or run that covers it are listed in the next table.
      - test-measure-depths-random, -l8_l1 and -l1_l8 (no stall required),
        test-top-store_wrap, test-top-slot_pressure,
        test-top-deep_then_shallow, test-ingress, test-egress.
+   * - DR-19
+     - Verdicts are taken in arrival order, so a frame keeps its decode slot
+       until the verdict of every earlier frame. One l = 8 frame and five
+       l = 1 frames in turn at N = 255, K = 223 (208 beats per group) start
+       about 22 frames within the latency of one deep frame, more than the
+       16 slots, and the ingress stalls about 27% of the time although the
+       frame-period formula predicted none.
+     - medium
+     - The slot term of the frame-period formula follows every frame to
+       the verdicts of the frames ahead of it and to the egress of the
+       frame two places ahead (architecture specification, Section 6), and
+       the specification names this mix as one that stalls. SLOTS stays 16
+       and the stall is a known limit. A trial synthesis with 32 slots,
+       which clears this mix, took 153,409.0 um² and 1,002,161 cells
+       against 142,904.3 um² and 943,848, 7.4% more area against the 5%
+       allowed.
+     - test-measure-depths-l8_5l1 (stall cycles and clocks per frame within
+       10% of the corrected formula), with test-measure-depths-random,
+       -l8_l1 and -l1_l8, and make synth for the cost.
+   * - DR-21
+     - make synth reports 118,409 flops. The encoder's lookahead vectors
+       (10,752 bits) are the one flop array over 4,096 bits, outside the
+       rule that such arrays are SRAM macros.
+     - low
+     - Not moved. All 16 lanes of the lookahead LFSR read a vector of the
+       active buffer on every clock, which a single-port macro cannot
+       serve. The registers of every unit and their largest groups are
+       tabled in the synthesis report (Tackle-IRS Synthesis, Section 2.4),
+       which states the exception.
+     - make synth (cell, memory and netlist reports of build/synth/).
