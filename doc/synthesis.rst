@@ -155,9 +155,12 @@ counted in Section 2.4.
 The registers of each unit are listed in the next table. The counts are the
 flop cells of each module in the cell report (``build/synth/cells.rpt``),
 and the groups are the flops of the netlist (``build/synth/synth.v``)
-grouped by register name. The array sizes agree with the memory report
-(``build/synth/memories.rpt``). The engine row is one of three identical
-instances, and the counts add up to the 118,409 registers of Section 2.
+grouped by register name. The arrays that synthesis infers as memories are
+listed with their ports in the memory report (``build/synth/memories.rpt``).
+Some arrays, such as the encoder's lookahead vectors (a packed array) and
+the tracker's descriptor table, are built as plain registers and are found
+in the netlist only. The engine row is one of three identical instances, and
+the counts add up to the 118,409 registers of Section 2.
 
 ==========================  =========  ===========================================================
 Unit                        Registers  Largest groups (bits)
