@@ -289,24 +289,24 @@ always 0.
 
 The register map is listed in the next table.
 
-=============  ===============  ======  =========  ================================
-Offset         Name             Access  Reset      Description
-=============  ===============  ======  =========  ================================
-0x000          ID               RO      0x54495253 block identifier
-0x004          BUILD            RO      see 7.3    build options
-0x008          CTRL             RW      0x0        control
-0x00C          STATUS           RO      0x0        commit state
-0x010          IRQ_STATUS       W1C     0x0        interrupt status
-0x014          IRQ_ENABLE       RW      0x0        interrupt enable
-0x020          STAGE_CFG        RW      0x0        staged profile configuration
-0x024          STAGE_DIM0       RW      0x0        staged K of rows 0 to 3
-0x028          STAGE_DIM1       RW      0x0        staged K of rows 4 to 7
-0x02C          COMMIT           WO      --         commit the staged profile
-0x100+16p      PROF_CFG(p)      RO      0x0        committed profile p, p = 0 to 15
-0x104+16p      PROF_DIM0(p)     RO      0x0        committed K of rows 0 to 3
-0x108+16p      PROF_DIM1(p)     RO      0x0        committed K of rows 4 to 7
-0x200..0x3FC   statistics       RO      0x0        counters (Section 7.6)
-=============  ===============  ======  =========  ================================
+=============  ===============  ======  ==========  ================================
+Offset         Name             Access  Reset       Description
+=============  ===============  ======  ==========  ================================
+0x000          ID               RO      0x54495253  block identifier
+0x004          BUILD            RO      see 7.3     build options
+0x008          CTRL             RW      0x0         control
+0x00C          STATUS           RO      0x0         commit state
+0x010          IRQ_STATUS       W1C     0x0         interrupt status
+0x014          IRQ_ENABLE       RW      0x0         interrupt enable
+0x020          STAGE_CFG        RW      0x0         staged profile configuration
+0x024          STAGE_DIM0       RW      0x0         staged K of rows 0 to 3
+0x028          STAGE_DIM1       RW      0x0         staged K of rows 4 to 7
+0x02C          COMMIT           WO      --          commit the staged profile
+0x100+16p      PROF_CFG(p)      RO      0x0         committed profile p, p = 0 to 15
+0x104+16p      PROF_DIM0(p)     RO      0x0         committed K of rows 0 to 3
+0x108+16p      PROF_DIM1(p)     RO      0x0         committed K of rows 4 to 7
+0x200..0x3FC   statistics       RO      0x0         counters (Section 7.6)
+=============  ===============  ======  ==========  ================================
 
 7.3 Identification and control
 ------------------------------
