@@ -98,6 +98,9 @@ class Dut {
   virtual void clear_assertions() = 0;
   virtual void finish() = 0;
 
+  // True when the binding is built with its internal probes
+  virtual bool has_probes() const { return false; }
+
   // False when the binding cannot see inside the block
   virtual bool probe_locate(LocateProbe* probe) {
     (void)probe;

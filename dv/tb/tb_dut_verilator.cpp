@@ -9,9 +9,13 @@
 #include <vector>
 
 #include "Vtk_irs_top.h"
+#include "verilated.h"
+
+// A netlist has neither the probed nets nor tb_layout_pkg
+#ifndef TB_NO_PROBE
 #include "Vtk_irs_top___024root.h"
 #include "Vtk_irs_top_tb_layout_pkg.h"
-#include "verilated.h"
+#endif
 
 namespace tb {
 
@@ -39,6 +43,7 @@ Lanes unpack_lanes(const Wide& bus) {
   return lanes;
 }
 
+#ifndef TB_NO_PROBE
 // -----------------------------------------------------------------------------
 // locate_job_t layout
 // -----------------------------------------------------------------------------
@@ -133,6 +138,7 @@ template <typename Wide>
 uint32_t field(const Wide& bus, int words, const Field& what) {
   return field(bus, words, what.lsb, what.width);
 }
+#endif
 
 // -----------------------------------------------------------------------------
 // Binding
@@ -143,8 +149,10 @@ class VerilatorDut : public Dut {
     context_->commandArgs(argc, argv);
     context_->fatalOnError(false);
     top_.reset(new Vtk_irs_top(context_.get(), "top"));
+#ifndef TB_NO_PROBE
     const auto& bus = top_->rootp->tk_irs_top__DOT__locate;
     layout_ = read_layout(int(sizeof(bus) / sizeof(bus[0])));
+#endif
     // Start released, so the first drive gives the asynchronous reset an edge
     top_->clk_i = 0;
     top_->rst_ni = 1;
@@ -222,6 +230,9 @@ class VerilatorDut : public Dut {
     top_->final();
   }
 
+#ifndef TB_NO_PROBE
+  bool has_probes() const override { return true; }
+
   // Signals made readable by tb_probe.vlt
   bool probe_locate(LocateProbe* probe) override {
     const Vtk_irs_top___024root& root = *top_->rootp;
@@ -245,11 +256,14 @@ class VerilatorDut : public Dut {
     }
     return true;
   }
+#endif
 
  private:
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtk_irs_top>      top_;
+#ifndef TB_NO_PROBE
   LocateLayout                      layout_;
+#endif
 };
 
 }  // namespace

@@ -715,6 +715,10 @@ void Env::check_locate() {
 }
 
 void Env::check_lambda_coverage() {
+  if (!dut_->has_probes()) {
+    std::printf("locator checks off, the binding has no internal probes\n");
+    return;
+  }
   if (corrected_frames_ > 0 && lambda_checks + lambda_skipped == 0) {
     fail("no Lambda checked on " + std::to_string(corrected_frames_) + " corrected frames");
   }

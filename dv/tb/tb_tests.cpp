@@ -1160,6 +1160,61 @@ void test_random(Env& env, const Options& options) {
   print_tally(env, "random");
 }
 
+// Every outcome in a few short frames under backpressure: clean, corrected,
+// failed beyond the cap under each policy, short, long and profile-error
+// frames. Short enough for slow simulators.
+void test_outcomes(Env& env, const Options& options) {
+  const tkm::Profile raw = make_profile(4, 64, {48}, -1, TK_IRS_POLICY_RAW);
+  const tkm::Profile marked = make_profile(1, 32, {24}, -1, TK_IRS_POLICY_MARKED);
+  const tkm::Profile drop = make_profile(2, 40, {28, 32}, -1, TK_IRS_POLICY_DROP);
+  const int ids[] = {1, 2, 3};
+  const tkm::Profile profs[] = {raw, marked, drop};
+  for (int i = 0; i < 3; ++i) commit_ok(env, ids[i], profs[i]);
+  constexpr int kUncommitted = 9;
+
+  env.dec_in_gaps = GapShape{0.1, 4};
+  env.dec_out_ready.shape = ReadyShape{0.3, 0.02, 40};
+  env.sts_ready.shape = ReadyShape{0.3, 0.02, 40};
+  env.watchdog_limit = 30000;
+  const int frames = options.count > 0 ? options.count : 36;
+  for (int i = 0; i < frames; ++i) {
+    const int pick = i % 3;
+    const tkm::Profile& prof = profs[pick];
+    const int parity = prof.length - prof.dim[0];
+    Frame frame;
+    switch ((i / 3) % 6) {
+      case 0:
+        frame = error_frame(env.rng, ids[pick], prof, 0);
+        break;
+      case 1:
+        frame = error_frame(env.rng, ids[pick], prof, uniform(env.rng, 1, prof.cap));
+        break;
+      case 2:
+        frame = error_frame(env.rng, ids[pick], prof, parity);
+        break;
+      case 3:
+        frame = error_frame(env.rng, ids[pick], prof, uniform(env.rng, 0, 2));
+        make_short(env.rng, frame);
+        break;
+      case 4:
+        frame = error_frame(env.rng, ids[pick], prof, uniform(env.rng, 0, 2));
+        make_long(env.rng, frame);
+        break;
+      default:
+        frame = noise_frame(env.rng, kUncommitted, uniform(env.rng, 1, 6));
+        break;
+    }
+    env.send(frame);
+  }
+  env.drain(2000000);
+  for (int outcome = tkm::kOutClean; outcome <= tkm::kOutProfile; ++outcome) {
+    require(env, env.tally.outcome[outcome] > 0,
+            "no frame with outcome " + std::to_string(outcome));
+  }
+  env.check_stats();
+  print_tally(env, "outcomes");
+}
+
 // -----------------------------------------------------------------------------
 // Frame store and decode slots
 // -----------------------------------------------------------------------------
@@ -1893,6 +1948,7 @@ const std::map<std::string, TestFn>& registry() {
       {"backpressure_l1", test_backpressure_l1},
       {"status_first", test_status_first},
       {"random", test_random},
+      {"outcomes", test_outcomes},
       {"store_wrap", test_store_wrap},
       {"slot_pressure", test_slot_pressure},
       {"deep_then_shallow", test_deep_then_shallow},
