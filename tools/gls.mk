@@ -23,16 +23,21 @@ RESET_X_TIMEOUT ?= 1800
 
 .PHONY: gls gls-build gls-cells reset-x reset-x-rtl
 
+# Name of the verdict line, also for a failure before the run
+reset-x reset-x-rtl: GLS_NAME := reset_x
+gls gls-build: GLS_NAME := gls
+
 # The netlist is made again when the RTL changes
 $(GLS_NETLIST): $(TB_RTL) $(wildcard $(ROOT)/rtl/*.f)
-	@$(MAKE) --no-print-directory synth
+	@$(MAKE) --no-print-directory synth || { echo "TEST $(GLS_NAME): FAIL no netlist"; exit 1; }
 
 # Missing cell models stop the run rather than leave cells unresolved
 gls-cells:
 	@for file in $(GLS_CELLS); do \
-	   [ -f $$file ] || { echo "cell model $$file not found (FLOW_HOME '$(FLOW_HOME)')"; exit 1; }; \
+	   [ -f $$file ] || { echo "TEST $(GLS_NAME): FAIL cell model $$file not found"; exit 1; }; \
 	 done
-	@[ -n "$(wildcard $(GLS_CELL_DIR)/*RVT*.v)" ] || { echo "no RVT cell models in $(GLS_CELL_DIR)"; exit 1; }
+	@[ -n "$(wildcard $(GLS_CELL_DIR)/*RVT*.v)" ] || \
+	  { echo "TEST $(GLS_NAME): FAIL no RVT cell models in $(GLS_CELL_DIR)"; exit 1; }
 
 # -----------------------------------------------------------------------------
 # Reset from X
@@ -87,7 +92,8 @@ $(GLS_BIN): $(GLS_NETLIST) $(TB_SHARED_OBJS) $(TB_ROOT)/dv/tb/tb_dut_verilator.c
 	 status=$$?; \
 	 grep -E 'Elapsed|Maximum resident' $(GLS_DIR)/build.log; \
 	 echo "gls build: exit $$status after $$(( $$(date +%s) - start )) s, log $(GLS_DIR)/build.log"; \
-	 [ $$status -eq 0 ] && [ -x $@ ] || { tail -n 30 $(GLS_DIR)/build.log; exit 1; }
+	 [ $$status -eq 0 ] && [ -x $@ ] || \
+	   { tail -n 30 $(GLS_DIR)/build.log; echo "TEST $(GLS_NAME): FAIL build, exit $$status"; exit 1; }
 
 gls: $(GLS_BIN)
 	@$(TB_RUN) gls $(GLS_TIMEOUT) $(GLS_DIR)/$(GLS_TEST).log \
