@@ -16,7 +16,7 @@ is synthesized for the ASAP7 RVT cells at the slow corner (SS, 0.63 V,
 by their Liberty models.
 The units stay as modules, each timed in place with the whole design, so
 that cells and area can be given per top-level instance. Every figure in
-this document was printed by ``make synth`` on the design named in Section 2,
+Sections 2 to 4 was printed by ``make synth`` on the design named in Section 2,
 and the reports are kept in ``build/synth/``.
 
 1.1 Constraints
@@ -181,3 +181,99 @@ the same source moved by up to 150 ps between earlier runs, so the thin
 paths (the encoder's lookahead LFSR by the layout estimate, the evaluator's
 split and Omega stages and the encoder intake) are the ones to watch in the
 layout.
+
+5. Gate-Level Simulation
+========================
+
+The netlist of Section 2 (``build/synth/synth.v``, 943,848 cells with the
+eight macros, units kept as modules) is simulated with the ASAP7 RVT cell
+models of the PDK platform and with the project's own models of the three
+fakeram macros (``rtl/macros/``). Path delays and timing checks are off, so
+the runs check function and reset, not timing. Both runs are made outside
+CI, and the simulator commands are kept in ``tools/gls.mk``.
+
+5.1 Top-level test
+------------------
+
+``make gls`` builds the C++ testbench of ``dv/tb`` around the netlist and
+runs ``store_wrap``, one of the top-level tests of the RTL (``GLS_TEST``
+selects another). Its 640 frames use 15 profiles of every depth, every
+other one with erasures on, and include short, long and profile-error frames, with
+gaps at the ingress and random stalls on the data and status outputs. The
+expected values come from the reference model, as in the RTL runs, and the
+registers start from random values. The netlist has neither the locator job
+that the testbench probes nor ``tb_layout_pkg``, so the binding is compiled
+with ``TB_NO_PROBE`` and the locator checks are left out. Every other check
+of the scoreboard and the monitors runs.
+
+The build of the netlist with the testbench took 213 s of wall time with
+three compile jobs and 5.8 GB at its peak, and is made once per netlist.
+Each run took 3.6 GB, of which loading the model takes about 8 s. The runs
+are listed in the next table, each with seed 1. Only ``store_wrap`` is run
+by ``make gls``, and the others were run with ``GLS_TEST``.
+
+================  ===========================================  =======  =========  ======
+Test              Frames by outcome                            Cycles   Wall time  Result
+================  ===========================================  =======  =========  ======
+``store_wrap``    640: 8 clean, 243 corrected, 196 failed,     45,452   152 s      pass
+                  59 short, 76 long, 58 profile error
+``outcomes``      36: 6 of each of the six outcomes            998      11 s       pass
+``random``        300: 70 clean, 164 corrected, 47 failed,     19,933   68 s       pass
+                  10 short, 9 long
+``backpressure``  92: 8 clean, 80 corrected, 4 failed          77,898   221 s      pass
+``policy``        60: 2 clean, 6 corrected, 52 failed          2,951    23 s       pass
+``enc_codeword``  64 encoder frames on 16 profiles             3,441    21 s       pass
+``enc_loopback``  60 encoder frames through the decoder        4,927    25 s       pass
+================  ===========================================  =======  =========  ======
+
+The netlist runs at 330 to 370 cycles per second against about 600 to 1,900
+for the RTL, and every test gives the same frame counts and outcomes as on
+the RTL.
+
+5.2 Reset from X
+----------------
+
+``make reset-x`` runs ``dv/gls/tk_reset_x_tb.sv`` on the netlist in four
+states, so every register and macro word starts unknown. ``rst_ni`` is
+asserted before the first clock edge and held for 8 clocks, released between
+edges, and the block is then left idle for 200 clocks with both egress
+readies high, followed by one register read. The checks are listed below.
+
+- Every control output (each ``tvalid``, ``tready`` and ``tlast``,
+  ``apb_pready_o``, ``apb_pslverr_o`` and ``irq_o``) is known at every clock.
+- In reset, the ready outputs, the ``tvalid`` outputs and ``irq_o`` are low.
+- After reset, with no input, the ``tvalid`` outputs, ``irq_o`` and
+  ``apb_pslverr_o`` stay low, both ingress readies rise, and the read
+  completes with ``apb_pready_o`` high and known read data.
+
+``make reset-x-rtl`` runs the same bench on the RTL. The results are listed
+in the next table.
+
+=======  =====================  =========  ======  ==========================================
+Run      Clocks                 Wall time  Memory  Result
+=======  =====================  =========  ======  ==========================================
+netlist  8 in reset, 203 after  18 s       1.4 GB  fail, ``dec_out_tlast_o`` and
+                                                   ``enc_out_tlast_o`` unknown at every clock
+RTL      8 in reset, 203 after  4 s        0.1 GB  fail, the same two outputs
+=======  =====================  =========  ======  ==========================================
+
+The wall times include the simulator's compile. Every other control output
+is known from the assertion of reset on and holds the values above, and both
+ingress readies rise on the third clock after the release. The two
+``tlast`` outputs are read from output storage that is not reset:
+``dec_out_tlast_o`` from the ``last`` field of ``out_mem_q`` in
+``rtl/tk_egress_pack.sv`` and ``enc_out_tlast_o`` from the output FIFO of
+``rtl/tk_encoder.sv``. Their ``tvalid`` is low meanwhile, so no sink takes a
+beat with an unknown ``tlast``, but a release requires every control output
+to be known. The RTL gives the same result, so the fault lies in the
+design and not in synthesis. The failure is listed in
+``dv/known_issues.txt`` and the RTL has not been changed.
+
+5.3 Not run
+-----------
+
+No delay annotation or timing check was run, and no routed netlist has been
+simulated. The locator checks of the testbench, which need the internal
+probes, the top-level tests not in the table (the erasure, generator,
+statistics and reset tests among them) and the three option builds were not
+run on the netlist.
