@@ -268,7 +268,9 @@ at once. Its release is synchronized, and the block leaves reset on the second
 rising edge of ``clk_i`` after ``rst_ni`` rises. The ready outputs rise on
 the next edge or later, so a source must wait for them. While in reset,
 ``dec_in_tready_o``, ``enc_in_tready_o``, ``apb_pready_o``, every ``tvalid``
-output and ``irq_o`` are low, so no port accepts or offers a transfer. A
+output, every ``tlast`` output and ``irq_o`` are low, so no port accepts or
+offers a transfer. The ``tlast`` outputs are low whenever their ``tvalid`` is
+low, and every control output is known from the first clock of reset. A
 frame in flight when reset is asserted is lost, without a status record, and
 the sequence number starts again from 0.
 

@@ -670,7 +670,8 @@ module tk_egress_pack
   assign dec_out_tvalid_o = (out_count_q != '0);
   assign dec_out_tdata_o  = out_mem_q[out_rd_ptr_q].data;
   assign dec_out_tuser_o  = out_mem_q[out_rd_ptr_q].user;
-  assign dec_out_tlast_o  = out_mem_q[out_rd_ptr_q].last;
+  // Qualified by valid, because the output storage has no reset
+  assign dec_out_tlast_o  = dec_out_tvalid_o && out_mem_q[out_rd_ptr_q].last;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -679,6 +680,7 @@ module tk_egress_pack
                        {dec_out_tdata_o, dec_out_tuser_o, dec_out_tlast_o})
   `TK_ASSERT(DecOutQuietInReset_A, !rst_ni |-> !dec_out_tvalid_o, clk_i, 1'b1)
   `TK_ASSERT_KNOWN(DecOutValidKnown_A, dec_out_tvalid_o)
+  `TK_ASSERT_KNOWN(DecOutLastKnown_A, dec_out_tlast_o)
   `TK_ASSERT(BeatHasCredit_A, beat_valid_i |-> beat_ready_o)
   `TK_ASSERT(CreditsBounded_A, credits_q <= credit_t'(OUT_DEPTH))
   `TK_ASSERT(OutFifoNoOverflow_A,

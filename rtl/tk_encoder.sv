@@ -227,13 +227,15 @@ module tk_encoder
 
   assign enc_out_tdata_o = queue_out[DATA_W-1:0];
   assign enc_out_tuser_o = {queue_out[DATA_W+:PROF_W], LANES'(0)};
-  assign enc_out_tlast_o = queue_out[OUT_W-1];
+  // Qualified by valid, because the output FIFO storage has no reset
+  assign enc_out_tlast_o = enc_out_tvalid_o && queue_out[OUT_W-1];
   assign frame_done_o    = frame_done_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   `TK_ASSERT_KNOWN(EncOutValidKnown_A, enc_out_tvalid_o)
+  `TK_ASSERT_KNOWN(EncOutLastKnown_A, enc_out_tlast_o)
   `TK_ASSERT_KNOWN(EncInReadyKnown_A, enc_in_tready_o)
   `TK_ASSERT_HANDSHAKE(EncInHold_A, enc_in_tvalid_i, enc_in_tready_o, {
                        enc_in_tdata_i, enc_in_tuser_i, enc_in_tlast_i})
