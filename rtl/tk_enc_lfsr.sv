@@ -28,8 +28,8 @@ module tk_enc_lfsr
   output logic                           out_last_o
 );
 
-  localparam int unsigned WINDOW = 8;
-  localparam int unsigned WINDOW_W = 3;
+  localparam int unsigned WINDOW = 16;
+  localparam int unsigned WINDOW_W = 4;
 
   typedef sym_t [LANES-1:0] beat_t;
 

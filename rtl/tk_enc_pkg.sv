@@ -113,6 +113,12 @@ package tk_enc_pkg;
     return COUNT_W'(div_rows(rows, 5'd15)) + 1'b1;
   endfunction
 
+  // Clocks the lookahead unit spends on one row: the first writes x^p to
+  // x^(p+2) mod g, every later one two more
+  function automatic logic [COUNT_W-1:0] row_clocks(input logic [COUNT_W-1:0] depth);
+    return COUNT_W'((depth - COUNT_W'(2)) >> 1) + 1'b1;
+  endfunction
+
   // Ones among the lanes, summed as a balanced tree
   function automatic logic [COUNT_W-1:0] count_lanes(input logic [LANES-1:0] bits);
     logic [7:0][1:0] pairs;

@@ -190,9 +190,9 @@ module tk_irs_top
   logic                           gen_rd_valid;
   logic                           gen_rd_ready;
   logic                           gen_rd_bank;
-  logic        [  GEN_ADDR_W-1:0] gen_rd_addr;
+  logic        [  GEN_ADDR_W-2:0] gen_rd_addr;
   logic                           gen_rsp_valid;
-  logic        [       GEN_W-1:0] gen_rsp_data;
+  logic        [     2*GEN_W-1:0] gen_rsp_data;
 
   // ---------------------------------------------------------------------------
   // Registers

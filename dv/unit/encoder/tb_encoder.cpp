@@ -163,7 +163,7 @@ struct Bench {
   Entry entries[kProfiles];
   uint32_t table[2][256][4] = {};
   bool rsp_pending = false;
-  uint32_t rsp_data[4] = {};
+  uint32_t rsp_data[8] = {};
 
   std::deque<InFrame> sends;
   std::vector<uint8_t> beat_now;
@@ -190,6 +190,7 @@ struct Bench {
   uint64_t first_out_cycle = 0;
   uint64_t last_out_cycle = 0;
   int measured_beats = 0;
+  std::string first_gap;
 
   explicit Bench(uint32_t seed) : rng(seed) {
     top = new Vtk_encoder;
@@ -399,7 +400,7 @@ struct Bench {
     top->enc_out_tready_i = chance(p_ready);
     top->gen_rd_ready_i = chance(p_gen_ready);
     top->gen_rsp_valid_i = rsp_pending;
-    for (int w = 0; w < 4; w++) top->gen_rsp_data_i[w] = rsp_pending ? rsp_data[w] : 0;
+    for (int w = 0; w < 8; w++) top->gen_rsp_data_i[w] = rsp_pending ? rsp_data[w] : 0;
   }
 
   void tick() {
@@ -424,7 +425,11 @@ struct Bench {
     cycle++;
 
     rsp_pending = rd_fire;
-    if (rd_fire) memcpy(rsp_data, table[rd_bank][rd_addr], 16);
+    // One read returns both words of a row
+    if (rd_fire) {
+      memcpy(rsp_data, table[rd_bank][rd_addr << 1], 16);
+      memcpy(rsp_data + 4, table[rd_bank][(rd_addr << 1) | 1], 16);
+    }
     if (len_err) len_err_seen++;
     if (frame_done) done_seen++;
 
@@ -441,6 +446,11 @@ struct Bench {
       out_beats_total++;
       if (measuring) {
         if (measured_beats == 0) first_out_cycle = cycle;
+        if (measured_beats != 0 && cycle != last_out_cycle + 1 && first_gap.empty()) {
+          first_gap = std::to_string(cycle - last_out_cycle - 1) + " empty clocks before beat " +
+                      std::to_string(collected.size()) + " of frame " +
+                      std::to_string(expects.empty() ? -1 : expects.front().index);
+        }
         last_out_cycle = cycle;
         measured_beats++;
       }
@@ -573,6 +583,42 @@ void alternating(Bench &bench, int rows, int frames) {
          16.0 * bench.measured_beats / double(span));
 }
 
+// A new profile on every frame, each frame deriving its own vectors
+double cycling(Bench &bench, const std::vector<int> &rows, int frames) {
+  const int first = 2;
+  const int count = int(rows.size());
+  int out_beats = 0;
+  for (int i = 0; i < count; i++) {
+    Profile prof = bench.random_profile(rows[size_t(i)], 255);
+    while (!bench.try_commit(first + i, prof)) bench.tick();
+  }
+  bench.p_valid = 1.0;
+  bench.p_ready = 1.0;
+  bench.p_gen_ready = 1.0;
+  bench.drain(100000);
+  bench.measuring = true;
+  bench.measured_beats = 0;
+  bench.first_gap.clear();
+  for (int f = 0; f < frames; f++) {
+    bench.queue_frame(first + f % count, kNormal);
+    out_beats += bench.entries[first + f % count].prof.out_beats();
+  }
+  bench.drain(100000);
+  bench.measuring = false;
+  uint64_t span = bench.last_out_cycle - bench.first_out_cycle + 1;
+  double rate = 16.0 * bench.measured_beats / double(span);
+  std::string list;
+  for (int r : rows) list += (list.empty() ? "" : " ") + std::to_string(r);
+  printf("%d profiles in turn, l = %s, N=255: %d beats in %llu clocks, %.2f symbols per clock\n",
+         count, list.c_str(), bench.measured_beats, (unsigned long long)span, rate);
+  if (bench.measured_beats != out_beats) bench.error("profile cycling run lost beats");
+  if (uint64_t(bench.measured_beats) != span) {
+    bench.error("profile cycling run with l = " + list + " has idle output clocks, first " +
+                bench.first_gap);
+  }
+  return rate;
+}
+
 // Reset while a frame is in flight, then traffic resumes
 void reset_in_frame(Bench &bench) {
   for (int trial = 0; trial < 6; trial++) {
@@ -608,6 +654,8 @@ int main(int argc, char **argv) {
   double rate1 = full_rate(bench, 1, 24);
   double rate3 = full_rate(bench, 3, 12);
   alternating(bench, 1, 40);
+  double rate_cycle1 = cycling(bench, {1, 1, 1, 1}, 40);
+  double rate_mixed = cycling(bench, {8, 1, 5, 1, 7, 1, 6, 2, 3, 1, 4}, 44);
   random_traffic(bench, rounds);
   reset_in_frame(bench);
   random_traffic(bench, 1);
@@ -620,8 +668,9 @@ int main(int argc, char **argv) {
     bench.error("frame_done pulses " + std::to_string(bench.done_seen) + ", expected " +
                 std::to_string(bench.frames_checked));
   }
-  printf("frames checked %d, length errors %d, clocks %llu, rates %.2f and %.2f\n",
-         bench.frames_checked, bench.len_err_seen, (unsigned long long)bench.cycle, rate1, rate3);
+  printf("frames checked %d, length errors %d, clocks %llu, rates %.2f, %.2f, %.2f and %.2f\n",
+         bench.frames_checked, bench.len_err_seen, (unsigned long long)bench.cycle, rate1, rate3,
+         rate_cycle1, rate_mixed);
   if (bench.errors == 0 && bench.frames_checked > 0) {
     printf("TEST encoder_smoke: PASS\n");
     return 0;

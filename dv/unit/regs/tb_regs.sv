@@ -42,6 +42,8 @@ module tb_regs
   logic                        stats_read;
   logic     [            11:0] stats_addr;
   logic                        gen_rd_ready;
+  logic     [   2*GEN_W-1:0]   gen_row;
+  logic                        gen_half_q;
 
   tk_regs #(
     .ENCODER_EN (ENCODER_EN),
@@ -91,10 +93,19 @@ module tb_regs
     .rd_valid_i (gen_rd_valid_i),
     .rd_ready_o (gen_rd_ready),
     .rd_bank_i  (gen_rd_bank_i),
-    .rd_addr_i  (gen_rd_addr_i),
+    .rd_addr_i  (gen_rd_addr_i[GEN_ADDR_W-1:1]),
     .rsp_valid_o(gen_rsp_valid_o),
-    .rsp_data_o (gen_rsp_data_o)
+    .rsp_data_o (gen_row)
   );
+
+  // The table returns both words of a row, the bench reads one of them
+  always_ff @(posedge clk_i) begin
+    if (gen_rd_valid_i) begin
+      gen_half_q <= gen_rd_addr_i[0];
+    end
+  end
+
+  assign gen_rsp_data_o = gen_half_q ? gen_row[GEN_W+:GEN_W] : gen_row[GEN_W-1:0];
 
   assign profiles_o = profiles;
 
