@@ -664,6 +664,13 @@ void test_enc_loopback(Env& env, const EncOptions& options) {
   std::printf("enc_loopback: %llu frames clean after the loop\n", (unsigned long long)clean);
 }
 
+// Clocks from the start of one derivation to the next, T(l) = 3 + l * c with
+// c = 1 + (D - 2) / 2 clocks per row and D = ceil(16 / l)
+int enc_derive_clocks(int rows) {
+  const int depth = (kLanes + rows - 1) / rows;
+  return 3 + rows * (1 + (depth - 2) / 2);
+}
+
 // 16 output symbols per clock with the source and the sink always ready
 void test_enc_rate(Env& env, const EncOptions& options) {
   if (skip_without_encoder(env, options)) return;
@@ -717,12 +724,99 @@ void test_enc_rate(Env& env, const EncOptions& options) {
     std::printf("%s%s\n", text, where.c_str());
     if (bubbles != 0) slow.push_back(text + where);
   }
+
+  // A new profile on every frame at N = 255, l and K changing each time, so
+  // every frame derives its own vectors. The hard cases are a slow derivation
+  // (l = 5, 3 or 7) behind a frame of 16 beats whose input fills them.
+  std::vector<tkm::Profile> cycle = {
+      mixed_profile(env.rng, 8, 255, 0),       make_profile(1, 255, {254}, -1, 0),
+      mixed_profile(env.rng, 5, 255, 0),       make_profile(2, 255, {254}, -1, 0),
+      mixed_profile(env.rng, 5, 255, 0),       make_profile(1, 255, {223}, -1, 0),
+      mixed_profile(env.rng, 3, 255, 0),       mixed_profile(env.rng, 7, 255, 0),
+      make_profile(1, 255, {240}, -1, 0),      mixed_profile(env.rng, 6, 255, 0),
+      mixed_profile(env.rng, 4, 255, 0),       make_profile(1, 255, {250}, -1, 0),
+      mixed_profile(env.rng, 7, 255, 0),       mixed_profile(env.rng, 2, 255, 0),
+      mixed_profile(env.rng, 3, 255, 0),       mixed_profile(env.rng, 6, 255, 0),
+  };
+  for (int p = 0; p < 16; ++p) commit_ok(env, p, cycle[size_t(p)]);
+  const int rounds = options.count > 0 ? options.count : 3;
+  uint64_t symbols = 0;
+  traffic.out_beats = 0;
+  for (int i = 0; i < 16 * rounds; ++i) {
+    const tkm::Profile& prof = cycle[size_t(i % 16)];
+    push(env, board, enc_frame(env.rng, i % 16, prof, false));
+    symbols += uint64_t(prof.rows * prof.length);
+  }
+  enc_drain(env, board);
+  {
+    const uint64_t span = traffic.out_last - traffic.out_first + 1;
+    const uint64_t bubbles = span - traffic.out_beats;
+    char text[200];
+    std::snprintf(text, sizeof text,
+                  "ENC_RATE 16 profiles in turn, N 255: %d frames, %llu output beats in %llu "
+                  "cycles, %llu empty cycles, %.3f symbols per cycle",
+                  16 * rounds, (unsigned long long)traffic.out_beats, (unsigned long long)span,
+                  (unsigned long long)bubbles, double(symbols) / double(span));
+    std::string where;
+    for (size_t i = 0; i < traffic.out_gaps.size() && i < 4; ++i) {
+      where += (where.empty() ? ", " : " ") + std::to_string(traffic.out_gaps[i].second) +
+               " before output beat " + std::to_string(traffic.out_gaps[i].first);
+    }
+    std::printf("%s%s\n", text, where.c_str());
+    if (bubbles != 0) slow.push_back(text + where);
+  }
+
+  // Shorter frames with a new profile on every frame, against the frame
+  // period max(B, T(l)) of the encoder specification
+  struct Short {
+    int rows;
+    int length;
+  };
+  const std::vector<Short> shorts = {{1, 64}, {1, 128}, {1, 176}, {2, 64}, {3, 48},
+                                     {4, 32}, {5, 32},  {6, 32},  {8, 32}};
+  const int short_frames = 30;
+  std::vector<std::string> off;
+  for (const Short& item : shorts) {
+    std::vector<tkm::Profile> profs;
+    for (int p = 0; p < 3; ++p) {
+      profs.push_back(mixed_profile(env.rng, item.rows, item.length, 0));
+      id = (id + 1) % 16;
+      commit_ok(env, id, profs.back());
+    }
+    const int first_id = (id + 14) % 16;
+    traffic.out_beats = 0;
+    for (int i = 0; i < short_frames; ++i) {
+      const int p = i % 3;
+      push(env, board, enc_frame(env.rng, (first_id + p) % 16, profs[size_t(p)], false));
+    }
+    enc_drain(env, board);
+    const int beats = tkm::frame_beats(item.rows, item.length);
+    const uint64_t span = traffic.out_last - traffic.out_first + 1;
+    const double period = double(span - uint64_t(beats)) / double(short_frames - 1);
+    const double formula = double(std::max(beats, enc_derive_clocks(item.rows)));
+    const double error = (period - formula) / formula;
+    char text[200];
+    std::snprintf(text, sizeof text,
+                  "ENC_RATE new profile every frame, l %d N %d: %.2f cycles per frame, formula "
+                  "%.0f (%+.1f%%), %.3f symbols per cycle, formula %.3f",
+                  item.rows, item.length, period, formula, 100.0 * error,
+                  double(item.rows * item.length) / period,
+                  double(item.rows * item.length) / formula);
+    std::printf("%s\n", text);
+    if (error > 0.10 || error < -0.10) off.push_back(text);
+  }
+
   traffic.detach(env);
   if (!slow.empty()) {
     std::string list;
     for (const auto& line : slow) list += "\n  " + line;
-    env.fail(std::to_string(slow.size()) + " profiles below one output beat per clock, first " +
+    env.fail(std::to_string(slow.size()) + " runs below one output beat per clock, first " +
              slow.front() + list);
+  }
+  if (!off.empty()) {
+    std::string list;
+    for (const auto& line : off) list += "\n  " + line;
+    env.fail(std::to_string(off.size()) + " frame periods off the formula by over 10%" + list);
   }
 }
 
@@ -1223,8 +1317,11 @@ void test_commit_live(Env& env, const EncOptions& options) {
   };
   const int rounds = options.count > 0 ? options.count : 12;
   for (int round = 0; round < rounds; ++round) {
-    env.wait_for([&] { return env.queued() == 0 && env.enc_in.empty(); }, 400000,
-                 "both ingress queues to empty");
+    // The encoder takes up to 17 beats ahead of its output, so it is drained
+    // too, or the next profile 1 frame waits for a vector buffer and the
+    // commit comes after the decoder frame has ended
+    env.wait_for([&] { return env.queued() == 0 && env.enc_in.empty() && board.empty(); },
+                 400000, "both ingress queues and the encoder to empty");
     if (encoder) {
       push(env, board, enc_frame(env.rng, 1, live, true));
       for (int i = 0; i < 3; ++i) push(env, board, enc_frame(env.rng, 2, steady, true));
