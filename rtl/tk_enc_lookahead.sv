@@ -66,10 +66,10 @@ module tk_enc_lookahead
   // ---------------------------------------------------------------------------
   // A row is read only once the rows before it leave the chain a free clock
   // at its response, so the seed register never holds two rows.
-  logic                 rd_fire;
-  logic                 last_read;
-  logic [    COL_W-1:0] parity;
-  logic [  ALIGN_W-1:0] align;
+  logic                           rd_fire;
+  logic                           last_read;
+  logic         [      COL_W-1:0] parity;
+  logic         [    ALIGN_W-1:0] align;
 
   assign last_read      = (ROWS_W'(read_row_q) + 1'b1 == prof_q.rows);
   assign gen_rd_valid_o = busy_q && !reads_done_q && (read_wait_q == '0);
@@ -102,20 +102,20 @@ module tk_enc_lookahead
   // x^(p+j+1) mod g = shift_1(x^(p+j) mod g) + top symbol * (x^p mod g). The
   // second step multiplies by the first one's top symbol, two multiplies in
   // series.
-  logic                              active;
-  logic                              row_done;
-  logic                              row_last;
-  vec_t                              work;
-  vec_t                              first_step;
-  vec_t                              second_step;
-  vec_t [PRODUCTS-1:0]               products;
-  vec_t [PRODUCTS-1:0]               rotated;
-  logic [ COUNT_W-1:0]               remaining;
-  logic [ COUNT_W-1:0]               count;
-  logic [ COUNT_W-1:0]               left_next;
-  logic [ VEC_SLOT_W:0]              slot_end;
-  logic [ PHASE_W:0]                 phase_sum;
-  logic [ VEC_SLOTS-1:0]             slot_write;
+  logic                 active;
+  logic                 row_done;
+  logic                 row_last;
+  vec_t                 work;
+  vec_t                 first_step;
+  vec_t                 second_step;
+  vec_t [ PRODUCTS-1:0] products;
+  vec_t [ PRODUCTS-1:0] rotated;
+  logic [  COUNT_W-1:0] remaining;
+  logic [  COUNT_W-1:0] count;
+  logic [  COUNT_W-1:0] left_next;
+  logic [ VEC_SLOT_W:0] slot_end;
+  logic [    PHASE_W:0] phase_sum;
+  logic [VEC_SLOTS-1:0] slot_write;
 
   assign active = load_q || (left_q != '0);
   assign work   = load_q ? seed_q : work_q;
@@ -238,8 +238,8 @@ module tk_enc_lookahead
         chain_last_q <= seed_last_q;
       end
       if (active) begin
-        left_q  <= left_next;
-        slot_q  <= VEC_SLOT_W'(slot_end);
+        left_q <= left_next;
+        slot_q <= VEC_SLOT_W'(slot_end);
         phase_q <= (phase_sum >= (PHASE_W + 1)'(PRODUCTS)) ? PHASE_W'(phase_sum - PRODUCTS)
                                                             : PHASE_W'(phase_sum);
       end

@@ -6,19 +6,19 @@
 module tk_gen_table
   import tk_pkg::*;
 (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
-  input  logic                    wr_valid_i,
-  output logic                    wr_ready_o,
-  input  logic                    wr_bank_i,
-  input  logic [  GEN_ADDR_W-1:0] wr_addr_i,
-  input  logic [       GEN_W-1:0] wr_data_i,
-  input  logic                    rd_valid_i,
-  output logic                    rd_ready_o,
-  input  logic                    rd_bank_i,
-  input  logic [  GEN_ADDR_W-2:0] rd_addr_i,
-  output logic                    rsp_valid_o,
-  output logic [     2*GEN_W-1:0] rsp_data_o
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+  input  logic                  wr_valid_i,
+  output logic                  wr_ready_o,
+  input  logic                  wr_bank_i,
+  input  logic [GEN_ADDR_W-1:0] wr_addr_i,
+  input  logic [     GEN_W-1:0] wr_data_i,
+  input  logic                  rd_valid_i,
+  output logic                  rd_ready_o,
+  input  logic                  rd_bank_i,
+  input  logic [GEN_ADDR_W-2:0] rd_addr_i,
+  output logic                  rsp_valid_o,
+  output logic [   2*GEN_W-1:0] rsp_data_o
 );
 
   // One macro holds the low words of both banks and one the high words, so a
