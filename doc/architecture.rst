@@ -697,42 +697,67 @@ emitted, so the next parity symbols are again at the top. A frame's first
 beat starts every row from zero.
 
 The datapath holds 512 general GF(2^8) multipliers (16 lanes of 32
-coefficients) and the lookahead unit 32 more, 544 in all.
+coefficients) and the lookahead unit 64 more, 576 in all.
 
 8.3 Lookahead vectors
 ---------------------
 
-``tk_enc_lookahead`` reads both words of each row's generator, aligns
-``g_r`` without its leading 1 as ``V_0 = x^p mod g_r``, and forms
-``V_(j+1) = shift_1(V_j) + V_j[31] * V_0`` once per clock, for ``j`` up to
-``D - 1`` with ``D = ceil(16/l)``, the most lanes a row takes in a beat. The
-``l * D`` vectors (at most 21) fill slots ``r * D + j`` of one of two vector
-buffers. A frame takes ``l * (D + 2)`` clocks to derive, at most 35 (l = 7).
+``tk_enc_lookahead`` reads a row's generator in one clock. The generator
+table keeps the low words of both banks in one macro and the high words in
+the other, so a read at bank, profile and row returns both. The response is
+aligned as ``V_0 = x^p mod g_r`` (``g_r`` without its leading 1) and
+registered. The chain then applies ``V_(j+1) = shift_1(V_j) + V_j[31] * V_0``
+twice per clock, the second step taking the first one's top symbol, which is
+two multiplies in series. The first clock of a row writes ``V_0``, ``V_1``
+and ``V_2``, and every later clock two more, up to ``V_(D-1)`` with
+``D = ceil(16/l)``, the most lanes a row takes in a beat. A row therefore
+takes ``c = 1 + floor((D - 2) / 2)`` clocks. The next row is read ``c``
+clocks after the previous one, so its aligned generator arrives as the chain
+finishes that row. The ``l * D`` vectors (at most 21) fill slots
+``r * D + j`` of one of two vector buffers. Slot ``s`` is always written from
+product ``s mod 3``, the three products being rotated by the phase of the
+first slot of the clock, so no slot selects among them.
+
+From the clock a frame's derivation starts, its first beat can issue
+``T(l) = 3 + l * c`` clocks later, and the next derivation can start in that
+same clock. The values are listed in the next table.
+
+===  ===  ===  ======
+l    D    c    T(l)
+===  ===  ===  ======
+1    16   8    11
+2    8    4    11
+3    6    3    12
+4    4    2    11
+5    4    2    13
+6    3    1    9
+7    3    1    10
+8    2    1    11
+===  ===  ===  ======
 
 Each buffer carries a tag (profile number, bank, and the entry's l, N and
 K) and a count of the frames that use it. A frame whose captured entry
 matches a live tag uses that buffer without reading the table. Any other
 frame derives into a buffer that no frame uses. A tag also dies when the
 bank or the commit state of its profile changes, because every commit
-switches the bank. A stream of one
-profile, or of two profiles in turn, therefore reads the table only on its
-first frames.
+switches the bank. A stream of one profile, or of two profiles in turn,
+therefore reads the table only on its first frames.
 
 The first beat of a frame is accepted only while one buffer stays unused,
 and the frame is admitted from the intake's holding register: at once on a
 tag hit, else as soon as the lookahead unit is idle. A frame therefore waits
 at most for one derivation before its own reads, and never for the output.
 ``gen_busy_o`` is high from the clock after the capture to the response of
-the last row's second word. The reads of one frame take
-``(l - 1) * (D + 2) + 3`` clocks, at most 33 (l = 7), while the table takes
-every read.
+the last row. The reads of one frame span ``(l - 1) * c + 1`` clocks, at
+most 9 (l = 5). Every read uses both macros, so a write from the generator
+expansion waits while a read is issued.
 
 8.4 Flow control and rate
 -------------------------
 
 The planner prepares one beat plan per clock from the frame descriptor. A
 plan is issued to the datapath when its information symbols are in the input
-window (eight beats), its vectors are ready, and the output FIFO (eight beats)
+window (16 beats), its vectors are ready, and the output FIFO (eight beats)
 has room for it and for every beat already in the pipeline. After issue the
 pipeline never stalls, and the beat reaches the output FIFO three clocks
 later. The information symbols of a beat are taken from the window at the
@@ -743,21 +768,80 @@ queued as soon as the frame is admitted, ahead of its first beat, and the
 window is deep enough that the next frame's descriptor reaches the planner
 before the last beat of a frame whose information runs to its last column.
 
-The rates measured by the unit test with source and sink always ready are
-listed in the next table.
+A frame takes ``B = ceil(l * N / 16)`` output beats. With the source and
+the sink always ready, a frame whose profile has a live vector buffer
+starts on the clock after the previous frame's last beat. A frame that
+derives its vectors waits for the lookahead unit, which is idle at the
+earliest in the clock the previous frame starts, and for an unused buffer,
+which the frame before the previous one frees with its last beat. It starts
+``T(l)`` clocks after its derivation does. Frame ``k`` therefore starts
 
-===============================================  ==========================
-Stream                                           Output symbols per clock
-===============================================  ==========================
-l = 1, N = 255, one profile, 24 frames           16.00
-l = 3, N = 255, one profile, 12 frames           16.00
-l = 1, N = 255, two profiles in turn, 40 frames  15.71
-===============================================  ==========================
+``P_k = max(B_(k-1), T(l_k))``
 
-A frame with a new profile waits for its vectors. At l = 1, N = 255 the
-derivation (18 clocks) is longer than the frame (16 beats), so a stream that
-changes profile on every frame among more than two profiles runs below
-16 symbols per clock.
+clocks after frame ``k - 1`` when it derives, and ``B_(k-1)`` clocks after
+it otherwise. A derivation that waits for the buffer starts one clock after
+the previous frame, so where ``B_(k-1)`` equals ``T(l_k)`` on every frame,
+frames alternate between ``T`` and ``T + 1`` clocks. The sustained rate of a
+stream of one l and N is listed in the next table.
+
+======================================================  ====================================
+Profile change pattern                                  Output symbols per clock
+======================================================  ====================================
+one profile, or two profiles in turn                    ``l * N / B``
+a new profile on every frame (more than two in turn)    ``l * N / max(B, T(l))``
+======================================================  ====================================
+
+At N = 255 every frame has at least 16 beats, more than the longest
+derivation (13 clocks), so any sequence of profiles runs at one beat per
+clock. The window and the holding register take 17 input beats, so the
+intake sees the next frame's profile at least 16 clocks before the current
+frame ends, even when its information fills every beat. Shorter frames run
+below one beat per clock once ``B < T(l)``, for example 11 clocks per frame
+of 4 beats at l = 1, N = 64.
+
+The first frame after the encoder has been empty cannot overlap its
+derivation with any output, and the second frame's profile is seen only when
+the first frame's input has arrived. When the first frame's information
+fills its last beat, the second frame therefore starts up to
+``T(l_2) - T(l_1)`` clocks late, at most 4. A run of the unit test that began
+with l = 1 and then l = 5 showed the 2 empty clocks this gives.
+
+The rates measured by ``make test-encoder-smoke`` with source and sink
+always ready are listed in the next table, as output beats times 16 over
+clocks.
+
+===============================================================  ========================
+Stream                                                           Output symbols per clock
+===============================================================  ========================
+l = 1, N = 255, one profile, 24 frames                           16.00
+l = 3, N = 255, one profile, 12 frames                           16.00
+l = 1, N = 255, two profiles in turn, 40 frames                  16.00
+l = 1, N = 255, four profiles in turn, 40 frames                 16.00
+N = 255, l = 8, 1, 5, 1, 7, 1, 6, 2, 3, 1, 4 in turn, 44 frames  16.00
+===============================================================  ========================
+
+``make test-top-enc_rate`` measures the encoder at the top level with the
+source and the sink always ready. Its run through all 16 profiles at
+N = 255, with l and K changing on every frame (48 frames), left no empty
+output clock (2,976 beats in 2,976 clocks). Its runs of shorter frames cycle
+three profiles of one l and N with different K for 30 frames, so every
+frame derives its vectors, and take the frame period as the span less one
+frame over 29. The test requires each period within 10% of the formula. The
+results are listed in the next table.
+
+==============  ===  ===  ======  ==================  ===================
+l, N            B    T    P       P measured          Symbols per clock
+==============  ===  ===  ======  ==================  ===================
+1, 64           4    11   11      11.00               5.82
+1, 128          8    11   11      11.00               11.64
+1, 176          11   11   11      11.48               15.33
+2, 64           8    11   11      11.00               11.64
+3, 48           9    12   12      12.00               12.00
+4, 32           8    11   11      11.00               11.64
+5, 32           10   13   13      13.00               12.31
+6, 32           12   9    12      12.00               16.00
+8, 32           16   11   16      16.00               16.00
+==============  ===  ===  ======  ==================  ===================
 
 8.5 Wrong length and reset
 --------------------------
@@ -785,7 +869,7 @@ Array                          Bits         Use
 vector buffers                 2 x 5,376    21 vectors of 32 symbols each
 lane vectors, stage 1          4,096        vector of each lane for the loop
 LFSR state                     2,048        8 rows of 32 symbols
-input window                   8 x 129      information beats and end flags
+input window                   16 x 129     information beats and end flags
 output FIFO                    8 x 133      beats, profile and last flag
 =============================  ===========  ====================================
 

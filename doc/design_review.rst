@@ -185,3 +185,19 @@ test or run that covers it are listed in the next table.
      - test-measure-depths-random, -l8_l1 and -l1_l8 (no stall required),
        test-top-store_wrap, test-top-slot_pressure,
        test-top-deep_then_shallow, test-ingress, test-egress.
+   * - DR-22
+     - A stream that changes among more than two encoder profiles on every
+       frame ran below 16 symbols per clock at l = 1, N = 255. A new
+       profile's lookahead vectors took 18 clocks (35 at l = 7) against a
+       frame of 16 beats, and the input window of 8 beats showed the next
+       frame's profile only 9 input beats ahead.
+     - medium
+     - The generator table returns a whole row per read, and the lookahead
+       unit writes two vectors per clock (three in a row's first clock)
+       while the next row is read, so a frame's vectors take at most 13
+       clocks. The input window holds 16 beats. The frame period is
+       max(B, T(l)) (architecture specification, Section 8.4), which at
+       N = 255 is B for any sequence of profiles.
+     - test-top-enc_rate (16 profiles in turn with l and K changing on
+       every frame at N = 255, no empty output clock, and the period of
+       shorter frames against the formula) and test-encoder-smoke.
