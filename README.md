@@ -55,6 +55,8 @@ make test      # unit and top-level tests, the target measurements at reduced co
 make elab      # elaboration check of the four builds
 make mutants   # the mutant table, each fault applied to a copy of the tree
 make synth     # synthesis and timing of the default build (outside CI)
+make gls       # top-level test store_wrap on the synthesized netlist (outside CI)
+make reset-x   # synthesized netlist from unknown state through reset (outside CI)
 ```
 
 CI runs `.ci/run`, which installs what the tests use and runs `make lint test
@@ -95,6 +97,9 @@ any of these runs:
 | l = 1, N = 255, 32 erasures per frame, 1,000 frames | no stall, latency 89 | test-measure-rate-l1_era |
 | l = 8, N = 255, 16 erasures per row, one frame at a time | latency 518 | test-measure-latency-era |
 | encoder, 16 output symbols per clock at l = 1, 2, 3 and 8 | no empty output clock | test-top-enc_rate |
+| encoder, all 16 profiles in turn at N = 255, l and K changing on every frame | no empty output clock (2,976 beats in 2,976 clocks) | test-top-enc_rate |
+| encoder frame period with a new profile on every frame, against the formula of `doc/architecture.rst` (section 8.4) | within 10% at nine l and N (11.00 to 16.00 cycles, 11.48 where the beats equal the vector time) | test-top-enc_rate |
+| one l = 8 and five l = 1 frames in turn, N = 255, 600 frames | stalls as the corrected formula gives: 47.2 cycles per frame and 7,543 stall cycles against 47.5 and 7,722 | test-measure-depths-l8_5l1 |
 | N = 255 with l drawn from 1 to 8 for every frame, and l alternating 8 and 1 or 1 and 8, egress ready | no stall, 71.7 and 72.0 cycles per frame as the formula gives, latency 754 worst | test-measure-depths-random, -l8_l1, -l1_l8 |
 | frame period of shorter frames against the formula of `doc/architecture.rst` (section 6) | within 10% at l = 8 and l = 4, N = 128, and l = 2 and l = 1, N = 64 (84.9, 42.8, 22.5 and 11.8 cycles) | test-measure-rate-l8_n128 and others |
 
@@ -118,7 +123,7 @@ there stays in the suite and does not fail CI. The open items are these.
 
 | Item | Reason |
 |---|---|
-| Encoder profile changes | a stream that changes among more than two profiles on every frame at l = 1, N = 255 runs below 16 symbols per clock, because a new profile's lookahead vectors take 18 clocks against a 16-beat frame |
+| Deep frames followed by many shallow ones | one l = 8 and five l = 1 frames in turn at N = 255 stall the ingress 27% of clocks (47.2 clocks per frame against 34.7 beats, 7,543 stall cycles in 600 frames, test-measure-depths-l8_5l1), because a frame keeps its decode slot until the verdicts ahead of it are taken. 32 slots clear it but cost 7.4% more area by make synth (`doc/synthesis.rst`, section 2.5), more than the 5% allowed for the change |
 | Coverage and formal proofs | not run yet |
 | Layout and equivalence check | not run yet; synthesis only |
 | Counter saturation | reached in the statistics unit test only; 2^32 events are out of reach at the top level |
