@@ -387,9 +387,9 @@ unit tests of all six rows pass on the unchanged tree, and each row ran in
 6.4 Encoder Units
 -----------------
 
-The encoder units get their rows once their rework is finished, with the
-same seed and counts from their lines of logic at that time. The draw is
-run, and the table alone committed, before any of the new rows is run:
+Rows 38 to 43 were drawn on the encoder units once their rework was
+finished, with the same seed and counts from their lines of logic at that
+time. The table was committed alone before any of the new rows was run:
 
 .. code-block:: text
 
@@ -400,3 +400,49 @@ run, and the table alone committed, before any of the new rows is run:
      --unit rtl/tk_enc_plan.sv:test-encoder-smoke \
      --unit rtl/tk_enc_lfsr.sv:test-encoder-smoke \
      --unit rtl/tk_enc_pkg.sv:test-encoder-smoke
+
+The counts of this draw are listed in the next table.
+
+=========================  ==============  ==========  ====
+Unit                       Lines of logic  Candidates  Rows
+=========================  ==============  ==========  ====
+tk_encoder                 132             7           1
+tk_enc_intake              186             82          1
+tk_enc_lookahead           152             46          1
+tk_enc_plan                121             35          1
+tk_enc_lfsr                196             51          1
+tk_enc_pkg                 63              12          1
+=========================  ==============  ==========  ====
+
+The outcome of each row is listed in the next table. Every row is killed by
+the encoder unit test on its first run, and no row is waived, so the table
+keeps its two waivers.
+
+==  ============================  ================  ==================  ===========================
+Id  Line                          Operator          Test                Outcome
+==  ============================  ================  ==================  ===========================
+38  tk_encoder.sv:209             and-to-or         test-encoder-smoke  killed (frame_done pulse
+                                                                        count)
+39  tk_enc_intake.sv:128          and-to-or         test-encoder-smoke  killed (ParityInRange_A)
+40  tk_enc_lookahead.sv:74        plus-to-minus     test-encoder-smoke  killed (ParityInRange_A)
+41  tk_enc_plan.sv:192            negate-condition  test-encoder-smoke  killed (BeatInFrame_A)
+42  tk_enc_lfsr.sv:175            negate-condition  test-encoder-smoke  killed (output symbol
+                                                                        mismatch)
+43  tk_enc_pkg.sv:91              ge-to-gt          test-encoder-smoke  killed (PhaseInRange_A)
+==  ============================  ================  ==================  ===========================
+
+Mutant 38 makes the frame-done pulse follow every output beat, and the test
+counts those pulses against the frames it checked. Mutants 39 and 40 make
+the lookahead unit read a generator row that does not belong to a frame, the
+first by starting a derivation whenever no buffer tag matches, with no frame
+admitted, and the second by reading past the last row of the profile, so a
+parity count out of range reaches the read port. Mutant 41 moves the plan's
+cursor on the clocks without a step and holds it on a step, which the LFSR
+unit sees as a beat outside its frame. Mutant 42 drops the information
+symbols from the LFSR lanes, and every output symbol of an information lane
+is compared with the software encoder. Mutant 43 changes the quotient table
+that the package builds at elaboration. Every multiple of l then gets a
+quotient one short and a remainder of l, so the plan's phase leaves its
+range. The kills are assertion failures or mismatches, none a build failure
+or a time-out. The unit test passes on the unchanged tree in 32 s, and each
+row ran in 106 to 255 s, build included, with three rows in parallel.
