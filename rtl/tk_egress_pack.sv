@@ -122,10 +122,16 @@ module tk_egress_pack
   logic [MAX_PARITY-1:0]          list_valid_q;
   fix_t [MAX_PARITY-1:0]          list_fix_q;
   fix_entry_t [MAX_PARITY-1:0]    list_q;
+  logic [LANES-1:0][ROW_W-1:0]    lane_row_q;
+  logic [LANES-1:0]               lane_pad_q;
 
   fix_entry_t [MAX_PARITY-1:0]    start_list;
   logic [ROW_W-1:0]               rows_m1;
   lane_geo_t                      next_geo;
+  logic [LANES-1:0][ROW_W-1:0]    start_lane_row;
+  logic [LANES-1:0]               start_lane_pad;
+  logic [LANES-1:0][ROW_W-1:0]    next_lane_row;
+  logic [LANES-1:0]               next_lane_pad;
 
   always_comb begin
     for (int i = 0; i < MAX_PARITY; i++) begin
@@ -138,6 +144,29 @@ module tk_egress_pack
 
   assign rows_m1  = ROW_W'(rows_q - 1'b1);
   assign next_geo = GEO_TABLE[{rows_m1, row0_q, GEO_LANE_W'(LANES)}];
+
+  // Row and padding of every lane in the coming beat
+  // Lane k of the next beat is lane LANES + k of this one. Column 0 wraps once
+  // a frame has run past its end, and lanes after the wrap are not padding, so
+  // the lower bound keeps the flags equal to those from the table.
+  always_comb begin
+    lane_geo_t        start_geo;
+    lane_geo_t        ahead_geo;
+    logic [COL_W-1:0] start_column0;
+    lane_col_t        start_column;
+    start_column0 = start_length_i - 1'b1;
+    for (int k = 0; k < LANES; k++) begin
+      start_geo         = GEO_TABLE[{ROW_W'(start_rows_i - 1'b1), ROW_W'(0), GEO_LANE_W'(k)}];
+      start_column      = {1'b0, start_column0} - LANE_COL_W'(start_geo.dcol);
+      start_lane_row[k] = start_geo.row;
+      start_lane_pad[k] = start_column[COL_W];
+
+      ahead_geo        = GEO_TABLE[{rows_m1, row0_q, GEO_LANE_W'(LANES + k)}];
+      next_lane_row[k] = ahead_geo.row;
+      next_lane_pad[k] = (column0_q >= COL_W'(next_geo.dcol))
+                         && (column0_q < COL_W'(ahead_geo.dcol));
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Fix window
@@ -181,7 +210,8 @@ module tk_egress_pack
   // ---------------------------------------------------------------------------
   // Lane geometry
   // ---------------------------------------------------------------------------
-  logic [LANES-1:0][ROW_W-1:0] lane_row;
+  logic [LANES-1:0][ROW_W-1:0] table_row;
+  logic [LANES-1:0]            table_pad;
   lane_col_t [LANES-1:0]       lane_index;
   lane_col_t [LANES-1:0]       lane_column;
 
@@ -189,9 +219,10 @@ module tk_egress_pack
     lane_geo_t geo;
     for (int k = 0; k < LANES; k++) begin
       geo            = GEO_TABLE[{rows_m1, row0_q, GEO_LANE_W'(k)}];
-      lane_row[k]    = geo.row;
+      table_row[k]   = geo.row;
       lane_index[k]  = {1'b0, index0_q} + LANE_COL_W'(geo.dcol);
       lane_column[k] = {1'b0, column0_q} - LANE_COL_W'(geo.dcol);
+      table_pad[k]   = lane_column[k][COL_W];
     end
   end
 
@@ -231,7 +262,7 @@ module tk_egress_pack
   // Flags outside padding lanes, for frames that apply erasure values
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
-      lane_erased[k] = erasure_q && beat_flags_i[k] && !lane_column[k][COL_W];
+      lane_erased[k] = erasure_q && beat_flags_i[k] && !lane_pad_q[k];
     end
   end
 
@@ -260,7 +291,7 @@ module tk_egress_pack
     end
     for (int r = 0; r < MAX_ROWS; r++) begin
       for (int k = 0; k < LANES; k++) begin
-        row_lanes[k] = lane_erased[k] && (lane_row[k] == ROW_W'(r));
+        row_lanes[k] = lane_erased[k] && (lane_row_q[k] == ROW_W'(r));
       end
       row_erased[r] = seen_t'($countones(row_lanes));
     end
@@ -323,6 +354,8 @@ module tk_egress_pack
       index0_q  <= '0;
       column0_q <= '0;
       list_valid_q <= '0;
+      lane_row_q <= '0;
+      lane_pad_q <= ~LANES'(1);
     end else if (start_valid_i) begin
       rows_q    <= start_rows_i;
       dims_q    <= start_dims_i;
@@ -334,6 +367,8 @@ module tk_egress_pack
       for (int i = 0; i < MAX_PARITY; i++) begin
         list_valid_q[i] <= start_list[i].valid;
       end
+      lane_row_q <= start_lane_row;
+      lane_pad_q <= start_lane_pad;
     end else if (beat_valid_i) begin
       row0_q    <= next_geo.row;
       index0_q  <= index0_q + COL_W'(next_geo.dcol);
@@ -341,6 +376,8 @@ module tk_egress_pack
       for (int i = 0; i < MAX_PARITY; i++) begin
         list_valid_q[i] <= list_shifted[i].valid;
       end
+      lane_row_q <= next_lane_row;
+      lane_pad_q <= next_lane_pad;
     end
   end
 
@@ -389,7 +426,7 @@ module tk_egress_pack
       win_data_q   <= beat_data_i;
       win_flags_q  <= beat_flags_i & {LANES{flags_q}};
       win_dims_q   <= dims_q;
-      win_row_q    <= lane_row;
+      win_row_q    <= lane_row_q;
       win_index_q  <= lane_index;
       win_column_q <= lane_column;
       win_fix_q    <= list_shifted[WINDOW-1:0];
@@ -688,6 +725,8 @@ module tk_egress_pack
   `TK_ASSERT(FixesSorted_A, (passed & (passed + 1'b1)) == '0)
   `TK_ASSERT(OneFixPerLane_A, win_valid_q |-> hits_unique(lane_hit))
   `TK_ASSERT(LastBeatNotEmpty_A, compact_valid_q && compact_last_q |-> merge_total != '0)
+  `TK_ASSERT(LaneGeometryRegistered_A,
+             (lane_row_q == table_row) && (lane_pad_q == table_pad))
   `TK_ASSERT(StartRowsLegal_A,
              start_valid_i |-> (start_rows_i != '0) && (start_rows_i <= ROWS_W'(MAX_ROWS)))
 
