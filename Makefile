@@ -75,16 +75,18 @@ test: $(TEST_FIRST) $(TEST_TARGETS)
 # Tool-specific steps
 # -----------------------------------------------------------------------------
 include dv/mutants/mutants.mk
+include dv/formal/formal.mk
 include tools/tools.mk
 include tools/synth.mk
 
 # Every check of the goals in CHECKS must leave a verdict. A target that make
 # never reached, for example behind a failed build under -k, counts as failed.
-CHECKS         ?= lint test elab mutants
+CHECKS         ?= lint test elab mutants formal
 CHECKS_lint     = $(LINT_TARGETS)
 CHECKS_test     = $(TEST_TARGETS)
 CHECKS_elab     = $(ELAB_TARGETS)
 CHECKS_mutants  = mutants
+CHECKS_formal   = $(FORMAL_TARGETS)
 CHECK_NAMES     = $(foreach goal,$(CHECKS),$(CHECKS_$(goal)))
 
 summary:

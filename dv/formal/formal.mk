@@ -1,0 +1,38 @@
+# =============================================================================
+# formal.mk : proofs of frame order, engine bound and ownership
+# =============================================================================
+FORMAL_DIR     := dv/formal
+FORMAL_BUILD   := $(BUILD_DIR)/formal
+FORMAL_TIMEOUT ?= 600
+
+# Reduced sizes. The shipped package is copied with these values, so the RTL
+# is read unchanged. pkg serves the slot proof and the bounded tracker run,
+# pkg_two the tracker proof and pkg_ring the ring run of the store.
+FORMAL_SIZES_pkg      := SLOTS=4 SLOT_W=2 STORE_BEATS=32 STORE_W=5 MAX_BEATS=8
+FORMAL_SIZES_pkg_two  := SLOTS=2 SLOT_W=1 STORE_BEATS=32 STORE_W=5 MAX_BEATS=8
+FORMAL_SIZES_pkg_ring := SLOTS=4 SLOT_W=2 STORE_BEATS=8 STORE_W=3 MAX_BEATS=2
+FORMAL_PKGS    := $(foreach size,pkg pkg_two pkg_ring,$(FORMAL_BUILD)/$(size)/tk_pkg.sv)
+
+# Proof name, sby file, task
+FORMAL_PROOFS  := store-slots:store.sby:slots store-ring:store.sby:ring \
+                  store-cover:store.sby:cover \
+                  engine:engine.sby:prove engine-cover:engine.sby:cover \
+                  tracker:tracker.sby:prove tracker-bmc:tracker.sby:bmc \
+                  tracker-cover:tracker.sby:cover
+FORMAL_TARGETS := $(foreach proof,$(FORMAL_PROOFS),formal-$(word 1,$(subst :, ,$(proof))))
+
+.PHONY: formal $(FORMAL_TARGETS)
+formal: $(FORMAL_TARGETS)
+
+$(FORMAL_BUILD)/%/tk_pkg.sv: rtl/tk_pkg.sv $(FORMAL_DIR)/reduce_pkg.py
+	@mkdir -p $(@D)
+	@python3 $(FORMAL_DIR)/reduce_pkg.py rtl/tk_pkg.sv $@ $(FORMAL_SIZES_$*)
+
+# $(1) proof name, $(2) sby file, $(3) task
+define FORMAL_RULE
+formal-$(1): $(FORMAL_PKGS)
+	@$$(RUN_TEST) formal-$(1) $(FORMAL_TIMEOUT) \
+	  $(ROOT)/$(FORMAL_DIR)/run_proof.sh formal-$(1) $(2) $(3) $(FORMAL_BUILD)/$(1)
+endef
+
+$(foreach proof,$(FORMAL_PROOFS),$(eval $(call FORMAL_RULE,$(word 1,$(subst :, ,$(proof))),$(word 2,$(subst :, ,$(proof))),$(word 3,$(subst :, ,$(proof))))))

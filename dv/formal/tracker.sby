@@ -1,0 +1,39 @@
+# =============================================================================
+# tracker.sby : frame order through the tracker
+# =============================================================================
+[tasks]
+prove
+cover
+bmc
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 24
+bmc: mode bmc
+bmc: depth 10
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+bmc: abc bmc3
+
+[script]
+read_slang -DFORMAL -DTK_NO_SVA -I. -G NUM_ENGINES=3 tk_pkg.sv tk_fifo.sv tk_frame_tracker.sv tk_frame_tracker_fv.sv --top tk_frame_tracker
+prep -top tk_frame_tracker
+flatten
+delete -output w:syn_word_o w:locate_o w:order_o w:load_job_o
+memory_map
+opt_clean
+splitcells
+opt_clean
+
+[files]
+prove: tk_pkg.sv ../../build/formal/pkg_two/tk_pkg.sv
+cover: tk_pkg.sv ../../build/formal/pkg_two/tk_pkg.sv
+bmc: tk_pkg.sv ../../build/formal/pkg/tk_pkg.sv
+../../rtl/tk_assert.svh
+../../rtl/tk_fifo.sv
+../../rtl/tk_frame_tracker.sv
+tk_fv.svh
+tk_frame_tracker_fv.sv
