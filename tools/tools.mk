@@ -20,3 +20,4 @@ elab-%:
 	    -f $(BUILD_DIR)/elab/$*/design.f \
 	    --lists $(BUILD_DIR)/elab/$*/ \
 	  && echo "TEST $@: PASS" || echo "TEST $@: FAIL elaboration findings"'
+include tools/sva.mk
