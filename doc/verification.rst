@@ -295,3 +295,189 @@ with the same operator: the evaluator and root search rows when those units
 were restructured, mutant 18 to the slot list of the store ring, mutant 20
 to the egress's verdict-ready term with the hold register, and mutant 26 to
 the realigned line of the tracker.
+
+7. Formal Proofs
+================
+
+7.1 Approach
+------------
+
+The decoder is proved unit by unit with SymbiYosys, Yosys reading the RTL
+through read_slang. Each proof binds a checker module (``dv/formal``) into
+one unit. The checker keeps a shadow of what the unit has accepted (held
+slots, the frames in the ring with their beat counts, the arrival order of
+slot tags, the jobs in an engine) and compares the unit's outputs with it.
+The behaviour of each neighbour is given as assumptions, and every such
+assumption is proved as an assertion on the neighbour that provides it, or
+is listed in Section 7.5 where it is not.
+
+Yosys proves only immediate assertions and clocked assertions of one
+expression, so each property is written once through the macros of
+``tk_fv.svh``. In a proof an implication ``a |-> b`` becomes the expression
+``!a || b``, and in the simulator it stays a concurrent implication under
+``TK_SVA_ON``. In the simulator the neighbour assumptions are checked as
+assertions too. Restrictions of scope, such as the reduced profiles, bind no
+neighbour and are left out of the simulator.
+
+A proof starts in reset and has no later reset. A proof is unbounded where
+PDR closes it. A bounded run states its depth, and a cover task of the same
+checker shows that the depth reaches the wrap of the pointers named in
+Section 7.3. A failed, undecided or timed-out task fails ``make formal``.
+
+7.2 Sizes and Cuts
+------------------
+
+The RTL is read unchanged. ``reduce_pkg.py`` copies ``tk_pkg`` with the
+sizes of the next table into ``build/formal`` and stops when a named
+constant is missing, so a renamed constant cannot leave a proof at full size.
+
+==========  =====  ======  ===========  =======  =========  ================================
+Package     SLOTS  SLOT_W  STORE_BEATS  STORE_W  MAX_BEATS  Used by
+==========  =====  ======  ===========  =======  =========  ================================
+pkg         4      2       32           5        8          store slots, tracker bounded run
+pkg_two     2      1       32           5        8          tracker proof and cover
+pkg_ring    4      2       8            3        2          store ring run and cover
+shipped     16     4       1,024        10       128        engine proof and cover
+==========  =====  ======  ===========  =======  =========  ================================
+
+The base queue of the store keeps its 32 entries and the engine keeps every
+width, because both are local to the module. The tracker runs with three
+engines (``NUM_ENGINES = 3``, as shipped). The engine runs at the shipped
+size with jobs restricted to l <= 2 and N - K <= 4 (at most 8 steps), and
+its checker counters are 4 and 5 bits wide in the proof.
+
+Datapaths that no property reads are cut to free inputs or left without a
+load, so Yosys removes them. The cuts are listed in the next table.
+
+=================  ===================================================================
+Unit               Cut
+=================  ===================================================================
+tk_frame_store     read data and flags (``rsp_data_o``, ``rsp_flags_o``) cut to free
+                   values, which leaves the macro wrappers and the data registers
+                   without a load
+tk_synth_engine    the discrepancy register ``disc_q`` cut to a free value on every
+                   clock, which removes Lambda, the auxiliaries and the windows
+tk_frame_tracker   syndrome words, Lambda, the descriptor fields and the job fields
+                   other than slot, rows and decode flag left without a load
+=================  ===================================================================
+
+Cutting ``disc_q`` lets the solver choose any discrepancy at any step, so the
+engine bound holds for every sequence of length changes, the real ones among
+them.
+
+7.3 Proofs
+----------
+
+The proofs are listed in the next table. Times are wall times of one
+``make -j3 formal`` on the eight-core build machine at a load average of
+about 15 from other jobs. The whole run took 472 s, set by the engine
+proof, of which about 50 s is the elaboration of the engine.
+
+=====================  ==================================================  ===============  ========
+Target                 Properties                                          Kind             Time
+=====================  ==================================================  ===============  ========
+formal-store-slots     a slot is offered and taken only while free, and    unbounded (PDR)  9 s
+                       only below SLOTS (OfferFreeSlot_A,
+                       TakeFreeSlot_A, OfferSlotRange_A)
+formal-store-ring      no live beat of the ring is overwritten             bounded,         28 s
+                       (WriteOutsideLive_A), a frame's base follows the    14 clocks
+                       last beat written (BaseAfterLastWrite_A), at most
+                       32 frames in the ring (FramesBounded_A)
+formal-engine          each context offers its result within               unbounded (PDR)  465 s
+                       2 * steps + 8 clocks of its last syndrome word,
+                       with both contexts in use (ResultInBudget_A), a
+                       result only for a loaded job (ResultOwnJob_A,
+                       ResultKnownSlot_A), no load into two busy
+                       contexts (LoadWithRoom_A)
+formal-tracker         order port and root search port in arrival order    unbounded (PDR)  22 s
+                       (OrderInArrival_A, LocateInArrival_A), decode
+                       flag kept (LocateDecodeFlag_A), a job dispatched
+                       once and only for a tracked frame (LoadTracked_A,
+                       LoadOnce_A), queues bounded, engine results
+                       always taken (ResultAlwaysTaken_A)
+formal-tracker-bmc     the same at four slots                              bounded,         14 s
+                                                                           10 clocks
+=====================  ==================================================  ===============  ========
+
+The cover tasks (``formal-store-cover``, ``formal-engine-cover``,
+``formal-tracker-cover``) must reach every cover point of their checker, so a
+vacuous assumption fails the run. Their results are listed in the next table.
+
+=====================  ==============================================  =======
+Cover point            Meaning                                          Step
+=====================  ==============================================  =======
+AllSlotsHeld_C         every slot of the store held (pkg_ring)          7
+WriteBeyondRoom_C      a write past the room limit of an offer          9
+RingWrap_C             a write at the last ring position                11
+BothContexts_C         both engine contexts past their last word        6
+BothLongest_C          the same with 8 steps in each                    8
+OutOfOrder_C           the later job's result taken first               6
+AllSlotsTracked_C      every slot in the tracker (pkg_two)              4
+TagWrap_C              the arrival queue wraps                          5
+SecondTurn_C           the arrival queue wraps a second time            8
+=====================  ==============================================  =======
+
+The ring run of 14 clocks covers a full turn of the 8-beat ring and every
+slot held, but not a turn of the store's 32-entry base queue, which needs at
+least 33 frames. The bounded tracker run of 10 clocks covers one turn of its
+four-entry tag queue, which the cover at four slots reaches in 7 clocks.
+
+7.4 Composition
+---------------
+
+The proofs combine as follows. The store offers and takes only free slots
+(formal-store-slots), so at most one frame holds a slot at a time. Every
+unit after the store uses the slot as the frame's tag, and the tracker
+assumes exactly this of its input (DescSlotFree_M). Given distinct tags, the
+tracker passes frames to the order port and to the root search in arrival
+order, each once (formal-tracker). The engines receive only jobs of tracked
+frames, once each, with the unused rows of a job set to zero, and get their
+results taken on every clock (ResultAlwaysTaken_A), which the engine proof
+assumes (ResultAlwaysTaken_M). Each engine returns each job's result within
+its bound and only for a job it holds (formal-engine), which the tracker
+assumes (ResultLoaded_M).
+
+The ring is safe when the ingress writes at consecutive positions, at most
+``MAX_BEATS`` beats per frame after its take, and the egress releases a frame
+only after its writes (formal-store-ring). The ingress holds these as its own
+assertions (WriteAtPointer_A in the store, BeatInsideFrame_A and
+FirstBeatAtBase_A in the ingress), and the egress as ReleaseComplete_A and
+SlotReleaseHeld_A. The store assumes at most two frames per slot in the ring
+(FramesPerSlot_M), because a frame leaves the ring at most one egress queue
+of ``SLOTS`` entries after its slot is freed.
+
+7.5 Open Items
+--------------
+
+The following are not proved and are checked only in simulation:
+
+* the neighbour assumptions on the ingress, the syndrome unit, the context
+  store and the egress (every ``_M`` property of Section 7.4 whose provider
+  has no proof), which the top-level tests check as assertions;
+* the order and count of the status records and data frames at the egress,
+  which the scoreboard checks frame for frame;
+* the context store writes of the syndrome unit, which the top-level
+  assertion LiveSlotNotWritten_A checks against the slots live in the
+  tracker;
+* the ring beyond 14 clocks and at 32 beats, and a turn of the store's base
+  queue, because the bounded run grows past a minute a clock from 16 clocks
+  and neither PDR nor k-induction with the invariants of the checker closed
+  in runs of three to ten minutes (the invariants stay in the checker and
+  are checked in simulation).
+
+7.6 Simulation of the Properties
+--------------------------------
+
+The checkers are bound into the default build of the top level and run as
+concurrent SVA under the simulator on the tests contention, store_wrap,
+reorder and slot_pressure (``formal-sva-<test>``, part of ``make formal``).
+A failed assertion stops the test. Each checker prints at the end of the run
+how many slot takes, ring writes, results and frames it checked, and a run
+without these lines fails. The tool commands are in ``tools/``. The runs
+took 5 s (contention, 60 frames), 5 s (reorder), 25 s (slot_pressure) and
+39 s (store_wrap).
+
+A planted fault that lets the store offer a held slot was caught by
+OfferFreeSlot_A in ``formal-store-slots`` (at step 4) and in
+``formal-sva-contention`` (at cycle 116). The fault is not part of the
+mutant table.
