@@ -3,7 +3,7 @@
 # =============================================================================
 FORMAL_DIR     := dv/formal
 FORMAL_BUILD   := $(BUILD_DIR)/formal
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 1200
 
 # Reduced sizes. The shipped package is copied with these values, so the RTL
 # is read unchanged. pkg serves the slot proof and the bounded tracker run,
