@@ -161,7 +161,7 @@ module tk_frame_tracker_fv
   `TK_FV_ASSERT(OrderBounded_A, 1'b1, order_count_q <= CNT_W'(SLOTS))
   `TK_FV_ASSERT(LocateBounded_A, 1'b1, locate_count_q <= CNT_W'(SLOTS))
   `TK_FV_ASSERT(ResultAlwaysTaken_A, 1'b1, &result_ready_o)
-  //`TK_FV_ASSERT(LoadRowsQuiet_A, |load_valid_o, load_rows_quiet)
+  `TK_FV_ASSERT(LoadRowsQuiet_A, |load_valid_o, load_rows_quiet)
 
   `TK_FV_COVER(AllSlotsTracked_C, &tracked_q)
   `TK_FV_COVER(TagWrap_C, locate_fire && (locate_head_q == PTR_W'(SLOTS - 1)))

@@ -18,7 +18,8 @@ module tk_synth_engine_fv
   input engine_result_t               result_o
 );
 
-  localparam int unsigned JOBS      = 2;
+  localparam int unsigned JOBS = 2;
+
   // Profiles of the proof: l <= 2 and N - K <= 4. The counters are cut to
   // that size there, because their width sets the proof time.
   localparam int unsigned PROOF_ROWS   = 2;
