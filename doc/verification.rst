@@ -393,7 +393,8 @@ formal-tracker         order port and root search port in arrival order    unbou
                        (OrderInArrival_A, LocateInArrival_A), decode
                        flag kept (LocateDecodeFlag_A), a job dispatched
                        once and only for a tracked frame (LoadTracked_A,
-                       LoadOnce_A), queues bounded, engine results
+                       LoadOnce_A) with the rows past l at length 0
+                       (LoadRowsQuiet_A), queues bounded, engine results
                        always taken (ResultAlwaysTaken_A)
 formal-tracker-bmc     the same at four slots                              bounded,         14 s
                                                                            10 clocks
@@ -431,9 +432,10 @@ unit after the store uses the slot as the frame's tag, and the tracker
 assumes exactly this of its input (DescSlotFree_M). Given distinct tags, the
 tracker passes frames to the order port and to the root search in arrival
 order, each once (formal-tracker). The engines receive only jobs of tracked
-frames, once each, with the unused rows of a job set to zero, and get their
-results taken on every clock (ResultAlwaysTaken_A), which the engine proof
-assumes (ResultAlwaysTaken_M). Each engine returns each job's result within
+frames, once each, with the rows past l at length 0 (LoadRowsQuiet_A, which
+the engine assumes as JobUnusedRows_M), and get their results taken on every
+clock (ResultAlwaysTaken_A), which the engine proof assumes
+(ResultAlwaysTaken_M). Each engine returns each job's result within
 its bound and only for a job it holds (formal-engine), which the tracker
 assumes (ResultLoaded_M).
 
