@@ -369,34 +369,35 @@ them.
 ----------
 
 The proofs are listed in the next table. Times are wall times of one
-``make -j3 formal`` on the eight-core build machine at a load average of
-about 15 from other jobs. The whole run took 472 s, set by the engine
-proof, of which about 50 s is the elaboration of the engine.
+``make -j3 formal`` from an empty build folder on the eight-core build
+machine at a load average of 13 to 14 from other jobs. The whole run took
+305 s, set by the engine proof, of which about 50 s is the elaboration of
+the engine. An earlier run at a load average of 15 took 472 s.
 
 =====================  ==================================================  ===============  ========
 Target                 Properties                                          Kind             Time
 =====================  ==================================================  ===============  ========
-formal-store-slots     a slot is offered and taken only while free, and    unbounded (PDR)  9 s
+formal-store-slots     a slot is offered and taken only while free, and    unbounded (PDR)  10 s
                        only below SLOTS (OfferFreeSlot_A,
                        TakeFreeSlot_A, OfferSlotRange_A)
-formal-store-ring      no live beat of the ring is overwritten             bounded,         28 s
+formal-store-ring      no live beat of the ring is overwritten             bounded,         30 s
                        (WriteOutsideLive_A), a frame's base follows the    14 clocks
                        last beat written (BaseAfterLastWrite_A), at most
                        32 frames in the ring (FramesBounded_A)
-formal-engine          each context offers its result within               unbounded (PDR)  465 s
+formal-engine          each context offers its result within               unbounded (PDR)  289 s
                        2 * steps + 8 clocks of its last syndrome word,
                        with both contexts in use (ResultInBudget_A), a
                        result only for a loaded job (ResultOwnJob_A,
                        ResultKnownSlot_A), no load into two busy
                        contexts (LoadWithRoom_A)
-formal-tracker         order port and root search port in arrival order    unbounded (PDR)  22 s
+formal-tracker         order port and root search port in arrival order    unbounded (PDR)  26 s
                        (OrderInArrival_A, LocateInArrival_A), decode
                        flag kept (LocateDecodeFlag_A), a job dispatched
                        once and only for a tracked frame (LoadTracked_A,
                        LoadOnce_A) with the rows past l at length 0
                        (LoadRowsQuiet_A), queues bounded, engine results
                        always taken (ResultAlwaysTaken_A)
-formal-tracker-bmc     the same at four slots                              bounded,         14 s
+formal-tracker-bmc     the same at four slots                              bounded,         10 s
                                                                            10 clocks
 =====================  ==================================================  ===============  ========
 
@@ -476,8 +477,9 @@ reorder and slot_pressure (``formal-sva-<test>``, part of ``make formal``).
 A failed assertion stops the test. Each checker prints at the end of the run
 how many slot takes, ring writes, results and frames it checked, and a run
 without these lines fails. The tool commands are in ``tools/``. The runs
-took 5 s (contention, 60 frames), 5 s (reorder), 25 s (slot_pressure) and
-39 s (store_wrap).
+took 4 s (contention, 60 frames), 3 s (reorder), 16 s (slot_pressure) and
+30 s (store_wrap, 640 frames, 20,131 ring writes and 439 engine results
+checked), and the build with the checkers 16 s.
 
 A planted fault that lets the store offer a held slot was caught by
 OfferFreeSlot_A in ``formal-store-slots`` (at step 4) and in
