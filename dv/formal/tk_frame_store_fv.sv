@@ -143,8 +143,10 @@ module tk_frame_store_fv
   // Invariants
   // ---------------------------------------------------------------------------
   // The shadow and the store agree on slots, frames and ring use, and the
-  // bases of queued frames lie apart by their beat counts. A bounded run
-  // leaves them out (TK_FV_BOUNDED), because they only serve the induction.
+  // bases of queued frames lie apart by their beat counts. They were written
+  // for a k-induction of the ring, which did not close, so they are checked in
+  // simulation only. The bounded ring run leaves them out (TK_FV_BOUNDED),
+  // because they slow it down.
 `ifndef TK_FV_BOUNDED
   logic [STORE_W:0] used;
   logic [ LIVE_W-1:0] room;
