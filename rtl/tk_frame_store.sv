@@ -14,6 +14,8 @@ module tk_frame_store
   output logic [ SLOT_W-1:0] alloc_slot_o,
   output logic [STORE_W-1:0] alloc_base_o,
   input  logic               alloc_take_i,
+  input  logic [BEATS_W-1:0] alloc_beats_i,
+  input  logic               close_valid_i,
   input  logic               slot_release_valid_i,
   input  logic [ SLOT_W-1:0] slot_release_i,
   input  logic               release_valid_i,
@@ -41,7 +43,7 @@ module tk_frame_store
   localparam int unsigned PTR_W = STORE_W + 1;
   localparam int unsigned QUEUE_DEPTH = 32;
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
-  localparam int unsigned ROOM_LIMIT = STORE_BEATS - 2 - MAX_BEATS;
+  localparam int unsigned ROOM_LIMIT = STORE_BEATS - MAX_BEATS;
 
   typedef logic [WORD_W-1:0] word_t;
   typedef logic [ADDR_W-1:0] addr_t;
@@ -98,7 +100,6 @@ module tk_frame_store
   ptr_t tail_d;
   ptr_t tail_q;
   ptr_t used;
-  ptr_t used_next;
 
   assign wr_ptr_d     = wr_valid_i ? wr_next_q : wr_ptr_q;
   assign used         = wr_ptr_q - tail_q;
@@ -178,14 +179,44 @@ module tk_frame_store
   end
 
   // ---------------------------------------------------------------------------
+  // Claimed space
+  // ---------------------------------------------------------------------------
+  // A frame claims its whole beat count when it is taken, so the beats still
+  // between the ingress and the store lie inside the claim. The close gives
+  // back what a short frame did not write. A take in the same clock belongs
+  // to the next frame and wins.
+  ptr_t claim_d;
+  ptr_t claim_q;
+  ptr_t claimed;
+
+  always_comb begin
+    claim_d = claim_q;
+    if (close_valid_i) begin
+      claim_d = wr_ptr_d;
+    end
+    if (alloc_take_i) begin
+      claim_d = wr_ptr_d + PTR_W'(alloc_beats_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_q <= '0;
+    end else begin
+      claim_q <= claim_d;
+    end
+  end
+
+  assign claimed = claim_q - tail_q;
+
+  // ---------------------------------------------------------------------------
   // Allocation
   // ---------------------------------------------------------------------------
-  // Registered from the next state. Releases count one clock late, and the
-  // margin of two covers the beats still between the ingress and the store.
+  // Registered from the claim and the tail of this clock, so a take and a
+  // release count one clock late. No allocation is offered on the clock after
+  // a take, which the claim does not hold yet.
   logic              alloc_valid_q;
   logic [SLOT_W-1:0] alloc_slot_q;
-
-  assign used_next = wr_ptr_d - tail_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -194,7 +225,7 @@ module tk_frame_store
       alloc_slot_q  <= '0;
     end else begin
       busy_q        <= busy_d;
-      alloc_valid_q <= slot_free && (used_next <= PTR_W'(ROOM_LIMIT)) && queue_room;
+      alloc_valid_q <= slot_free && (claimed <= PTR_W'(ROOM_LIMIT)) && queue_room && !alloc_take_i;
       alloc_slot_q  <= free_slot;
     end
   end
@@ -554,6 +585,10 @@ module tk_frame_store
   `TK_ASSERT(ReleaseAfterWrites_A,
              release_valid_i && (count_q == (QUEUE_W + 1)'(1)) |-> !wr_valid_i)
   `TK_ASSERT(WriteNoOverrun_A, wr_valid_i |-> used < PTR_W'(STORE_BEATS))
+  `TK_ASSERT(WriteInsideClaim_A, wr_valid_i |-> used < claimed)
+  `TK_ASSERT(ClaimCoversWrites_A, used <= claimed)
+  `TK_ASSERT(ClaimInRing_A, claimed <= PTR_W'(STORE_BEATS))
+  `TK_ASSERT(ClaimAtMostFrame_A, alloc_take_i |-> alloc_beats_i <= BEATS_W'(MAX_BEATS))
   `TK_ASSERT(UsedInRing_A, used <= PTR_W'(STORE_BEATS))
   `TK_ASSERT(ReadInLiveRegion_A, rd_valid_i |-> PTR_W'(rd_offset) < used)
   `TK_ASSERT(RequestInLiveRegion_A, req_valid_q |-> PTR_W'(req_offset) < used)
@@ -561,14 +596,16 @@ module tk_frame_store
   `TK_ASSERT(RequestWaitsOneClock_A, req_valid_q && !req_go |=> req_go)
   `TK_ASSERT_HANDSHAKE(ReadRequest_A, rd_valid_i, rd_ready_o, rd_pos_i)
   `TK_ASSERT_KNOWN(AllocKnown_A, {alloc_valid_o, alloc_slot_o, alloc_base_o})
-  `TK_ASSERT_KNOWN(ControlKnown_A, {alloc_take_i, slot_release_valid_i, release_valid_i,
-                                    wr_valid_i, rd_valid_i})
+  `TK_ASSERT_KNOWN(ControlKnown_A, {alloc_take_i, close_valid_i, slot_release_valid_i,
+                                    release_valid_i, wr_valid_i, rd_valid_i})
+  `TK_ASSERT_KNOWN(ClaimKnown_A, alloc_take_i ? alloc_beats_i : '0)
   `TK_ASSERT_KNOWN(WritePosKnown_A, wr_valid_i ? wr_pos_i : '0)
   `TK_ASSERT_KNOWN(ReadPosKnown_A, rd_valid_i ? rd_pos_i : '0)
   `TK_ASSERT_KNOWN(ReadyKnown_A, rd_ready_o)
   `TK_ASSERT_KNOWN(ResponseKnown_A, rsp_valid_o)
   `TK_ASSERT_KNOWN(ResponseDataKnown_A, rsp_valid_o ? {rsp_data_o, rsp_flags_o} : '0)
   `TK_COVER(FullRing_C, used == PTR_W'(STORE_BEATS))
+  `TK_COVER(ShortClaimReturned_C, close_valid_i && !alloc_take_i && (claim_q != wr_ptr_d))
   `TK_COVER(ReadFromHold_C, req_go && req_hold_hit)
   `TK_COVER(ReadFromWord_C, req_go && req_word_hit && !req_hold_hit)
   `TK_COVER(ReadFromBuffer_C, req_go && req_buffer_hit && !req_bypass)

@@ -21,6 +21,7 @@ module tk_ingress
   input  logic        [      SLOT_W-1:0] alloc_slot_i,
   input  logic        [     STORE_W-1:0] alloc_base_i,
   output logic                           alloc_take_o,
+  output logic        [     BEATS_W-1:0] alloc_beats_o,
   output logic                           wr_valid_o,
   output logic        [     STORE_W-1:0] wr_pos_o,
   output logic        [      DATA_W-1:0] wr_data_o,
@@ -159,6 +160,10 @@ module tk_ingress
   assign profile_id   = stage_q.user[PROFILE_LSB+:PROF_W];
   assign entry        = profiles_i[profile_id];
   assign entry_valid  = profile_valid_i[profile_id];
+
+  // A frame claims the beats it can write. A profile-error frame writes none,
+  // and a long frame stops at the profile's count.
+  assign alloc_beats_o = entry_valid ? frame_beats(entry.rows, entry.length) : '0;
 
   // ---------------------------------------------------------------------------
   // Lane positions
@@ -367,6 +372,9 @@ module tk_ingress
       close_valid_o && (close_desc_o.verdict == ING_OK) |-> beat_valid_o && (BEATS_W'(beat_offset) + 1'b1 == frame_beats(
       close_desc_o.prof.rows, close_desc_o.prof.length)))
   `TK_ASSERT(BeatInsideFrame_A, beat_valid_o |-> beat_offset < STORE_W'(MAX_BEATS))
+  `TK_ASSERT(BeatInsideClaim_A,
+             beat_valid_o |-> BEATS_W'(beat_offset) < frame_beats(beat_desc_o.prof.rows,
+                                                                  beat_desc_o.prof.length))
   `TK_ASSERT(BeatAfterBase_A, beat_valid_o && !beat_first_o |-> beat_offset != '0)
   `TK_ASSERT(FirstBeatAtBase_A, beat_first_o |-> wr_pos_o == beat_desc_o.base)
   `TK_ASSERT(ProfileErrorSendsNothing_A, beat_valid_o |-> close_desc_o.verdict != ING_PROFILE)

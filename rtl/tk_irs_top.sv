@@ -79,6 +79,7 @@ module tk_irs_top
   logic        [      SLOT_W-1:0] alloc_slot;
   logic        [     STORE_W-1:0] alloc_base;
   logic                           alloc_take;
+  logic        [     BEATS_W-1:0] alloc_beats;
   logic                           slot_release_valid;
   logic        [      SLOT_W-1:0] slot_release;
   logic                           release_valid;
@@ -267,6 +268,7 @@ module tk_irs_top
     .alloc_slot_i   (alloc_slot),
     .alloc_base_i   (alloc_base),
     .alloc_take_o   (alloc_take),
+    .alloc_beats_o  (alloc_beats),
     .wr_valid_o     (store_wr_valid),
     .wr_pos_o       (store_wr_pos),
     .wr_data_o      (store_wr_data),
@@ -292,6 +294,8 @@ module tk_irs_top
     .alloc_slot_o        (alloc_slot),
     .alloc_base_o        (alloc_base),
     .alloc_take_i        (alloc_take),
+    .alloc_beats_i       (alloc_beats),
+    .close_valid_i       (close_valid),
     .slot_release_valid_i(slot_release_valid),
     .slot_release_i      (slot_release),
     .release_valid_i     (release_valid),

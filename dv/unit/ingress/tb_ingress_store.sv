@@ -22,7 +22,7 @@ module tb_ingress_store
   localparam int unsigned TIMEOUT = 200000;
   localparam int unsigned MAX_LATENCY = 4;
   localparam int unsigned COMMITTED = 12;
-  localparam int unsigned ROOM_LIMIT = STORE_BEATS - 2 - MAX_BEATS;
+  localparam int unsigned ROOM_LIMIT = STORE_BEATS - MAX_BEATS;
   localparam int unsigned BASE_QUEUE = 32;
 
   // ---------------------------------------------------------------------------
@@ -45,6 +45,7 @@ module tb_ingress_store
   logic        [      SLOT_W-1:0] alloc_slot;
   logic        [     STORE_W-1:0] alloc_base;
   logic                           alloc_take;
+  logic        [     BEATS_W-1:0] alloc_beats;
   logic                           wr_valid;
   logic        [     STORE_W-1:0] wr_pos;
   logic        [      DATA_W-1:0] wr_data;
@@ -85,6 +86,7 @@ module tb_ingress_store
     .alloc_slot_i   (alloc_slot),
     .alloc_base_i   (alloc_base),
     .alloc_take_o   (alloc_take),
+    .alloc_beats_o  (alloc_beats),
     .wr_valid_o     (wr_valid),
     .wr_pos_o       (wr_pos),
     .wr_data_o      (wr_data),
@@ -110,6 +112,8 @@ module tb_ingress_store
     .alloc_slot_o        (alloc_slot),
     .alloc_base_o        (alloc_base),
     .alloc_take_i        (alloc_take),
+    .alloc_beats_i       (alloc_beats),
+    .close_valid_i       (close_valid),
     .slot_release_valid_i(slot_release_valid),
     .slot_release_i      (slot_release),
     .release_valid_i     (release_valid),
@@ -355,11 +359,14 @@ module tb_ingress_store
   // ---------------------------------------------------------------------------
   // Store model
   // ---------------------------------------------------------------------------
-  // Positions are counted without wrap: written beats, frame bases and the
-  // tail. The allocation of the next clock follows from this clock's state.
+  // Positions are counted without wrap: written beats, frame bases, the end
+  // of the claimed space and the tail. A frame claims its profile's beat
+  // count when it is taken and gives back the rest at its close. The
+  // allocation of the next clock follows from this clock's claim and tail.
   int unsigned             take_count = 0;
   int unsigned             free_count = 0;
   int unsigned             written = 0;
+  int unsigned             claim = 0;
   int unsigned             written_beats       [FRAMES];
   logic        [SLOTS-1:0] tb_busy = '0;
   bit                      expect_alloc = 1'b0;
@@ -382,7 +389,7 @@ module tb_ingress_store
 
   always @(posedge clk) begin
     logic [SLOTS-1:0] busy_next;
-    int unsigned tail, written_next, queued_next;
+    int unsigned tail, written_next, queued_next, claim_next;
 
     if (rst_n) begin
       if (alloc_valid != expect_alloc) begin
@@ -401,6 +408,7 @@ module tb_ingress_store
       tail         = model_tail();
       written_next = written + int'(wr_valid);
       busy_next    = tb_busy;
+      claim_next   = close_valid ? written_next : claim;
 
       if (alloc_take) begin
         if (take_count >= FRAMES) begin
@@ -412,8 +420,13 @@ module tb_ingress_store
           if (int'(alloc_base) != written_next % STORE_BEATS) begin
             fail($sformatf("alloc_base %0d, expected %0d", alloc_base, written_next % STORE_BEATS));
           end
+          if (int'(alloc_beats) != ((f_profile[take_count] < COMMITTED) ? f_expect[take_count] : 0))
+          begin
+            fail($sformatf("alloc_beats %0d for frame %0d", alloc_beats, take_count));
+          end
           f_slot[take_count]    = int'(alloc_slot);
           f_base[take_count]    = written_next;
+          claim_next            = written_next + int'(alloc_beats);
           take_count            = take_count + 1;
           busy_next[alloc_slot] = 1'b1;
         end
@@ -428,6 +441,9 @@ module tb_ingress_store
         if (written - tail >= STORE_BEATS) begin
           fail($sformatf("write over the tail, %0d beats live", written - tail));
         end
+        if (written >= claim) begin
+          fail($sformatf("write at %0d outside the claim, which ends at %0d", written, claim));
+        end
         written = written_next;
       end
       if (written - tail > max_used) begin
@@ -441,9 +457,12 @@ module tb_ingress_store
         end
       end
 
-      // Releases are seen by the room check one clock late
+      // Takes and releases are seen by the room check one clock late, and no
+      // allocation follows a take at once
       queued_next  = take_count - free_count;
-      expect_alloc = !(&busy_next) && (written - tail <= ROOM_LIMIT) && (queued_next < BASE_QUEUE);
+      expect_alloc = !(&busy_next) && (claim - tail <= ROOM_LIMIT) &&
+          (queued_next < BASE_QUEUE) && !alloc_take;
+      claim        = claim_next;
       tb_busy <= busy_next;
     end
   end
