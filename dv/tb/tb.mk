@@ -88,7 +88,7 @@ TB_TESTS     := regs_reset regs_rw regs_commit irq clean below_tg galois galois_
                 ambiguous consistent bad_frames bad_back_to_back policy backpressure \
                 backpressure_l1 status_held status_first switch switch_inflight stats erasures \
                 erasure_overflow random_erasures hetero hetero_erasures reset_mid reset_first_cycle encoder random_s1 random_s2 \
-                random_s3 store_wrap slot_pressure deep_then_shallow \
+                random_s3 store_wrap slot_pressure deep_then_shallow ring_full egress_held \
                 enc_codeword enc_loopback enc_rate enc_backpressure enc_length enc_reset \
                 regs_fields regs_refuse regs_staging commit_live stats_model stats_clear \
                 irq_all build_options enc_selfcheck

@@ -1414,6 +1414,99 @@ void test_deep_then_shallow(Env& env, const Options&) {
   print_tally(env, "deep_then_shallow");
 }
 
+// l = 8, N = 255 frames of 128 beats with the data egress held and a gap of
+// a few clocks before every frame, so each frame is written in full before
+// the next one is admitted. The ring must take eight of them, all that fit,
+// and the next one once the head frame is released.
+void test_ring_full(Env& env, const Options&) {
+  const tkm::Profile prof = make_profile(8, 255, {223}, 28, 0);
+  commit_ok(env, 8, prof);
+  IngressWatch watch;
+  env.sample_hook = [&](const PinsOut& out) { watch.sample(env, out); };
+
+  const uint64_t fit = uint64_t((kStoreBeats - kStoreKept) / frame_beats(prof) + 1);
+  const uint64_t return_limit = uint64_t((info_symbols(prof) + 15) / 16) + 16;
+  constexpr int kRounds = 2;
+  constexpr int kFrames = 10;
+  constexpr uint64_t kGap = 4;
+  int sent = 0;
+  uint64_t slowest = 0;
+  for (int round = 0; round < kRounds; ++round) {
+    env.drain();
+    env.dec_out_ready.hold(false);
+    const uint64_t before = watch.frames;
+    for (int i = 0; i < kFrames; ++i) {
+      env.send(error_frame(env.rng, 8, prof, uniform(env.rng, 0, prof.cap)));
+      ++sent;
+      env.wait_for([&] { return env.queued() == 0 || watch.waiting >= 2000; }, 100000,
+                   "frame " + std::to_string(i) + " in");
+      if (env.queued() > 0) break;
+      env.run(kGap);
+    }
+    wait_ingress_stopped(env, watch, 2000, "the data egress held with the ring full");
+    const uint64_t taken = watch.frames - before;
+    std::printf("ring_full: %llu frames of %d beats in with the data egress held, %llu fit\n",
+                (unsigned long long)taken, frame_beats(prof), (unsigned long long)fit);
+    require(env, taken == fit,
+            std::to_string(taken) + " frames of " + std::to_string(frame_beats(prof)) +
+                " beats went in with the data egress held, " + std::to_string(fit) + " fit");
+    slowest = std::max(slowest,
+                       release_and_time(env, watch, return_limit, "the data egress release"));
+    while (sent < (round + 1) * kFrames) {
+      env.send(error_frame(env.rng, 8, prof, uniform(env.rng, 0, prof.cap)));
+      ++sent;
+    }
+  }
+  env.drain(10000000);
+  env.sample_hook = nullptr;
+  std::printf("ring_full: dec_in_tready_o back at most %llu clocks after the release, limit %llu\n",
+              (unsigned long long)slowest, (unsigned long long)return_limit);
+  require(env, env.tally.frames == uint64_t(sent),
+          std::to_string(env.tally.frames) + " frames out of " + std::to_string(sent));
+  print_tally(env, "ring_full");
+}
+
+// l = 4, N = 192 frames with the data egress held from the first data beat
+// until at least 18 frames have gone in. Slots come back with the verdicts
+// while the egress still holds the frames' beats, so more frames are live
+// than the egress queue has entries, and the order port must hold the
+// tracker back. Every frame is checked against the model after the release.
+void test_egress_held(Env& env, const Options& options) {
+  const tkm::Profile prof = make_profile(4, 192, {160}, -1, 0);
+  commit_ok(env, 4, prof);
+  IngressWatch watch;
+  bool offered_held = false;
+  env.sample_hook = [&](const PinsOut& out) {
+    watch.sample(env, out);
+    if (out.dec_out_tvalid && !env.pins_in().dec_out_tready) offered_held = true;
+  };
+
+  constexpr uint64_t kLive = 18;
+  const int frames = options.count > 0 ? options.count : 40;
+  env.dec_out_ready.hold(false);
+  for (int i = 0; i < frames; ++i) {
+    env.send(error_frame(env.rng, 4, prof, uniform(env.rng, 0, prof.cap)));
+  }
+  env.wait_for([&] { return watch.frames >= kLive; }, 200000,
+               std::to_string(kLive) + " frames in with the data egress held");
+  wait_ingress_stopped(env, watch, 2000, "the data egress held");
+  require(env, offered_held, "no data beat was offered while the data egress was held");
+  require(env, env.tally.frames == 0, "a frame left while the data egress was held");
+  const uint64_t taken = watch.frames;
+  const uint64_t beats = watch.beats;
+  env.dec_out_ready.release();
+  env.drain(10000000);
+  env.sample_hook = nullptr;
+  std::printf("egress_held: %llu frames and %llu beats in with the data egress held\n",
+              (unsigned long long)taken, (unsigned long long)beats);
+  require(env, env.tally.frames == uint64_t(frames),
+          std::to_string(env.tally.frames) + " frames out of " + std::to_string(frames));
+  require(env, env.tally.decoded == env.tally.with_truth,
+          "decoded " + std::to_string(env.tally.decoded) + " of " +
+              std::to_string(env.tally.with_truth) + " frames inside the radius");
+  print_tally(env, "egress_held");
+}
+
 // -----------------------------------------------------------------------------
 // Reset tests
 // -----------------------------------------------------------------------------
@@ -1670,11 +1763,41 @@ struct PeriodTerms {
     beats += frame_beats;
     engine += (2.0 * steps + prof.rows + 9.0) / (2.0 * engines);
     slot += (frame_beats + 2.0 * steps + 60.0) / kSlots;
-    store += frame_beats * (2.0 * frame_beats + 2.0 * steps + 60.0) / (kStoreBeats - kStoreKept);
+    store += frame_beats * (2.0 * frame_beats + 2.0 * steps + 60.0) /
+             (kStoreBeats - kStoreKept + frame_beats);
   }
   double bound() const { return std::max(std::max(engine, slot), store); }
   double period(int frames) const { return std::max(beats, bound()) / frames; }
 };
+
+// Store admission slack. The ring admits a frame while the beats claimed by
+// earlier frames leave room for 128, so frame i must release its beats before
+// frame i + W starts, with W - 1 the frames of B beats within 896. A release
+// reaches dec_in_tready_o 3 clocks after the egress decides it. The frame's
+// last egress beat stands for its release, which comes earlier, so the
+// printed slack is a lower bound.
+constexpr int kReleaseToStart = 3;
+
+void report_store_slack(const std::vector<uint64_t>& first_in,
+                        const std::vector<uint64_t>& last_out, int beats) {
+  const size_t window = size_t((kStoreBeats - kStoreKept) / beats + 1);
+  int64_t fewest = INT64_MAX;
+  size_t  where = 0;
+  for (size_t i = 0; i + window < first_in.size() && i < last_out.size(); ++i) {
+    const int64_t slack = int64_t(first_in[i + window]) - kReleaseToStart - int64_t(last_out[i]);
+    if (slack < fewest) {
+      fewest = slack;
+      where = i;
+    }
+  }
+  if (fewest == INT64_MAX) {
+    std::printf("STORE slack: fewer than %zu frames, not measured\n", window + 1);
+    return;
+  }
+  std::printf("STORE slack: %lld cycles at least between a frame's release and the start of "
+              "the frame %zu later (frame %zu, %d beats a frame)\n",
+              (long long)fewest, window, where, beats);
+}
 
 // Ingress stall with the egress always ready. A stall is a clock in which a
 // beat is offered inside the run and not taken.
@@ -1696,9 +1819,16 @@ void measure_rate(Env& env, const Options& options) {
                           std::vector<int>(rows, erasures), 0.5));
   }
   StallCounter counter;
+  std::vector<uint64_t> first_in;
+  std::vector<uint64_t> last_out;
   env.sample_hook = [&](const PinsOut& out) { counter.sample(env, out); };
+  env.on_frame_done = [&](const Pending& pending) {
+    first_in.push_back(pending.first_in_cycle);
+    last_out.push_back(pending.last_out_cycle);
+  };
   env.drain(50000000);
   env.sample_hook = nullptr;
+  env.on_frame_done = nullptr;
   const uint64_t span = counter.span();
   const double rate = span ? double(counter.beats) / double(span) : 0.0;
   std::printf("RATE l %d N %d K %d t %d to %d erasures per row %d: %d frames, %llu beats in %llu "
@@ -1707,6 +1837,7 @@ void measure_rate(Env& env, const Options& options) {
               (unsigned long long)span, rate, (unsigned long long)counter.stalls, env.engines);
   report_latency(env, "l " + std::to_string(rows) + " N " + std::to_string(length),
                  options.latency_max);
+  report_store_slack(first_in, last_out, frame_beats(prof));
   if (!options.formula) {
     require(env, counter.stalls == 0,
             "ingress stalled " + std::to_string(counter.stalls) + " cycles");
@@ -1896,6 +2027,8 @@ const std::map<std::string, TestFn>& registry() {
       {"store_wrap", test_store_wrap},
       {"slot_pressure", test_slot_pressure},
       {"deep_then_shallow", test_deep_then_shallow},
+      {"ring_full", test_ring_full},
+      {"egress_held", test_egress_held},
       {"reset_mid", test_reset_mid},
       {"reset_first_cycle", test_reset_first_cycle},
       {"encoder", test_encoder},
