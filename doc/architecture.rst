@@ -103,20 +103,50 @@ unused entries are 0.
 3.1 Ingress to frame store and syndrome unit
 --------------------------------------------
 
-``tk_ingress`` takes a slot and a base position from ``tk_frame_store``
-(``alloc_valid_o``, ``alloc_slot_o``, ``alloc_base_o``, ``alloc_take_i``) on
-the first beat of a frame. ``alloc_valid_o`` is high when a slot is free and
-the ring has room for a frame of 128 beats beyond the beats written and the
-two that may still be on their way; ``alloc_base_o`` is the position after
-the last beat written, counting a write in the same clock. The ingress starts
-a frame only when ``alloc_valid_o`` is high and the syndrome unit can start a
-frame (``start_ready``), which needs a free accumulator set and a free entry
-in its frame queue. It writes each beat it sends to the syndrome unit to the
-store (``wr_valid``, ``wr_pos`` = base plus beat index modulo 1,024,
-``wr_data``, ``wr_flags``), at most one per clock, without backpressure. The
-writes of all frames therefore fill consecutive ring positions: a short
-frame ends early and the next frame's base follows its last beat, a long
-frame's discarded beats and a profile-error frame are not written.
+``tk_ingress`` takes a decode slot and a base position from
+``tk_frame_store`` on the first beat of a frame and claims ring space for
+it. The signals between the two units are listed in the next table.
+
+==================  ========  ===================================================
+Signal              Driver    Meaning
+==================  ========  ===================================================
+``alloc_valid``     store     a slot and a base queue entry are free, and the
+                              claimed space leaves room for 128 beats
+``alloc_slot``      store     the free slot
+``alloc_base``      store     the write pointer, counting a write in the same clock
+``alloc_take``      ingress   the frame takes the slot and the base
+``alloc_beats``     ingress   beats the frame can write, with ``alloc_take``
+``close_valid``     ingress   the frame is closed and writes no further beat
+``wr_valid``        ingress   a beat is written at ``wr_pos`` (``wr_data``,
+                              ``wr_flags``)
+==================  ========  ===================================================
+
+The ingress registers a beat before it looks at it, so the slot and base
+are taken with the staged first beat, one clock after the beat was
+accepted. By then every beat of the frame before has left the stage and is
+at most in the write register, whose write ``alloc_base`` already counts.
+No beat of an earlier frame is written after a later frame's base is
+fixed. Each beat sent to the syndrome unit is written to the store in the
+same clock, at most one per clock and without backpressure, at the store's
+write pointer (``wr_pos`` is the base plus the beat index modulo 1,024,
+which the store checks against its pointer). The writes of all frames
+therefore fill consecutive ring positions. A short frame ends early and the
+next frame's base follows its last beat. The discarded beats of a long frame
+and the beats of a profile-error frame are not written.
+
+A frame claims ``ceil(l*N/16)`` beats of its profile with ``alloc_take``,
+and none for a profile error. The beats that are still between the ingress
+and the store therefore lie inside the claim of their own frame. A long
+frame writes exactly its claim, and the close of a short frame gives back
+the beats it did not write. ``alloc_valid`` is registered from the claimed
+space, which runs from the oldest frame not released to the end of the
+newest claim, and requires room for 128 beats (``MAX_BEATS``) beyond it,
+because the next frame's profile is not known before its first beat is
+accepted. A take or a release reaches ``alloc_valid`` one clock later, and
+``alloc_valid`` is low on the clock after a take. The ingress starts a frame
+only when ``alloc_valid`` is high and the syndrome unit can start a frame
+(``start_ready``), which needs a free accumulator set and a free entry in
+its frame queue, and it refuses a start for two clocks after another.
 
 Towards the syndrome unit it drives one beat per clock without backpressure:
 ``beat_valid``, ``beat_first`` (with ``beat_desc``, the frame descriptor),
@@ -256,26 +286,34 @@ l = 1, 32 erasures, L = 0         frame period            15       16
 l = 8, 32 erasures a row, L = 0   frame period            78       128
 ================================  ======================  =======  ======
 
-``tk_egress`` receives the order stream and reads the info beats of the head
-frames into a read-ahead buffer before their verdict, requesting the ring
-positions ``base`` to ``base + beats - 1`` (modulo 1,024) of a frame in
-increasing order (``rd_valid``, ``rd_ready``, ``rd_pos``; responses
-``rsp_valid``, ``rsp_data``, ``rsp_flags`` in order). It returns the decode
-slot to the store one clock after it takes the frame's verdict
-(``slot_release_valid``, ``slot_release``): the verdict is the last use of
-the slot outside the egress, because the context store and the tracker's
-tables are indexed by slot. It releases the frame's store beats
-(``release_valid``, one pulse per frame, in arrival order, for every frame
-including short, long and profile-error ones) once it has read every beat it
-needs and has taken the verdict, so the beats can be reused while the data
-still waits in the read-ahead buffer. Its frame queue has one entry per
-slot. The buffer holds 24 beats, and its pointers wrap at 24. A verdict that
-arrives while the
-current frame still leaves is taken into a hold register of one frame, so
-the evaluator and the decode slot are freed without waiting for the egress
-data. The egress writes the status record into the status FIFO when it takes
-the verdict, applies the fixes and the failure policy, and packs the
-information symbols.
+``tk_egress`` takes the order stream from the tracker (``order_valid``,
+``order_ready``) into a frame queue of ``SLOTS`` (16) entries. A frame holds
+its entry from its order to the release of its store beats. It gives back
+its decode slot earlier, when its verdict is taken, so the frames in the
+queue and the frames in decode slots can together be more than 16.
+``order_ready`` is registered and high only while fewer than 16 frames are
+in the queue. While it is low the tracker keeps the order in its output
+register and accepts no further descriptor, and the frames behind it wait
+in the syndrome unit's queue until the egress releases a frame.
+
+The egress reads the info beats of the head frames into a read-ahead buffer
+before their verdict, requesting the ring positions ``base`` to
+``base + beats - 1`` (modulo 1,024) of a frame in increasing order
+(``rd_valid``, ``rd_ready``, ``rd_pos``, and responses ``rsp_valid``,
+``rsp_data``, ``rsp_flags`` in order). The buffer holds 24 beats, and its
+pointers wrap at 24. The egress returns the decode slot to the store one
+clock after it takes the frame's verdict (``slot_release_valid``,
+``slot_release``). The verdict is the last use of the slot outside the
+egress, because the context store and the tracker's tables are indexed by
+slot. It releases the frame's store beats (``release_valid``, one pulse per
+frame, in arrival order, for every frame including short, long and
+profile-error ones) once it has read every beat it needs and has taken the
+verdict, so the beats can be reused while the data still waits in the
+read-ahead buffer. A verdict that arrives while the current frame still
+leaves is taken into a hold register of one frame, so the evaluator and the
+decode slot are freed without waiting for the egress data. The egress writes
+the status record into the status FIFO when it takes the verdict, applies
+the fixes and the failure policy, and packs the information symbols.
 
 For a corrected frame whose build and profile enable erasures, the egress
 also applies the erasure values of the verdict. It counts the flags of every
@@ -306,13 +344,28 @@ waits in a hold register for its partner, and a read of it is served from
 there, or from the pending word until that word is in the macro. Read
 responses come 3 or 4 clocks after the request.
 
-Space is counted from the oldest frame not yet released: the store keeps the
-base of every allocated frame in a queue, in arrival order, and a release
-frees the beats up to the next frame's base (or up to the write position
-when no frame is left). Slots come from a free list of 16 and go back when
-the egress takes the verdict. A frame thus holds its slot for its decode and
-its beats for its decode and its egress, and a shallow frame that waits in
-order behind a deeper one holds only its own beats.
+Space is counted from the oldest frame not yet released (the tail) to the
+end of the claimed space (Section 3.1). The store keeps the base of every
+allocated frame in a queue of 32 entries, in arrival order, and a release
+moves the tail to the next frame's base, or to the write pointer when no
+frame is left. A frame is in the queue from its take to its release, and in
+that time it holds a decode slot, an entry of the egress frame queue or
+both, so the 32 entries cover 16 of each. Slots come from a free list of 16
+and go back when the egress takes the verdict. A frame thus holds its slot
+for its decode and its beats for its decode and its egress, and a shallow
+frame that waits in order behind a deeper one holds only its own beats.
+
+The store admits a frame while the claimed space is at most 896 beats, so
+the ring holds the frames that fit in 896 beats and one more. At l = 8,
+N = 255 eight frames of 128 beats fill the ring, with or without gaps in the
+ingress stream, because the beats on their way to the store are counted in
+their own frame's claim. A frame must then release its beats before the
+frame eight places later is accepted, 1,024 clocks after its own first beat
+at full rate, less the 3 clocks from the egress's release decision to
+``dec_in_tready_o``. The release comes before the frame's last egress beat,
+at most 127 + 746 clocks after its first beat. Over the 2,000 frames of
+``test-measure-rate-l8`` the smallest slack, counted from the last egress
+beat, is 148 clocks.
 
 5. Decoding Arithmetic
 ======================
@@ -580,7 +633,7 @@ store beats held, ingress to release          about 910        below 128
 
 The decoder takes a frame every ``P`` clocks on average, with
 
-``P = max(B, (2S + l + 9) / (2E), (B + 2S + 60) / 16, B (2B + 2S + 60) / 896)``
+``P = max(B, (2S + l + 9) / (2E), (B + 2S + 60) / 16, B (2B + 2S + 60) / (896 + B))``
 
 where ``B = ceil(l*N/16)`` is the frame's beat count, ``S`` is the sum over
 rows of ``N - K_r`` (the engine steps) and ``E`` is the number of engines
@@ -589,10 +642,12 @@ contexts, each busy for at most ``2S + l + 9`` clocks per frame: the job
 register, ``l`` syndrome words and the bound of ``2S + 8`` clocks after the
 last word. The
 third is the 16 decode slots, each busy from the first beat to the verdict,
-for about ``B + 2S + 60`` clocks. The fourth is the frame store: a frame
-holds its ``B`` beats through its decode and its egress, and 128 of the
-1,024 beats are kept free for the next frame. For a sequence of frames each
-term is summed over the sequence. At N = 255 and 32 parity columns the
+for about ``B + 2S + 60`` clocks. The fourth is the frame store. A frame
+holds its ``B`` beats through its decode and its egress, for about
+``2B + 2S + 60`` clocks, and the store admits a frame while the frames
+before it claim at most 896 beats, so ``896 + B`` beats are in use when the
+ring is full (Section 4). For a sequence of frames each term is summed over
+the sequence. At N = 255 and 32 parity columns the
 ingress term wins at every l, so frames arrive without stall. Shorter frames
 with the same redundancy are bound by the engines (l = 8, N = 128: 88 clocks
 for 64 beats; l = 1, N = 64: 12.3 clocks for 4 beats). The formula holds within

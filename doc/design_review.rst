@@ -11,9 +11,9 @@ Design Review
 
 The architecture was reviewed before design work by reviewers who had no part
 in it, working concrete cases through it (DR-1 to DR-9). A second reading of
-the plan against the requirements added DR-10 to DR-14, and a review of the
-decode path as built added DR-15 to DR-17. Each finding, its fix and the
-test or run that covers it are listed in the next table.
+the plan against the requirements added DR-10 to DR-14, and reviews of the
+decode path as built added the findings from DR-15 on. Each finding, its fix
+and the test or run that covers it are listed in the next table.
 
 .. list-table::
    :header-rows: 1
@@ -185,3 +185,40 @@ test or run that covers it are listed in the next table.
      - test-measure-depths-random, -l8_l1 and -l1_l8 (no stall required),
        test-top-store_wrap, test-top-slot_pressure,
        test-top-deep_then_shallow, test-ingress, test-egress.
+   * - DR-18
+     - l = 8, N = 255. The store admitted a frame only with room for 128
+       beats plus a fixed margin of two for the beats still on their way
+       from the ingress. Once the frame before was written in full, as after
+       a one-clock gap in the ingress stream, only seven frames of 128 beats
+       fitted in the ring. Each frame then had to release its beats within
+       seven frame times (about 900 clocks) of its first beat, against about
+       870 used, so a stage added to the release path for layout timing
+       would stall the ingress.
+     - medium
+     - A frame claims the ``ceil(l*N/16)`` beats of its profile when it takes
+       its slot, and its close gives back what a short frame did not write.
+       The beats on their way lie inside their own frame's claim, and no
+       margin is kept, so eight frames of 128 beats fit with or without
+       gaps.
+     - test-top-ring_full (eight frames of 128 beats go in with the data
+       egress held and gaps between frames), test-measure-rate-l8 (no stall,
+       smallest store slack 148 clocks), test-ingress (allocation against a
+       model of the claims on every clock), test-top-store_wrap and
+       test-top-bad_frames (short, long and profile-error frames), and the
+       store's WriteAtPointer_A, WriteNoOverrun_A, WriteInsideClaim_A and
+       ReadInLiveRegion_A in every top-level test.
+   * - DR-20
+     - The architecture specification read as giving a new frame the ring
+       position after the last beat written, so a beat still on its way would
+       be overwritten, and as giving the egress order port no ready, so 18
+       live frames would overflow its 16-entry queue.
+     - low
+     - No change to the logic. The specification (Sections 3.1, 3.4 and 4)
+       states that the base is fixed once every beat of the frame before has
+       reached the write register, that every write lands at the store's
+       write pointer, that the egress takes an order only while fewer than 16
+       frames are in its queue, and that the store's base queue has 32
+       entries.
+     - test-top-egress_held (l = 4, N = 192, K = 160, data egress held from
+       the first data beat until 18 frames are in, every frame checked
+       against the model), WriteAtPointer_A and OrderQueueBounded_A.

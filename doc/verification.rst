@@ -185,6 +185,12 @@ slot_pressure        l = 1, N = 32 frames with the data stream held until the in
 deep_then_shallow    six l = 8 frames of 20 to 28 error columns and 24 l = 1 frames
                      with the data stream held: exactly the frames that the store's
                      room rule admits, the next one within 128 clocks of the release
+ring_full            l = 8, N = 255 frames with the data stream held and a gap before
+                     every frame: exactly the eight frames of 128 beats that fit in
+                     the ring (DR-18)
+egress_held          l = 4, N = 192, K = 160 frames with the data stream held from
+                     the first data beat until at least 18 frames are in, more than
+                     the 16 entries of the egress frame queue (DR-20)
 ===================  ===========================================================
 
 The builds without the encoder or without erasure support run build_options,
