@@ -143,7 +143,7 @@ Macro                 Count  Instance
 ``fakeram7_256x32``   2      ``u_frame_store`` (erasure flags)
 ``fakeram7_256x256``  2      ``u_ctx_store`` (syndromes and modified
                              syndromes, erased columns)
-``fakeram_256x128``   2      generator table (two banks)
+``fakeram_256x128``   2      generator table (low and high words)
 ====================  =====  ======================================
 
 Arrays of up to 4,096 bits are built from flops, and their registers are
