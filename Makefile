@@ -77,14 +77,16 @@ test: $(TEST_FIRST) $(TEST_TARGETS)
 include dv/mutants/mutants.mk
 include tools/tools.mk
 include tools/synth.mk
+include dv/coverage/coverage.mk
 
 # Every check of the goals in CHECKS must leave a verdict. A target that make
 # never reached, for example behind a failed build under -k, counts as failed.
-CHECKS         ?= lint test elab mutants
+CHECKS         ?= lint test elab mutants coverage
 CHECKS_lint     = $(LINT_TARGETS)
 CHECKS_test     = $(TEST_TARGETS)
 CHECKS_elab     = $(ELAB_TARGETS)
 CHECKS_mutants  = mutants
+CHECKS_coverage = $(COV_CHECKS)
 CHECK_NAMES     = $(foreach goal,$(CHECKS),$(CHECKS_$(goal)))
 
 summary:

@@ -1856,6 +1856,90 @@ void measure_decode(Env& env, const Options& options) {
 }
 
 // -----------------------------------------------------------------------------
+// Commit boundary and single-parity rows
+// -----------------------------------------------------------------------------
+// A second COMMIT swept across the clock at which the first one ends. Each
+// write must either be refused with reason 8, leaving its entry alone, or be
+// taken as a commit of its own. The first commit always switches its entry.
+void test_commit_at_end(Env& env, const Options&) {
+  const tkm::Profile first = make_profile(2, 64, {56, 60}, -1, 0);
+  const tkm::Profile other = make_profile(1, 48, {40}, -1, 1);
+  const uint32_t first_cfg = cfg_word(first) | TK_IRS_CFG_VALID_MASK;
+  const uint32_t other_cfg = cfg_word(other) | TK_IRS_CFG_VALID_MASK;
+  int refused = 0;
+  int taken = 0;
+
+  for (int delay = 0; delay <= 60; ++delay) {
+    commit_ok(env, 2, other);
+    commit_ok(env, 3, other);
+    env.write(TK_IRS_IRQ_STATUS, 0xffffffffu);
+    env.write(TK_IRS_STAGE_CFG, cfg_word(first));
+    env.write(TK_IRS_STAGE_DIM0, dim_word(first, 0));
+    env.write(TK_IRS_STAGE_DIM1, dim_word(first, 1));
+
+    env.write(TK_IRS_COMMIT, 2);
+    env.run(uint64_t(delay));
+    env.write(TK_IRS_COMMIT, 3);
+    env.wait_for([&env] { return !(env.read(TK_IRS_STATUS) & TK_IRS_STATUS_COMMIT_BUSY_MASK); },
+                 10000, "COMMIT_BUSY to clear");
+
+    const uint32_t status = env.read(TK_IRS_STATUS);
+    const uint32_t irq = env.read(TK_IRS_IRQ_STATUS);
+    const bool collided = (status & TK_IRS_STATUS_REFUSED_MASK) != 0;
+    const std::string at = " with the second COMMIT " + std::to_string(delay) + " clocks later";
+    if (collided) {
+      ++refused;
+      require(env, ((status & TK_IRS_STATUS_REASON_MASK) >> TK_IRS_STATUS_REASON_SHIFT) ==
+                       TK_IRS_REASON_BUSY,
+              "STATUS " + hex32(status) + at);
+      require(env, (irq & TK_IRS_IRQ_REFUSED_MASK) != 0, "IRQ_STATUS.REFUSED clear" + at);
+      require(env, env.read(TK_IRS_PROF_CFG(3)) == other_cfg, "refused COMMIT changed PROF(3)" + at);
+    } else {
+      ++taken;
+      require(env, (irq & TK_IRS_IRQ_REFUSED_MASK) == 0, "IRQ_STATUS.REFUSED set" + at);
+      require(env, env.read(TK_IRS_PROF_CFG(3)) == first_cfg, "PROF(3) not committed" + at);
+    }
+    require(env, env.read(TK_IRS_PROF_CFG(2)) == first_cfg, "PROF(2) not committed" + at);
+  }
+
+  require(env, refused > 0 && taken > 0,
+          "sweep did not straddle the end of the commit: " + std::to_string(refused) +
+              " refused, " + std::to_string(taken) + " taken");
+  std::printf("commit_at_end: %d refused, %d taken\n", refused, taken);
+}
+
+// Every row with N - K = 1, so cap 0: clean frames, one error, and with
+// erasures on one flag per row (the row's limit) or two (overflow)
+void test_parity_one(Env& env, const Options&) {
+  struct Shape {
+    int rows;
+    int length;
+  };
+  const Shape shapes[] = {{1, 32}, {3, 100}, {5, 77}, {8, 255}};
+  int id = 1;
+  for (const Shape& shape : shapes) {
+    tkm::Profile plain = make_profile(shape.rows, shape.length, {shape.length - 1}, 0, 0);
+    tkm::Profile erased = make_profile(shape.rows, shape.length, {shape.length - 1}, 0, 1);
+    erased.erasure_en = env.erasure_built ? 1 : 0;
+    commit_ok(env, id, plain);
+    commit_ok(env, id + 1, erased);
+    for (int i = 0; i < 6; ++i) {
+      env.send(error_frame(env.rng, id, plain, i % 2));
+      for (int flags = 0; flags <= 2; ++flags) {
+        Frame frame = clean_frame(env.rng, id + 1, erased);
+        if (i % 3 == 1) add_column_errors(env.rng, frame, 1, all_rows(erased.rows), false);
+        for (int r = 0; r < erased.rows; ++r) add_row_erasures(env.rng, frame, r, flags, 0.5);
+        build_beats(env.rng, frame);
+        env.send(frame);
+      }
+    }
+    id += 2;
+  }
+  env.drain();
+  print_tally(env, "parity_one");
+}
+
+// -----------------------------------------------------------------------------
 // Registry
 // -----------------------------------------------------------------------------
 const std::map<std::string, TestFn>& registry() {
@@ -1899,6 +1983,8 @@ const std::map<std::string, TestFn>& registry() {
       {"reset_mid", test_reset_mid},
       {"reset_first_cycle", test_reset_first_cycle},
       {"encoder", test_encoder},
+      {"commit_at_end", test_commit_at_end},
+      {"parity_one", test_parity_one},
       {"measure_latency", measure_latency},
       {"measure_rate", measure_rate},
       {"measure_depths", measure_depths},
