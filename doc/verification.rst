@@ -185,6 +185,13 @@ slot_pressure        l = 1, N = 32 frames with the data stream held until the in
 deep_then_shallow    six l = 8 frames of 20 to 28 error columns and 24 l = 1 frames
                      with the data stream held: exactly the frames that the store's
                      room rule admits, the next one within 128 clocks of the release
+commit_at_end        a second COMMIT swept over 61 clocks across the end of a
+                     running commit: each is refused with reason 8 and leaves its
+                     entry alone, or is taken as a commit of its own, and the
+                     sweep must see both
+parity_one           profiles whose rows all have ``N - K = 1`` (cap 0) at l = 1,
+                     3, 5 and 8: clean frames, one error column, and with erasures
+                     on one flag per row or two (overflow)
 ===================  ===========================================================
 
 The builds without the encoder or without erasure support run build_options,
@@ -262,7 +269,13 @@ status FIFO full, data stream held                      status_held, backpressur
 profile commit with frames in flight                    switch_inflight
 reset in mid-traffic and first cycle after reset        reset_mid, reset_first_cycle
 both engine contexts busy, results out of order         test-engine
+COMMIT written in the clock at which a commit ends      commit_at_end
+every row of a profile with ``N - K = 1``               parity_one
 ======================================================  ===========================
+
+The rows on failure causes, policies, depths and lengths are also bins of
+the covergroups of Section 7, and the ``TK_COVER`` points of the RTL are
+listed in Section 7.5, each with the tests that reach it.
 
 6. Mutants
 ==========
@@ -295,3 +308,229 @@ with the same operator: the evaluator and root search rows when those units
 were restructured, mutant 18 to the slot list of the store ring, mutant 20
 to the egress's verdict-ready term with the hold register, and mutant 26 to
 the realigned line of the tracker.
+
+7. Coverage
+===========
+
+7.1 Flow
+--------
+
+``make coverage`` measures line, branch and cover point coverage of ``rtl/``
+with Verilator. It builds every model of the test list once more with
+``--coverage-line --coverage-user``, keeping the options of the tests
+(``--assert``, the ``-O`` levels and the random initial state), and runs
+every target of ``make test`` on it except ``test-model``, which simulates
+no RTL, and ``test-measure-decode``, whose shards repeat the profile of the
+miscorrection runs. This takes the four source lists of the top level
+(``rtl/tk_irs.f`` and the three option builds) and every unit testbench.
+The instrumented builds and their verdicts are kept under
+``build/coverage``, apart from the plain test objects.
+
+A small module, ``tk_cov_probe``, is bound into the top module of every
+build and names one coverage file per model and run, so runs in parallel
+never share a file. The files of all runs are merged by
+``verilator_coverage``, which also writes the annotated sources to
+``build/coverage/annotate``. ``dv/coverage/coverage_report.py`` reads the
+merged file and every per-run file, fails on any line it cannot parse, and
+writes ``build/coverage/report.txt`` with the figures of Section 7.3, the
+tests that reach each cover point and covergroup bin, and every point not
+reached.
+
+7.2 Figures and Verdicts
+------------------------
+
+The figures are counted over the coverage points in the next table. Points
+are merged over instances and builds by source position, so a point counts
+as reached when any instance in any build reaches it. Continuous
+assignments carry no line point in Verilator, only the arms of their
+conditional operators.
+
+==============  ==============================================================
+Figure          Points
+==============  ==============================================================
+lines           Verilator's line points: every statement block, and every arm
+                of ``if`` and ``case``
+branches        every arm of ``if`` and ``case``, and both arms of every
+                conditional operator
+cover points    every ``TK_COVER`` of ``rtl/``, reached when its count is
+                nonzero
+covergroup      the bins of ``tk_cov_top`` (``dv/coverage``), which is bound
+bins            into ``tk_irs_top`` and samples the profile of every frame at
+                its first ingress beat and the outcome and cause of every
+                status record
+==============  ==============================================================
+
+``make coverage`` leaves the verdicts in the next table. The targets of 90%
+are the block's figures over all units. A run that fails, a run without a
+coverage file, a coverage line that cannot be parsed and an exclusion that
+matches no point fail ``coverage-tests``.
+
+====================  ======================================================
+Verdict               Passes when
+====================  ======================================================
+coverage-tests        every run passes and writes its coverage file
+coverage-lines        at least 90% of the line points are reached
+coverage-branches     at least 90% of the branch points are reached
+coverage-points       every cover point and covergroup bin is reached
+====================  ======================================================
+
+7.3 Results
+-----------
+
+The figures of ``make coverage`` on this tree are listed per unit in the
+next table, after the exclusions of Section 7.4. Each unit is one file of
+``rtl/``. The macro models and ``tk_pkg.sv``, whose only point is excluded,
+have no row.
+
+=====================  ============  ==============  ============
+Unit                   Lines         Branches        Cover points
+=====================  ============  ==============  ============
+tk_ctx_store.sv        12 of 12      30 of 30        5 of 5
+tk_egress.sv           32 of 32      91 of 91        4 of 4
+tk_egress_pack.sv      84 of 84      65 of 65        1 of 1
+tk_enc_intake.sv       21 of 21      53 of 53        0 of 0
+tk_enc_lfsr.sv         33 of 33      53 of 53        2 of 2
+tk_enc_lookahead.sv    12 of 12      44 of 44        1 of 1
+tk_enc_pkg.sv          7 of 7        0 of 0          0 of 0
+tk_enc_plan.sv         13 of 13      15 of 15        0 of 0
+tk_encoder.sv          1 of 1        2 of 2          0 of 0
+tk_erasure.sv          32 of 32      54 of 54        3 of 3
+tk_erasure_capture.sv  23 of 23      21 of 21        2 of 2
+tk_errata_locator.sv   64 of 64      107 of 107      2 of 2
+tk_errata_values.sv    79 of 79      92 of 92        2 of 2
+tk_fifo.sv             5 of 5        17 of 17        0 of 0
+tk_frame_store.sv      37 of 37      83 of 83        5 of 5
+tk_frame_tracker.sv    36 of 36      63 of 63        3 of 3
+tk_gen_expand.sv       20 of 20      43 of 43        2 of 2
+tk_gen_table.sv        2 of 2        8 of 8          2 of 2
+tk_gf_pkg.sv           7 of 7        4 of 4          0 of 0
+tk_ingress.sv          13 of 13      42 of 42        0 of 0
+tk_irs_top.sv          1 of 1        6 of 6          0 of 0
+tk_ram_1p.sv           1 of 1        4 of 4          0 of 0
+tk_regs.sv             58 of 58      76 of 76        2 of 2
+tk_reset_sync.sv       1 of 1        2 of 2          0 of 0
+tk_root_search.sv      44 of 44      44 of 44        0 of 0
+tk_stats.sv            14 of 14      20 of 20        0 of 0
+tk_syndrome.sv         42 of 42      105 of 105      5 of 5
+tk_synth_engine.sv     49 of 49      88 of 88        4 of 4
+block                  743 of 743    1232 of 1232    45 of 45
+=====================  ============  ==============  ============
+
+All 743 line points and 1,232 branch points outside the exclusions are
+reached (targets 90% each), all 45 cover points, and all 80 covergroup bins.
+Note that the line figure counts Verilator's blocks, not source lines, and
+that continuous assignments carry no line point.
+
+7.4 Exclusions
+--------------
+
+The points in the next table are left out of the figures, each for the
+reason given. They are listed in ``dv/coverage/exclusions.txt`` as a file, a
+pattern on the source line and the reason. A pattern on a function header
+takes the whole function. Every rule must still match a point, so a rule
+left behind by an RTL change fails ``coverage-tests``.
+
+=====================  ===============================  ============================================
+File                   Code                             Reason
+=====================  ===============================  ============================================
+macros/\*.sv           every line                       simulation models of the SRAM macros, outside
+                                                        the block
+every unit             functions ``build_*``            evaluated at elaboration only, to build a
+                                                        localparam table
+tk_egress_pack.sv      function ``rank_in_window``      called only by an assertion
+tk_pkg.sv              function ``frame_beats``         inlined into a continuous assignment of
+                                                        ``tk_enc_intake``, where Verilator counts no
+                                                        line point, and used by an assertion. The
+                                                        encoder tests depend on its result.
+tk_gf_pkg.sv           functions ``exp_mul``,           no caller in any module
+                       ``exp_add``
+tk_errata_locator.sv   ``default`` of the build case    all four states of a 2-bit enum are listed
+tk_root_search.sv      ``default`` of the state case    all four states of a 2-bit enum are listed
+tk_gen_expand.sv       ``default`` of the state case    all eight states of a 3-bit enum are listed
+tk_errata_values.sv    ``default`` of the state case    the state register only takes its five named
+                                                        states
+tk_root_search.sv      root count saturated at 63       a locator of degree at most 32 has at most 32
+                                                        roots
+tk_synth_engine.sv     job of no rows                   the tracker queues jobs for decoded frames
+                                                        only, whose committed profile has 1 to 8 rows
+=====================  ===============================  ============================================
+
+The cause covergroup has no bin for causes 1 (capacity) and 8 (zero). The
+shortest common shift register of the rows is never longer than the longest
+sequence, which is at most 32, and a located column whose value is zero in
+every row where it is not erased would leave a shorter register that also
+generates every sequence. Neither check can therefore fail at the ports.
+The model's synthesis on 420,000 random and 400,000 sparse sequence sets
+never set the capacity flag, and the model on 60,000 random frames with
+errors and erasures at l = 1 to 4 gave no cause 8. Both checks are reached in the unit tests of the root search and the
+evaluator (``test-root-search``, ``test-eval``), which drive their inputs
+directly.
+
+7.5 Cover Points of the RTL
+---------------------------
+
+Every ``TK_COVER`` of the RTL is listed in the next table with a test that
+reaches it, a unit test first where one does, read from the per-run coverage
+files. The full list of tests per point is in ``build/coverage/report.txt``.
+
+=====================  =====================  ====================================
+Unit                   Cover point            Reached by                          
+=====================  =====================  ====================================
+tk_ctx_store.sv        ErasedRead_C           test-syndrome, consistent
+tk_ctx_store.sv        ErasedZero_C           test-syndrome
+tk_ctx_store.sv        EvalBlocksLoad_C       test-syndrome, backpressure
+tk_ctx_store.sv        ModifiedLoad_C         test-syndrome, consistent
+tk_ctx_store.sv        WriteBlocksEval_C      test-syndrome, backpressure
+tk_egress.sv           BufferWrap_C           test-egress, above_cap
+tk_egress.sv           OrderQueueFull_C       test-egress, above_cap
+tk_egress.sv           ReadRingEnd_C          test-egress, ambiguous
+tk_egress.sv           VerdictHeld_C          test-egress, above_cap
+tk_egress_pack.sv      ErasureApplied_C       test-egress, erasures
+tk_enc_lfsr.sv         ShortFrameZeros_C      test-encoder-smoke, enc_length
+tk_enc_lfsr.sv         TwoPops_C              test-encoder-smoke, enc_backpressure
+tk_enc_lookahead.sv    ChainStep_C            test-encoder-smoke, build_options
+tk_erasure.sv          FullRow_C              test-syndrome, erasures
+tk_erasure.sv          QueueFull_C            test-syndrome, erasures
+tk_erasure.sv          WriterStall_C          test-syndrome, erasure_overflow
+tk_erasure_capture.sv  FullBeatOneRow_C       test-syndrome
+tk_erasure_capture.sv  Overflow_C             test-syndrome, erasure_overflow
+tk_errata_locator.sv   ErasedRowOut_C         test-eval, consistent
+tk_errata_locator.sv   TwoFramesHeld_C        test-eval, above_cap
+tk_errata_values.sv    ConsistencyFail_C      test-eval, consistent
+tk_errata_values.sv    ErrataFail_C           test-eval, erasures
+tk_frame_store.sv      FullRing_C             backpressure
+tk_frame_store.sv      HoldPairedWhileRead_C  test-ingress
+tk_frame_store.sv      ReadFromBuffer_C       test-ingress, above_cap
+tk_frame_store.sv      ReadFromHold_C         test-ingress, clean
+tk_frame_store.sv      ReadFromWord_C         test-ingress
+tk_frame_tracker.sv    AllSlotsQueued_C       test-tracker, contention
+tk_frame_tracker.sv    HeadBypass_C           test-tracker, above_cap
+tk_frame_tracker.sv    HeadFromQueue_C        test-tracker, above_cap
+tk_gen_expand.sv       BankWait_C             test-regs
+tk_gen_expand.sv       WriteStall_C           test-regs
+tk_gen_table.sv        ReadBesideWrite_C      test-regs, commit_live
+tk_gen_table.sv        WriteBlocked_C         test-regs
+tk_regs.sv             CollideAtEnd_C         commit_at_end
+tk_regs.sv             CommitCollide_C        test-regs, commit_at_end
+tk_syndrome.sv         BackToBack_C           test-syndrome, above_cap
+tk_syndrome.sv         DrainAheadOfDesc_C     test-syndrome, erasures
+tk_syndrome.sv         ErasureWriteWaits_C    test-syndrome, erasure_overflow
+tk_syndrome.sv         Overflow_C             test-syndrome, erasure_overflow
+tk_syndrome.sv         SetReuse_C             test-syndrome, backpressure
+tk_synth_engine.sv     Ambiguous_C            test-engine, above_cap
+tk_synth_engine.sv     BothDone_C             test-engine
+tk_synth_engine.sv     BothRunning_C          test-engine, above_cap
+tk_synth_engine.sv     ResultHeld_C           test-engine
+=====================  =====================  ====================================
+
+7.6 Run Time
+------------
+
+``make -j4 coverage`` was timed twice on a shared machine of 8 cores with a
+load average of 13 to 20. From a cold compiler cache it took 40 minutes
+(60 minutes of processor time), in an earlier order that compiled the
+option builds last. With the unit models cached and the top-level models
+compiled again it took 14 minutes (29 minutes of processor time). The
+longest run is ``test-measure-rate-l8`` (6 to 11 minutes under that load).
+CI runs ``make -k -j8 coverage`` after ``make test lint elab`` and before
+``make mutants``, and prints its time.
