@@ -320,8 +320,8 @@ with Verilator. It builds every model of the test list once more with
 ``--coverage-line --coverage-user``, keeping the options of the tests
 (``--assert``, the ``-O`` levels and the random initial state), and runs
 every target of ``make test`` on it except ``test-model``, which simulates
-no RTL, and ``test-measure-decode``, whose shards repeat the profile of the
-miscorrection runs. This takes the four source lists of the top level
+no RTL, and ``test-measure-decode``, left out to save its 32 shards (its
+profile, l = 4, RS(255,223), cap 25, also runs in above_cap). This takes the four source lists of the top level
 (``rtl/tk_irs.f`` and the three option builds) and every unit testbench.
 The instrumented builds and their verdicts are kept under
 ``build/coverage``, apart from the plain test objects.
@@ -362,8 +362,12 @@ bins            into ``tk_irs_top`` and samples the profile of every frame at
 
 ``make coverage`` leaves the verdicts in the next table. The targets of 90%
 are the block's figures over all units. A run that fails, a run without a
-coverage file, a coverage line that cannot be parsed and an exclusion that
-matches no point fail ``coverage-tests``.
+coverage file, a source of ``rtl/`` with procedural code but no point in
+the data, and an exclusion that matches no point fail ``coverage-tests``. A
+coverage line that cannot be parsed stops the report, so no verdict is left
+and the summary counts all four as failed. The cover points are taken from
+the ``TK_COVER`` lines of the sources, so one that no build contains counts
+as not reached.
 
 ====================  ======================================================
 Verdict               Passes when

@@ -12,9 +12,9 @@ COV_VERILATOR = $(shell command -v verilator)
 COV_PYTHON   ?= python3
 COV_TIMEOUT  ?= 120
 
-# Every test that simulates RTL, as make test runs it. The decode shards only
-# repeat the profile of the miscorrection runs, so they are left out to save
-# their 32 runs.
+# Every test that simulates RTL, as make test runs it. test-measure-decode is
+# left out to save its 32 shards, and its profile (l = 4, RS(255,223), cap 25)
+# also runs in above_cap.
 COV_SKIP     := test-model test-measure-decode
 COV_TESTS     = $(filter-out $(COV_SKIP),$(TEST_TARGETS))
 
@@ -83,7 +83,8 @@ coverage-report: $(COV_CHECKS)
 
 # The merge and the report come first, then one verdict per figure
 $(COV_REPORT): FORCE_COVERAGE
-	@rm -rf $(COV_ANNOTATE) $(COV_MERGED)
+	@rm -rf $(COV_ANNOTATE) $(COV_MERGED) $(COV_REPORT) \
+	  $(foreach check,$(COV_CHECKS),$(RESULTS_DIR)/$(check).result)
 	@files=$$(find $(COV_DATA) -name '*.dat' | sort); \
 	 [ -n "$$files" ] || { echo "coverage: no coverage files in $(COV_DATA)"; exit 1; }; \
 	 verilator_coverage --write $(COV_MERGED) $$files > $(COV_BUILD)/merge.log 2>&1 \

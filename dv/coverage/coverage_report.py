@@ -180,6 +180,7 @@ def main():
     covers = defaultdict(int)
     groups = defaultdict(int)
     files = set()
+    seen = set()
     try:
         for fields, count in merged:
             kind = fields["t"]
@@ -189,6 +190,7 @@ def main():
             name = rtl_path(fields["f"])
             if name is None:
                 continue
+            seen.add(name)
             number = int(fields["l"])
             key = (name, number, fields.get("n", ""), fields.get("o", ""))
             if kind == "user":
@@ -207,6 +209,20 @@ def main():
     except (OSError, ParseError, UnicodeDecodeError) as error:
         print(f"coverage: {error}")
         return 1
+
+    # Every source and every TK_COVER of rtl/ must be in the data
+    rtl = os.path.join(args.root, "rtl")
+    for entry in sorted(os.listdir(rtl)):
+        if not entry.endswith(".sv"):
+            continue
+        name = "rtl/" + entry
+        sources.line(name, 1)
+        text = "\n".join(sources.cache[name])
+        # A file of instances and plain assignments carries no point
+        if name not in seen and re.search(r"\balways|\bfunction\b|\?", text):
+            problems.append(f"{name} has no point in the data")
+        for cover in re.findall(r"`TK_COVER\((\w+)", text):
+            covers.setdefault((name, cover), 0)
 
     # Tests that reach each cover point
     reached = defaultdict(set)
