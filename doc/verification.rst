@@ -345,20 +345,20 @@ as reached when any instance in any build reaches it. Continuous
 assignments carry no line point in Verilator, only the arms of their
 conditional operators.
 
-==============  ==============================================================
-Figure          Points
-==============  ==============================================================
-lines           Verilator's line points: every statement block, and every arm
-                of ``if`` and ``case``
-branches        every arm of ``if`` and ``case``, and both arms of every
-                conditional operator
-cover points    every ``TK_COVER`` of ``rtl/``, reached when its count is
-                nonzero
-covergroup      the bins of ``tk_cov_top`` (``dv/coverage``), which is bound
-bins            into ``tk_irs_top`` and samples the profile of every frame at
-                its first ingress beat and the outcome and cause of every
-                status record
-==============  ==============================================================
+================  ==============================================================
+Figure            Points
+================  ==============================================================
+lines             Verilator's line points: every statement block, and every arm
+                  of ``if`` and ``case``
+branches          every arm of ``if`` and ``case``, and both arms of every
+                  conditional operator
+cover points      every ``TK_COVER`` of ``rtl/``, reached when its count is
+                  nonzero
+covergroup bins   the bins of ``tk_cov_top`` (``dv/coverage``), which is bound
+                  into ``tk_irs_top`` and samples the profile of every frame at
+                  its first ingress beat and the outcome and cause of every
+                  status record
+================  ==============================================================
 
 ``make coverage`` leaves the verdicts in the next table. The targets of 90%
 are the block's figures over all units. A run that fails, a run without a
