@@ -422,8 +422,10 @@ block                  743 of 743    1232 of 1232    45 of 45
 
 All 743 line points and 1,232 branch points outside the exclusions are
 reached (targets 90% each), all 45 cover points, and all 80 covergroup bins.
-Note that the line figure counts Verilator's blocks, not source lines, and
-that continuous assignments carry no line point.
+With only the macro models excluded, the block reaches 745 of 791 line
+points (94.2%) and 1,235 of 1,242 branch points (99.4%). Note that the line
+figure counts Verilator's blocks, not source lines, and that continuous
+assignments carry no line point.
 
 7.4 Exclusions
 --------------
