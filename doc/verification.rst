@@ -536,7 +536,8 @@ tk_synth_engine.sv     ResultHeld_C           test-engine
 load average of 13 to 20. From a cold compiler cache it took 40 minutes
 (60 minutes of processor time), in an earlier order that compiled the
 option builds last. With the unit models cached and the top-level models
-compiled again it took 14 minutes (29 minutes of processor time). The
+compiled again it took 14 minutes (29 minutes of processor time), and with
+every model cached 12 minutes (25 minutes), with the same figures. The
 longest run is ``test-measure-rate-l8`` (6 to 11 minutes under that load).
 CI runs ``make -k -j8 coverage`` after ``make test lint elab`` and before
 ``make mutants``, and prints its time.
