@@ -46,6 +46,7 @@ module tk_ingress
   localparam int unsigned PROFILE_LSB = 16;
   localparam int unsigned POS_COL_W = COL_W + 1;
   localparam int unsigned DROP_W = 5;
+  localparam int unsigned END_W = DROP_W + 1;
   localparam int unsigned ROW_SUM_W = ROW_W + 1;
 
   // Column is kept one bit wider, and a negative column marks a padding lane
@@ -57,12 +58,14 @@ module tk_ingress
   // ---------------------------------------------------------------------------
   // Lane tables
   // ---------------------------------------------------------------------------
-  // Row and column drop of symbols k and k+16 for every depth, and the stride
-  // of 16 symbols. Indices are genvars, so these are constants.
+  // Row of symbols k and k+16 for every depth with their column drop plus one,
+  // and the stride of 16 symbols. Indices are genvars, so these are constants.
+  // The start column is N minus the table entry, one subtraction after the
+  // profile lookup instead of two.
   logic [MAX_ROWS-1:0][ LANES-1:0][ ROW_W-1:0] first_row_tab;
-  logic [MAX_ROWS-1:0][ LANES-1:0][DROP_W-1:0] first_drop_tab;
+  logic [MAX_ROWS-1:0][ LANES-1:0][ END_W-1:0] first_end_tab;
   logic [MAX_ROWS-1:0][ LANES-1:0][ ROW_W-1:0] second_row_tab;
-  logic [MAX_ROWS-1:0][ LANES-1:0][DROP_W-1:0] second_drop_tab;
+  logic [MAX_ROWS-1:0][ LANES-1:0][ END_W-1:0] second_end_tab;
   logic [MAX_ROWS-1:0][ ROW_W-1:0]             stride_row_tab;
   logic [MAX_ROWS-1:0][DROP_W-1:0]             stride_drop_tab;
 
@@ -72,9 +75,9 @@ module tk_ingress
 
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       assign first_row_tab[depth-1][lane]   = ROW_W'(lane % depth);
-      assign first_drop_tab[depth-1][lane]  = DROP_W'(lane / depth);
+      assign first_end_tab[depth-1][lane]   = END_W'(lane / depth + 1);
       assign second_row_tab[depth-1][lane]  = ROW_W'((lane + LANES) % depth);
-      assign second_drop_tab[depth-1][lane] = DROP_W'((lane + LANES) / depth);
+      assign second_end_tab[depth-1][lane]  = END_W'((lane + LANES) / depth + 1);
     end
   end
 
@@ -169,7 +172,6 @@ module tk_ingress
   // Lane positions
   // ---------------------------------------------------------------------------
   logic [ ROW_W-1:0] depth_index;
-  logic [ COL_W-1:0] last_col;
   logic [ROWS_W-1:0] frame_rows;
   pos_t [ LANES-1:0] beat_pos;
   logic [ LANES-1:0] lane_valid;
@@ -178,7 +180,6 @@ module tk_ingress
   // A new frame takes its depth from the entry, later beats from the descriptor
   assign frame_rows  = in_frame_q ? desc_q.prof.rows : entry.rows;
   assign depth_index = ROW_W'(frame_rows - 1'b1);
-  assign last_col    = entry.length - 1'b1;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_pos
     logic [ROW_SUM_W-1:0] row_sum;
@@ -195,9 +196,9 @@ module tk_ingress
                           POS_COL_W'(wrap);
       end else begin
         beat_pos[lane].row = first_row_tab[depth_index][lane];
-        beat_pos[lane].col = POS_COL_W'(last_col) - POS_COL_W'(first_drop_tab[depth_index][lane]);
+        beat_pos[lane].col = POS_COL_W'(entry.length) - POS_COL_W'(first_end_tab[depth_index][lane]);
         pos_d[lane].row    = second_row_tab[depth_index][lane];
-        pos_d[lane].col    = POS_COL_W'(last_col) - POS_COL_W'(second_drop_tab[depth_index][lane]);
+        pos_d[lane].col    = POS_COL_W'(entry.length) - POS_COL_W'(second_end_tab[depth_index][lane]);
       end
     end
 
