@@ -794,8 +794,6 @@ tk_pkg.sv              function ``frame_beats``         inlined into a continuou
                                                         ``tk_enc_intake``, where Verilator counts no
                                                         line point, and used by an assertion. The
                                                         encoder tests depend on its result.
-tk_gf_pkg.sv           functions ``exp_mul``,           no caller in any module
-                       ``exp_add``
 tk_errata_locator.sv   ``default`` of the build case    all four states of a 2-bit enum are listed
 tk_root_search.sv      ``default`` of the state case    all four states of a 2-bit enum are listed
 tk_gen_expand.sv       ``default`` of the state case    all eight states of a 3-bit enum are listed

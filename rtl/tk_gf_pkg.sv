@@ -104,22 +104,4 @@ package tk_gf_pkg;
     return LOG[a];
   endfunction
 
-  // (a * b) mod 255 for exponents a, b in 0..254
-  function automatic logic [7:0] exp_mul(input logic [7:0] a, input logic [7:0] b);
-    logic [15:0] product;
-    logic [8:0]  folded;
-    product = 16'(a) * 16'(b);
-    folded  = 9'(product[15:8]) + 9'(product[7:0]);
-    folded  = 9'(folded[8]) + 9'(folded[7:0]);
-    return (folded[7:0] == 8'hff) ? 8'h00 : folded[7:0];
-  endfunction
-
-  // (a + b) mod 255 for exponents a, b in 0..254
-  function automatic logic [7:0] exp_add(input logic [7:0] a, input logic [7:0] b);
-    logic [8:0] sum;
-    sum = 9'(a) + 9'(b);
-    sum = 9'(sum[8]) + 9'(sum[7:0]);
-    return (sum[7:0] == 8'hff) ? 8'h00 : sum[7:0];
-  endfunction
-
 endpackage
