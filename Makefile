@@ -77,6 +77,8 @@ test: $(TEST_FIRST) $(TEST_TARGETS)
 include dv/mutants/mutants.mk
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
+include tools/eqcheck.mk
 
 # Every check of the goals in CHECKS must leave a verdict. A target that make
 # never reached, for example behind a failed build under -k, counts as failed.
