@@ -18,6 +18,11 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Ten worst setup endpoints at WC
+report_checks -path_delay max -corner WC -group_path_count 10 \
+  -endpoint_path_count 1 -format end -digits 2 \
+  > $::env(REPORTS_DIR)/6_worst_setup.rpt
+
 # -----------------------------------------------------------------------------
 # Routed nets
 # -----------------------------------------------------------------------------
