@@ -32,7 +32,8 @@ PNR_LAYOUTS   = $(if $(filter units,$(PNR_MODE)),$(PNR_UNITS),$(TOP))
 # -----------------------------------------------------------------------------
 # The netlist and SDC are put in place as the flow's synthesis results and
 # passed to make with -o, so the flow starts at the floorplan and does not
-# synthesize again.
+# synthesize again. The flow's own make runs with -j 1, because its stages
+# are not ordered for parallel make.
 .PHONY: pnr pnr-layouts pnr-check
 
 # Two layouts of two cores each run at once by default.
@@ -55,7 +56,7 @@ pnr-%:
 	@cp $(PNR_SDC) $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.sdc
 	@echo "layout $* started $$(date +%T), logs in $(PNR_DIR)/$*/logs"
 	@start=$$(date +%s); \
-	 $(MAKE) --no-print-directory -C $(PNR_DIR)/$* -f $(FLOW_HOME)/Makefile \
+	 $(MAKE) --no-print-directory -j 1 -C $(PNR_DIR)/$* -f $(FLOW_HOME)/Makefile \
 	   DESIGN_CONFIG=$(PNR_CONFIG) \
 	   WORK_HOME=$(PNR_DIR)/$* \
 	   DESIGN_NAME=$* \
