@@ -66,6 +66,10 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # because the synchronized reset is one unbuffered net until placement.
 export PRE_FLOORPLAN_TCL = $(LAYOUT_DIR)/floorplan_timing.tcl
 
+# Hold is repaired to 10 ps, because the routed wires of a macro data pin
+# came out 0.5 ps short of the estimate that the repair had used.
+export HOLD_SLACK_MARGIN = 10
+
 # Worst setup slack at WC and worst hold slack at BC, for the report check
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/corner_report.tcl
 
