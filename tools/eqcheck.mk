@@ -2,8 +2,8 @@
 # eqcheck.mk : eqcheck of each routed netlist against the RTL
 # =============================================================================
 # The reference of each layout is written by gatesyn ref from the default
-# build's sources, with the macros as black boxes, and the routed netlist of
-# make pnr is proved against it. Only exit 0 of eqcheck passes.
+# build's sources, with the macro models as black boxes, and the routed
+# netlist of make pnr is proved against it. Only exit 0 of eqcheck passes.
 
 # -----------------------------------------------------------------------------
 # Settings
@@ -11,7 +11,7 @@
 EQCHECK      ?= eqcheck
 EQ_DIR       := $(BUILD_DIR)/eq
 EQ_WALL_S    ?= 3600
-EQ_THREADS   ?= 4
+EQ_THREADS   ?= 2
 EQ_LIBS      := $(SYNTH_LIBS)
 
 # Parameters that the top level gives its units, where they differ from
@@ -40,7 +40,7 @@ eqcheck-%:
 	 test -f $$netlist || { echo "$$netlist missing, run make pnr"; exit 1; }; \
 	 rm -rf $(EQ_DIR)/$*; \
 	 mkdir -p $(EQ_DIR)/$*/in; \
-	 grep -v -e '^//' -e 'rtl/macros/' $(SYNTH_FLIST) > $(EQ_DIR)/$*/in/sources.f; \
+	 grep -v -e '^//' $(SYNTH_FLIST) > $(EQ_DIR)/$*/in/sources.f; \
 	 cp $$netlist $(EQ_DIR)/$*/in/routed.v; \
 	 gatesyn ref --top $* $(EQ_PARAMS_$*) -f $(EQ_DIR)/$*/in/sources.f \
 	   $(foreach m,$(SYNTH_MACROS),--blackbox $(m)) \
