@@ -168,8 +168,8 @@ macro name resolved to its Liberty cell. The run reported the following.
 - 7,135 nets exceed the slew limit and 235 the capacitance limit before
   buffering. The worst is the synchronized reset, which fans out to every
   unit and is buffered during layout.
-- An equivalence check of the netlist against the RTL has not been run, and
-  no layout has been made.
+- The synthesis netlist itself was not proved against the RTL. The routed
+  netlists of the units were, as Section 6 describes.
 
 4. Timing
 =========
@@ -181,3 +181,170 @@ the same source moved by up to 150 ps between earlier runs, so the thin
 paths (the encoder's lookahead LFSR by the layout estimate, the evaluator's
 split and Omega stages and the encoder intake) are the ones to watch in the
 layout.
+
+5. Layout
+=========
+
+``make pnr`` synthesizes the default build as in Section 1 and lays the
+netlist out with the stock OpenROAD-flow-scripts flow of ``$FLOW_HOME`` on
+the ASAP7 platform. The settings are in ``syn/pnr/config.mk`` and the
+constraints in ``syn/pnr/constraints.sdc``. The tool commands are kept in
+``tools/pnr.mk``. Each layout runs in ``build/pnr/<module>/``, and
+``syn/pnr/check_layout.py`` reads its reports at the end (``make
+pnr-check`` reads them again). ``make eqcheck`` then proves the routed
+netlists, as Section 6 describes.
+
+5.1 Units
+---------
+
+The block is laid out unit by unit. Every module that synthesis keeps
+(``SYNTH_KEEP`` in ``tools/synth.mk``) is taken from the hierarchical
+netlist ``build/synth/synth.v`` and laid out on its own with the same
+config and SDC, so the three synthesis engines share the layout of
+``tk_synth_engine``. A layout of the whole block (``PNR_MODE=whole``) was
+started first with four cores. Its floorplan took 3.6 minutes, macro
+placement 1.8 and the first placement without pins 1.3, so global
+placement only began after about 7 minutes, at 3.1 GB. That is longer than a
+whole flow of 150,000 cells takes on this machine, which put the 944,000
+cells well past an hour, and the run was stopped in global placement.
+
+Laying out the units leaves three things unchecked, as listed below.
+
+- Paths between units are timed against the port budgets of the SDC
+  (700 ps of each period outside the unit), not against each other.
+- The 18 cells of ``tk_irs_top`` itself, outside the units, get no
+  layout.
+- The units are not placed beside each other, so wires between them and
+  the top-level clock tree are not built.
+
+5.2 Settings
+------------
+
+The settings that differ from the platform defaults are listed in the next
+table.
+
+==============================  ==============================================
+Setting                         Value
+==============================  ==============================================
+corners                         ``WC`` (SS, 0.63 V, 100 C) and ``BC``
+                                (FF, 0.77 V, 25 C), setup and hold at both
+macro views                     ``fakeram7_256x256``, ``fakeram7_256x32``,
+                                ``fakeram_256x128`` (LEF and Liberty)
+macro halo                      2 um by 2 um
+core utilization                50 %, 25 % for the units with macros
+placement density               0.60, 0.45 for the units with macros
+``tk_reset_sync`` die           30 um by 30 um, set directly
+pins                            every track of M4 and M6 (horizontal),
+                                M5 and M7 (vertical)
+hold repair margin              10 ps (``HOLD_SLACK_MARGIN``)
+IR drop analysis                left out
+==============================  ==============================================
+
+The macro Liberty files have one corner only (typical, 0.7 V), so their
+timing is the same at ``WC`` and ``BC``. The units with macros get a lower
+utilization, so that the 84 um tall macros fit inside the core.
+
+5.3 Constraints
+---------------
+
+``syn/pnr/constraints.sdc`` holds the clock and port budgets of Section 1.1
+with one change. The reset input ``rst_ni`` also gets the input budget
+(700 ps maximum, 50 ps minimum), so that every port but the clock has
+separate minimum and maximum delays. Before placement only the data pins
+are timed. The floorplan step turns recovery and removal checks off
+(``syn/pnr/floorplan_timing.tcl``), because the synchronized reset is one
+unbuffered net to every register until placement buffers it. From
+placement on, the reset is timed like the data. No timing exception is
+used.
+
+5.4 Results
+-----------
+
+A layout passes when every net with two or more pins has a wire, the
+router reports no DRC violation, and no setup or hold slack is negative at
+either corner. ``check_layout.py`` fails a layout whose reports, sections
+or lines are missing or cannot be read. The figures of each layout, as
+printed by ``make pnr``, are listed in the next table. Cells include the
+buffers, tap and fill cells of the layout, area is the area of all cells,
+and time is the sum of the flow's steps.
+
+====================  =======  ==========  ======  =============  ============  ===  ==================  ==========  ======
+Layout                Cells    Area (um²)  Macros  Setup WC (ps)  Hold BC (ps)  DRC  Routed nets         Time (min)  Result
+====================  =======  ==========  ======  =============  ============  ===  ==================  ==========  ======
+``tk_encoder``        652,709  39,267.6    0       +31.4          +8.2          0    314,480 of 314,480  55.0        PASS
+``tk_syndrome``       412,187  25,479.0    0       +64.0          +21.2         0    201,344 of 201,344  32.9        PASS
+``tk_error_eval``     371,980  23,047.9    0       +684.2         +15.4         0    192,388 of 192,388  27.2        PASS
+``tk_egress``         245,457  19,519.7    0       +704.0         +19.3         0    163,011 of 163,011  20.2        PASS
+``tk_synth_engine``   114,833  7,629.5     0       +707.4         +24.9         0    55,441 of 55,441    8.1         PASS
+``tk_frame_tracker``  89,614   6,402.1     0       +704.0         +18.2         0    49,141 of 49,141    6.2         PASS
+``tk_root_search``    64,468   4,142.6     0       +499.3         +16.1         0    34,604 of 34,604    5.9         PASS
+``tk_regs``           40,067   2,531.2     0       +656.1         +26.0         0    19,471 of 19,471    1.6         PASS
+``tk_stats``          25,613   1,692.7     0       +909.3         +34.4         0    12,206 of 12,206    1.8         PASS
+``tk_frame_store``    80,438   7,372.6     4       +504.9         +5.6          0    8,492 of 8,492      1.3         PASS
+``tk_ingress``        13,749   901.1       0       +431.3         +18.3         0    9,063 of 9,063      1.2         PASS
+``tk_ctx_store``      63,826   6,152.8     2       +774.4         +7.8          0    5,026 of 5,026      0.8         PASS
+``tk_gen_table``      28,502   2,934.7     2       +611.1         +15.9         0    1,208 of 1,208      0.6         PASS
+``tk_reset_sync``     1,950    6.3         0       +1445.0        +8.2          0    12 of 12            0.4         PASS
+====================  =======  ==========  ======  =============  ============  ===  ==================  ==========  ======
+
+The 14 layouts ran two at a time with two cores each, from 22:13 to 23:44
+on a machine that other jobs kept at a load of about 19 on eight cores,
+so ``make pnr`` took about 95 minutes with synthesis. Every layout but
+``tk_ctx_store`` was made before ``HOLD_SLACK_MARGIN = 10`` was set. Its
+first layout missed hold at ``BC`` by 0.45 ps on a macro data pin
+(``wdata_q[82]`` to ``u_ram_syn.g_macro_256x256.u_macro``), because the
+repair had met hold against estimated wires exactly. The row above is its
+layout with the margin. The other units met hold without it and were not
+laid out again.
+
+The worst setup endpoints of each layout are listed in
+``reports/asap7/<module>/base/6_worst_setup.rpt`` and the worst path in
+``6_finish.rpt``.
+
+The paths that Section 4 names were timed again on the routed encoder and
+evaluator at ``WC`` with ``report_checks`` from and to their registers, by
+hand and not by ``make pnr``. The encoder's lookahead loop
+(``u_lfsr.state_q`` to ``u_lfsr.state_q``) has +199.9 ps, against +3.2 ps by
+the synthesis layout estimate, and the evaluator's Omega stage
+(``u_locator.omega_half_q``) has +688.3 ps. The thinnest setup paths of
+the layouts end in the encoder intake (``u_intake.frame_prof_q``,
++31.4 ps) and in the syndrome unit (``s1_exponent_q``, +64.0 ps). No RTL
+was changed for the layout.
+
+6. Equivalence
+==============
+
+``make eqcheck`` proves each routed netlist (``6_final.v`` of its layout)
+equal to the RTL of the same module. The reference is elaborated from the
+sources of the default build with the parameters that ``tk_irs_top`` gives
+the unit (``NUM_ENGINES = 3`` for ``tk_regs`` and ``tk_frame_tracker``), and
+the SRAM macros are black boxes compared at their pins. Registers may be
+merged, copied or moved, and the reset sequence is not part of the proof,
+so reset behaviour rests on the simulations. Each power-up state of the routed netlist must act as some
+power-up state of the RTL (mode ``replace``). Only a proof counts as a
+pass, and a difference, an open result or a run past its one-hour budget
+fails. The results are listed in the next table, with the time of each
+proof on two threads.
+
+====================  =======  ==========  ========
+Layout                Exit     Result      Time (s)
+====================  =======  ==========  ========
+``tk_encoder``        0        equivalent  720
+``tk_syndrome``       0        equivalent  763
+``tk_error_eval``     0        equivalent  1,206
+``tk_egress``         not run  not run     n/a
+``tk_synth_engine``   0        equivalent  104
+``tk_frame_tracker``  0        equivalent  55
+``tk_root_search``    0        equivalent  75
+``tk_regs``           0        equivalent  51
+``tk_stats``          0        equivalent  14
+``tk_frame_store``    0        equivalent  3
+``tk_ingress``        0        equivalent  6
+``tk_ctx_store``      0        equivalent  2
+``tk_gen_table``      0        equivalent  2
+``tk_reset_sync``     0        equivalent  1
+====================  =======  ==========  ========
+
+The proof of ``tk_egress`` had run for 21 minutes of its hour when this
+table was written, with no verdict yet, so it does not count as a pass.
+The other 13 routed netlists are proved equal to their RTL.

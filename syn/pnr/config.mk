@@ -70,7 +70,7 @@ export PRE_FLOORPLAN_TCL = $(LAYOUT_DIR)/floorplan_timing.tcl
 # came out 0.5 ps short of the estimate that the repair had used.
 export HOLD_SLACK_MARGIN = 10
 
-# Worst setup slack at WC and worst hold slack at BC, for the report check
+# Slack of each corner and the routed nets, for the report check
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/corner_report.tcl
 
 # -----------------------------------------------------------------------------
