@@ -332,7 +332,7 @@ Layout                Exit     Result      Time (s)
 ``tk_encoder``        0        equivalent  720
 ``tk_syndrome``       0        equivalent  763
 ``tk_error_eval``     0        equivalent  1,206
-``tk_egress``         not run  not run     n/a
+``tk_egress``         none     open        running
 ``tk_synth_engine``   0        equivalent  104
 ``tk_frame_tracker``  0        equivalent  55
 ``tk_root_search``    0        equivalent  75
