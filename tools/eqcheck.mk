@@ -24,8 +24,8 @@ EQ_LAYOUTS    = $(PNR_LAYOUTS)
 # -----------------------------------------------------------------------------
 # Checks
 # -----------------------------------------------------------------------------
-.PHONY: eqcheck
-eqcheck: $(addprefix eqcheck-,$(EQ_LAYOUTS))
+.PHONY: equivalence
+equivalence: $(addprefix equivalence-,$(EQ_LAYOUTS))
 	@fail=0; \
 	 for name in $(EQ_LAYOUTS); do \
 	   status=$$(cat $(EQ_DIR)/$$name/exit_code 2> /dev/null || echo none); \
@@ -35,7 +35,7 @@ eqcheck: $(addprefix eqcheck-,$(EQ_LAYOUTS))
 	 exit $$fail
 
 # eqcheck refuses inputs in its working folder, so they go one folder below.
-eqcheck-%:
+equivalence-%:
 	@netlist=$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v; \
 	 test -f $$netlist || { echo "$$netlist missing, run make pnr"; exit 1; }; \
 	 rm -rf $(EQ_DIR)/$*; \
