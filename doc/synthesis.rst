@@ -191,7 +191,7 @@ the ASAP7 platform. The settings are in ``syn/pnr/config.mk`` and the
 constraints in ``syn/pnr/constraints.sdc``. The tool commands are kept in
 ``tools/pnr.mk``. Each layout runs in ``build/pnr/<module>/``, and
 ``syn/pnr/check_layout.py`` reads its reports at the end (``make
-pnr-check`` reads them again). ``make eqcheck`` then proves the routed
+pnr-check`` reads them again). ``make equivalence`` then proves the routed
 netlists, as Section 6 describes.
 
 5.1 Units
@@ -314,7 +314,7 @@ was changed for the layout.
 6. Equivalence
 ==============
 
-``make eqcheck`` proves each routed netlist (``6_final.v`` of its layout)
+``make equivalence`` proves each routed netlist (``6_final.v`` of its layout)
 equal to the RTL of the same module. The reference is elaborated from the
 sources of the default build with the parameters that ``tk_irs_top`` gives
 the unit (``NUM_ENGINES = 3`` for ``tk_regs`` and ``tk_frame_tracker``), and
