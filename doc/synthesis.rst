@@ -332,7 +332,7 @@ Layout                Exit     Result      Time (s)
 ``tk_encoder``        0        equivalent  720
 ``tk_syndrome``       0        equivalent  763
 ``tk_error_eval``     0        equivalent  1,206
-``tk_egress``         none     open        running
+``tk_egress``         2        no answer   1,452
 ``tk_synth_engine``   0        equivalent  104
 ``tk_frame_tracker``  0        equivalent  55
 ``tk_root_search``    0        equivalent  75
@@ -345,6 +345,9 @@ Layout                Exit     Result      Time (s)
 ``tk_reset_sync``     0        equivalent  1
 ====================  =======  ==========  ========
 
-The proof of ``tk_egress`` had run for 21 minutes of its hour when this
-table was written, with no verdict yet, so it does not count as a pass.
+The check of ``tk_egress`` ended after 24 minutes with no answer (exit 2),
+which fails. It found no relation for 498 registers of the RTL (110
+merged, 146 constant and more) and asks for the reset to be named
+(``rst_ni`` at 0), because without a reset the routed netlist may start in
+a state that the RTL lacks. A job with the reset named has not been run.
 The other 13 routed netlists are proved equal to their RTL.
