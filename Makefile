@@ -80,6 +80,8 @@ include tools/tools.mk
 include tools/synth.mk
 include tools/gls.mk
 include dv/coverage/coverage.mk
+include tools/pnr.mk
+include tools/eqcheck.mk
 
 # Every check of the goals in CHECKS must leave a verdict. A target that make
 # never reached, for example behind a failed build under -k, counts as failed.
