@@ -53,27 +53,30 @@ evaluator. With the store ring and 16 slots in, the evaluator's split stage
 missed by 36.6 ps and the encoder's length check by 28.8 ps, neither of them
 changed by that work. The split stage now selects a mask of erased entries
 set when the frame arrives instead of comparing the erasure count, and the
-encoder sums the row dimensions as a tree. Each of these paths was pipelined
-or moved to registered operands, and the figures below are from the run on
-the design as it stands.
+encoder sums the row dimensions as a tree. After the review changes the
+egress packer's erasure count missed by 11.3 ps and then the ingress lane
+positions by 6.0 to 76.0 ps. The packer now registers the row and padding of
+every lane for the coming beat, and the ingress looks up a starting frame's
+profile with the accepted beat, a clock ahead of its use. Each of these paths
+was pipelined or moved to registered operands, and the figures below are
+from the run on the design as it stands.
 
 ==============================  ==========================================
 Figure                          Value
 ==============================  ==========================================
-cells                           943,848
-registers                       118,409
-total area                      142,904.3 um²
-worst negative slack (WNS)      0 ps (worst slack +91.3 ps)
+cells                           949,705
+registers                       119,486
+total area                      143,990.3 um²
+worst negative slack (WNS)      0 ps (worst slack +76.4 ps)
 total negative slack (TNS)      0 ps
 failing endpoints               none
-slack by the layout estimate    +3.2 ps
-run time, memory                350 s of CPU, 2.2 GB
+slack by the layout estimate    +6 ps
+run time, memory                460 s of CPU, 2.3 GB
 ==============================  ==========================================
 
 The layout estimate counts a clock tree and buffers at the ports. Its
-latest path runs in the encoder's lookahead LFSR (``u_lfsr.state_q`` to
-``u_lfsr.state_q``), so that stage is the first to watch once a layout is
-run.
+latest path runs in the synthesis engine's update stage (``disc_q`` to
+``aux_q``).
 
 2.1 Worst path by unit
 ----------------------
@@ -84,20 +87,20 @@ counts the cells between the start and the end flop or port.
 ==========================  ==========  =====  ================================================================
 Unit                        Slack (ps)  Depth  Start, end
 ==========================  ==========  =====  ================================================================
-``u_stats``                 +91.3       12     ``apb_paddr_i[4]``, ``count_q[254]``
-``u_egress``                +105.7      32     ``u_pack.rows_q[0]``, ``u_pack.seen_q[41]``
-``u_error_eval``            +122.4      26     ``u_locator.build_state_q[0]``, ``u_locator.omega_half_q[76]``
-``u_syndrome``              +153.3      27     ``s1_log_q[15][0]``, ``s2_slot_q[4][2][5]``
-encoder                     +211.1      22     ``u_intake.frame_profile_id_q[2]``, ``u_intake.frame_prof_q[35]``
-``u_ingress``               +227.9      28     ``stage_q[20]``, ``pos_q[151]``
-engines (each)              +234.7      20     ``disc_q[1]``, ``aux_q[0][2027]``
-``u_root_search``           +256.5      22     ``job_q[47]``, ``count_q[7]``
-top level                   +314.4      11     ``u_syndrome/drain_row_q[0]``, ``dec_in_tready_o``
-``u_frame_tracker``         +436.8      13     ``u_syndrome/queue_head_q[2]``, ``u_job_queue.mem_q[1][50]``
-``u_regs``                  +581.2      10     ``apb_penable_i``, ``rdata_q[13]``
-``u_frame_store``           +637.9      20     ``u_ingress/beat_valid_q``, ``alloc_valid_q``
-``u_ctx_store``             +669.3      14     ``u_syndrome/drain_row_q[0]``, ``modified_q[18]``
-generator table             +962.9      10     ``u_regs/check_id_q[0]``, bank 1 macro ``addr_in[7]``
+``u_syndrome``              +76.4       27     ``s1_exponent_q[1][0]``, ``s2_slot_q[1][3][4]``
+``u_root_search``           +104.1      27     ``job_q[46]``, ``count_q[7]``
+engines (each)              +183.3      22     ``disc_q[0]``, ``aux_q[0][1979]``
+encoder                     +191.9      20     ``u_plan.plan_q[1]``, ``u_plan.cursor_desc_q[12]``
+``u_egress``                +197.5      20     ``intake_rows_q[2]``, ``position_q[87]``
+``u_error_eval``            +202.9      20     ``u_locator.split_row_q[0]``, ``u_locator.root_q[200]``
+``u_stats``                 +204.7      34     ``count_q[192]``, ``reach_q[6]``
+``u_ingress``               +252.1      28     ``in_frame_q``, ``pos_q[55]``
+``u_regs``                  +384.7      10     ``apb_penable_i``, ``rdata_q[28]``
+``u_frame_tracker``         +398.1      18     ``u_syndrome/queue_head_q[2]``, ``u_job_queue.mem_q[11][10]``
+top level                   +474.2      13     ``u_intake.frame_prof_q[1]``, ``enc_in_tready_o``
+``u_ctx_store``             +652.0      15     ``u_syndrome/drain_row_q[0]``, ``modified_q[6]``
+``u_frame_store``           +842.4      25     ``u_ingress/entry_q[5]``, ``claim_q[9]``
+generator table             +1,301.4    8      ``u_regs/check_id_q[0]``, macro ``addr_in[7]``
 ``u_reset_sync``            +2,164.0    1      ``sync_q[0]``, ``sync_q[1]``
 ==========================  ==========  =====  ================================================================
 
@@ -110,21 +113,21 @@ is one of three identical instances.
 ==========================  =========  ============  ======
 Unit                        Cells      Area (um²)    Macros
 ==========================  =========  ============  ======
-encoder                     265,940    35,529.2      0
-``u_syndrome``              174,977    23,233.3      0
-``u_error_eval``            161,580    20,438.4      0
-``u_egress``                96,678     13,796.4      0
-``u_frame_store``           5,423      7,006.8       4
-``u_synth_engine`` (each)   47,753     6,956.1       0
-``u_ctx_store``             2,174      5,797.8       2
-``u_frame_tracker``         35,888     5,344.2       0
-``u_root_search``           25,699     3,548.9       0
-generator table             170        2,771.2       2
-``u_regs``                  15,993     2,270.6       0
-``u_stats``                 11,312     1,601.0       0
-``u_ingress``               4,748      697.4         0
+encoder                     269,028    36,372.3      0
+``u_syndrome``              175,226    23,293.1      0
+``u_error_eval``            161,846    20,444.6      0
+``u_egress``                97,068     13,852.1      0
+``u_frame_store``           5,586      7,016.3       4
+``u_synth_engine`` (each)   48,084     6,978.4       0
+``u_ctx_store``             2,157      5,797.0       2
+``u_frame_tracker``         35,989     5,320.2       0
+``u_root_search``           25,881     3,567.3       0
+generator table             30         2,754.8       2
+``u_regs``                  16,027     2,271.3       0
+``u_stats``                 11,485     1,611.4       0
+``u_ingress``               5,123      753.8         0
 ``u_reset_sync``            5          0.9           0
-**total**                   943,848    142,904.3     8
+**total**                   949,705    143,990.3     8
 ==========================  =========  ============  ======
 
 The encoder is the largest unit. Its 16 lanes of lookahead multipliers for
@@ -160,17 +163,17 @@ listed with their ports in the memory report (``build/synth/memories.rpt``).
 Some arrays, such as the encoder's lookahead vectors (a packed array) and
 the tracker's descriptor table, are built as plain registers and are found
 in the netlist only. The engine row is one of three identical instances, and
-the counts add up to the 118,409 registers of Section 2.
+the counts add up to the 119,486 registers of Section 2.
 
 ==========================  =========  ===========================================================
 Unit                        Registers  Largest groups (bits)
 ==========================  =========  ===========================================================
-encoder                     22,033     ``u_lookahead.vectors_q`` 10,752, ``u_lfsr.s1_vectors_q``
+encoder                     22,957     ``u_lookahead.vectors_q`` 10,752, ``u_lfsr.s1_vectors_q``
                                        4,096, ``u_lfsr.state_q`` 2,048, ``u_out_fifo.mem_q`` 1,064
 ``u_syndrome``              18,405     ``u_capture.list_q`` 4,096, ``acc_q`` 4,096, ``queue_q``
                                        2,736, ``u_erasure.job_columns_q`` 2,048,
                                        ``u_erasure.job_syndromes_q`` 2,048
-``u_egress``                17,848     ``held_start_q`` 4,446, ``buffer_q`` 3,456,
+``u_egress``                17,908     ``held_start_q`` 4,446, ``buffer_q`` 3,456,
                                        ``u_pack.list_fix_q`` 2,304, ``u_pack.values_q`` 2,048
 ``u_error_eval``            14,190     ``u_values.fixes_q`` 2,304, ``u_values.erasure_values_q``
                                        2,048, ``u_locator.frame_q`` 1,418, ``u_locator.fifo_q``
@@ -180,13 +183,13 @@ encoder                     22,033     ``u_lookahead.vectors_q`` 10,752, ``u_lfs
                                        ``u_job_queue.mem_q`` 896
 ``u_regs``                  2,177      ``profiles_q`` 1,360, ``u_gen_expand.poly_q`` 256
 ``u_stats``                 1,885      ``count_q`` 1,728
-``u_frame_store``           1,436      ``base_q`` 320, ``word_data_q`` 256, ``buffer_data_q`` 256
-``u_root_search``           1,348      ``job_q`` 453, ``chien_q`` 264, ``cols_q`` 256
-``u_ingress``               834        ``pos_q`` 192, ``lane_q`` 192, ``stage_q`` 149
+``u_frame_store``           1,447      ``base_q`` 320, ``word_data_q`` 256, ``buffer_data_q`` 256
+``u_root_search``           1,345      ``job_q`` 453, ``chien_q`` 264, ``cols_q`` 256
+``u_ingress``               920        ``pos_q`` 192, ``lane_q`` 192, ``stage_q`` 149
 ``u_ctx_store``             400        ``wdata_q`` 256, ``modified_q`` 128
-generator table             2          response valid and bank
+generator table             1          response valid
 ``u_reset_sync``            2          ``sync_q`` 2
-**total**                   118,409
+**total**                   119,486
 ==========================  =========  ===========================================================
 
 The one array over 4,096 bits held in flops is the encoder's
@@ -249,13 +252,13 @@ macro name resolved to its Liberty cell. The run reported the following.
 4. Timing
 =========
 
-The design meets 425 MHz at the slow corner after synthesis, with +91.3 ps
+The design meets 425 MHz at the slow corner after synthesis, with +76.4 ps
 of worst slack and no failing endpoint, and the layout estimate meets it with
-+3.2 ps. No timing exception is used and the clock was not relaxed. Margins of
-the same source moved by up to 150 ps between earlier runs, so the thin
-paths (the encoder's lookahead LFSR by the layout estimate, the evaluator's
-split and Omega stages and the encoder intake) are the ones to watch in the
-layout.
++6 ps. No timing exception is used and the clock was not relaxed. Margins of
+unchanged paths moved by up to 250 ps between runs after changes elsewhere in
+the design, because the whole netlist is optimized again, so a path under
+about +100 ps (the syndrome unit's slot stage, the root search count and
+the encoder's lookahead LFSR by the layout estimate) is one to watch.
 
 5. Gate-Level Simulation
 ========================
