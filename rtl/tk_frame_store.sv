@@ -6,6 +6,7 @@
 module tk_frame_store
   import tk_pkg::*;
 #(
+  parameter int unsigned QUEUE_DEPTH = 32,
   parameter bit ERASURE_EN = 1
 ) (
   input  logic               clk_i,
@@ -39,7 +40,6 @@ module tk_frame_store
   localparam int unsigned WORD_DATA_W = 2 * DATA_W;
   localparam int unsigned WORD_FLAGS_W = 2 * LANES;
   localparam int unsigned PTR_W = STORE_W + 1;
-  localparam int unsigned QUEUE_DEPTH = 32;
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned ROOM_LIMIT = STORE_BEATS - 2 - MAX_BEATS;
 
