@@ -8,8 +8,8 @@ cover
 
 [options]
 slots: mode prove
-ring: mode bmc
-ring: depth 14
+ring: mode prove
+ring: depth 6
 cover: mode cover
 cover: depth 16
 
@@ -20,8 +20,8 @@ cover: smtbmc yices
 
 [script]
 slots: read_slang -DFORMAL -DTK_FV_SLOTS -DTK_NO_SVA -I. tk_pkg.sv tk_frame_store.sv tk_ram_1p.sv tk_frame_store_fv.sv --top tk_frame_store
-ring: read_slang -DFORMAL -DTK_FV_RING -DTK_FV_BOUNDED -DTK_NO_SVA -I. tk_pkg.sv tk_frame_store.sv tk_ram_1p.sv tk_frame_store_fv.sv --top tk_frame_store
-cover: read_slang -DFORMAL -DTK_FV_BOUNDED -DTK_NO_SVA -I. tk_pkg.sv tk_frame_store.sv tk_ram_1p.sv tk_frame_store_fv.sv --top tk_frame_store
+ring: read_slang -DFORMAL -DTK_FV_RING -DTK_NO_SVA -G QUEUE_DEPTH=4 -I. tk_pkg.sv tk_frame_store.sv tk_ram_1p.sv tk_frame_store_fv.sv --top tk_frame_store
+cover: read_slang -DFORMAL -DTK_FV_COVER_RUN -DTK_NO_SVA -G QUEUE_DEPTH=4 -I. tk_pkg.sv tk_frame_store.sv tk_ram_1p.sv tk_frame_store_fv.sv --top tk_frame_store
 prep -top tk_frame_store
 flatten
 cutpoint w:rsp_data_o w:rsp_flags_o

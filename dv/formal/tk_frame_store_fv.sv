@@ -5,7 +5,9 @@
 
 module tk_frame_store_fv
   import tk_pkg::*;
-(
+#(
+  parameter int unsigned FRAMES = 32
+) (
   input logic               clk_i,
   input logic               rst_ni,
   input logic               alloc_valid_o,
@@ -19,18 +21,17 @@ module tk_frame_store_fv
   input logic [STORE_W-1:0] wr_pos_i,
   // Internal state, for the invariants that close the induction
   input logic [  SLOTS-1:0] busy_q,
-  input logic [31:0][STORE_W-1:0] base_q,
-  input logic [        4:0] head_q,
-  input logic [        4:0] head_next_q,
-  input logic [        4:0] push_ptr_q,
-  input logic [        5:0] count_q,
+  input logic [FRAMES-1:0][STORE_W-1:0] base_q,
+  input logic [$clog2(FRAMES)-1:0] head_q,
+  input logic [$clog2(FRAMES)-1:0] head_next_q,
+  input logic [$clog2(FRAMES)-1:0] push_ptr_q,
+  input logic [$clog2(FRAMES):0] count_q,
   input logic [  STORE_W:0] wr_ptr_q,
   input logic [  STORE_W:0] wr_next_q,
   input logic [  STORE_W:0] tail_q
 );
 
-  // The store keeps a base queue of 32 frames, so the shadow does too
-  localparam int unsigned FRAMES     = 32;
+  // The shadow has one entry per entry of the base queue
   localparam int unsigned FRAME_W    = $clog2(FRAMES);
   localparam int unsigned BEAT_CNT_W = $clog2(MAX_BEATS + 1);
   localparam int unsigned LIVE_W     = STORE_W + 2;
@@ -120,7 +121,7 @@ module tk_frame_store_fv
   `TK_FV_ASSUME(ReleaseHasFrame_M, release_valid_i, frames_q != '0)
   // A frame leaves the ring at most one egress queue after its slot, so the
   // ring holds at most two frames per slot
-  `TK_FV_ASSUME(FramesPerSlot_M, alloc_take_i, frames_q < (FRAME_W + 1)'(2 * SLOTS))
+  `TK_FV_ASSUME(FramesPerSlot_M, alloc_take_i, int'(frames_q) < 2 * SLOTS)
 
   // ---------------------------------------------------------------------------
   // Ownership
@@ -143,11 +144,9 @@ module tk_frame_store_fv
   // Invariants
   // ---------------------------------------------------------------------------
   // The shadow and the store agree on slots, frames and ring use, and the
-  // bases of queued frames lie apart by their beat counts. They were written
-  // for a k-induction of the ring, which did not close, so they are checked in
-  // simulation only. The bounded ring run leaves them out (TK_FV_BOUNDED),
-  // because they slow it down.
-`ifndef TK_FV_BOUNDED
+  // bases of queued frames lie apart by their beat counts. They close the
+  // k-induction of the ring. The cover run leaves them out (TK_FV_COVER_RUN).
+`ifndef TK_FV_COVER_RUN
   logic [STORE_W:0] used;
   logic [ LIVE_W-1:0] room;
   logic [ FRAMES-1:0] queued;
@@ -199,6 +198,7 @@ module tk_frame_store_fv
   `TK_FV_COVER(WriteBeyondRoom_C, wr_valid_i && (live_q > LIVE_W'(STORE_BEATS - 2 - MAX_BEATS)))
   `TK_FV_COVER(RingWrap_C, wr_valid_i && (wr_pos_i == STORE_W'(STORE_BEATS - 1)))
   `TK_FV_COVER(AllSlotsHeld_C, &held_q)
+  `TK_FV_COVER(QueueWrap_C, alloc_take_i && (newest_q == '1) && (frames_q != '0))
 
 `ifndef FORMAL
   int unsigned takes_seen;
@@ -235,4 +235,8 @@ module tk_frame_store_fv
 
 endmodule
 
-bind tk_frame_store tk_frame_store_fv u_frame_store_fv (.*);
+bind tk_frame_store tk_frame_store_fv #(
+  .FRAMES(QUEUE_DEPTH)
+) u_frame_store_fv (
+  .*
+);
