@@ -470,9 +470,11 @@ assertions too. Restrictions of scope, such as the reduced profiles, bind no
 neighbour and are left out of the simulator.
 
 A proof starts in reset and has no later reset. A proof is unbounded where
-PDR closes it. A bounded run states its depth, and a cover task of the same
-checker shows that the depth reaches the wrap of the pointers named in
-Section 7.3. A failed, undecided or timed-out task fails ``make formal``.
+PDR or k-induction closes it. A k-induction proves the invariants of its
+checker (the ``_I`` properties) together with the properties, and its depth
+is the induction length. A bounded run states its depth, and a cover task
+of the same checker shows that the depth reaches the wrap of the pointers
+named in Section 7.3. A failed, undecided or timed-out task fails ``make formal``.
 
 7.2 Sizes and Cuts
 ------------------
@@ -481,17 +483,18 @@ The RTL is read unchanged. ``reduce_pkg.py`` copies ``tk_pkg`` with the
 sizes of the next table into ``build/formal`` and stops when a named
 constant is missing, so a renamed constant cannot leave a proof at full size.
 
-==========  =====  ======  ===========  =======  =========  ================================
+==========  =====  ======  ===========  =======  =========  =================================
 Package     SLOTS  SLOT_W  STORE_BEATS  STORE_W  MAX_BEATS  Used by
-==========  =====  ======  ===========  =======  =========  ================================
+==========  =====  ======  ===========  =======  =========  =================================
 pkg         4      2       32           5        8          store slots, tracker bounded run
-pkg_two     2      1       32           5        8          tracker proof and cover
-pkg_ring    4      2       8            3        2          store ring run and cover
+pkg_two     2      1       32           5        8          tracker proof and cover, syndrome
+pkg_ring    4      2       8            3        2          store ring proof and cover
 shipped     16     4       1,024        10       128        engine proof and cover
-==========  =====  ======  ===========  =======  =========  ================================
+==========  =====  ======  ===========  =======  =========  =================================
 
-The base queue of the store keeps its 32 entries and the engine keeps every
-width, because both are local to the module. The tracker runs with three
+The ring proof and its cover run the store with a base queue of four entries
+(parameter ``QUEUE_DEPTH``, 32 as shipped). The engine keeps every width,
+because they are local to the module. The tracker runs with three
 engines (``NUM_ENGINES = 3``, as shipped). The engine runs at the shipped
 size with jobs restricted to l <= 2 and N - K <= 4 (at most 8 steps), and
 its checker counters are 4 and 5 bits wide in the proof.
@@ -509,6 +512,9 @@ tk_synth_engine    the discrepancy register ``disc_q`` cut to a free value on ev
                    clock, which removes Lambda, the auxiliaries and the windows
 tk_frame_tracker   syndrome words, Lambda, the descriptor fields and the job fields
                    other than slot, rows and decode flag left without a load
+tk_syndrome        context word, row and kind and the descriptor fields other than
+                   the slot left without a load, which removes the syndrome
+                   datapath and the products of the erasure unit
 =================  ===================================================================
 
 Cutting ``disc_q`` lets the solver choose any discrepancy at any step, so the
@@ -520,34 +526,35 @@ them.
 
 The proofs are listed in the next table. Times are wall times of one
 ``make -j3 formal`` from an empty build folder on the eight-core build
-machine at a load average of 13 to 14 from other jobs. The whole run took
-305 s, set by the engine proof, of which about 50 s is the elaboration of
-the engine. An earlier run at a load average of 15 took 472 s.
+machine at a load average of 11 to 15 from other jobs. The whole run took
+423 s, set by the engine proof (419 s), and every other target had finished
+within the first four minutes. Earlier runs took 305 s at a load average of 13 to
+14 and 472 s at 15.
 
 =====================  ==================================================  ===============  ========
 Target                 Properties                                          Kind             Time
 =====================  ==================================================  ===============  ========
-formal-store-slots     a slot is offered and taken only while free, and    unbounded (PDR)  10 s
+formal-store-slots     a slot is offered and taken only while free, and    unbounded (PDR)  4 s
                        only below SLOTS (OfferFreeSlot_A,
                        TakeFreeSlot_A, OfferSlotRange_A)
-formal-store-ring      no live beat of the ring is overwritten             bounded,         30 s
-                       (WriteOutsideLive_A), a frame's base follows the    14 clocks
+formal-store-ring      no live beat of the ring is overwritten             k-induction,     10 s
+                       (WriteOutsideLive_A), a frame's base follows the    depth 6
                        last beat written (BaseAfterLastWrite_A), at most
-                       32 frames in the ring (FramesBounded_A)
-formal-engine          each context offers its result within               unbounded (PDR)  289 s
+                       QUEUE_DEPTH frames in the ring (FramesBounded_A)
+formal-engine          each context offers its result within               unbounded (PDR)  419 s
                        2 * steps + 8 clocks of its last syndrome word,
                        with both contexts in use (ResultInBudget_A), a
                        result only for a loaded job (ResultOwnJob_A,
                        ResultKnownSlot_A), no load into two busy
                        contexts (LoadWithRoom_A)
-formal-tracker         order port and root search port in arrival order    unbounded (PDR)  26 s
+formal-tracker         order port and root search port in arrival order    unbounded (PDR)  16 s
                        (OrderInArrival_A, LocateInArrival_A), decode
                        flag kept (LocateDecodeFlag_A), a job dispatched
                        once and only for a tracked frame (LoadTracked_A,
                        LoadOnce_A) with the rows past l at length 0
                        (LoadRowsQuiet_A), queues bounded, engine results
                        always taken (ResultAlwaysTaken_A)
-formal-tracker-bmc     the same at four slots                              bounded,         10 s
+formal-tracker-bmc     the same at four slots                              bounded,         6 s
                                                                            10 clocks
 =====================  ==================================================  ===============  ========
 
@@ -559,6 +566,7 @@ vacuous assumption fails the run. Their results are listed in the next table.
 Cover point            Meaning                                          Step
 =====================  ==============================================  =======
 AllSlotsHeld_C         every slot of the store held (pkg_ring)          7
+QueueWrap_C            a take at the base queue's first entry again     7
 WriteBeyondRoom_C      a write past the room limit of an offer          9
 RingWrap_C             a write at the last ring position                11
 BothContexts_C         both engine contexts past their last word        6
@@ -569,10 +577,11 @@ TagWrap_C              the arrival queue wraps                          5
 SecondTurn_C           the arrival queue wraps a second time            8
 =====================  ==============================================  =======
 
-The ring run of 14 clocks covers a full turn of the 8-beat ring and every
-slot held, but not a turn of the store's 32-entry base queue, which needs at
-least 33 frames. The bounded tracker run of 10 clocks covers one turn of its
-four-entry tag queue, which the cover at four slots reaches in 7 clocks.
+The ring proof is unbounded, so it holds over every turn of the 8-beat ring,
+the write pointer, the tail and the four-entry base queue. Its cover shows
+that the assumptions let the ring and the base queue wrap. The bounded
+tracker run of 10 clocks covers one turn of its four-entry tag queue, which
+the cover at four slots reaches in 7 clocks.
 
 7.4 Composition
 ---------------
@@ -608,15 +617,21 @@ The following are not proved and are checked only in simulation:
   store and the egress (every ``_M`` property of Section 7.4 whose provider
   has no proof), which the top-level tests check as assertions;
 * the order and count of the status records and data frames at the egress,
-  which the scoreboard checks frame for frame;
-* the context store writes of the syndrome unit, which the top-level
-  assertion LiveSlotNotWritten_A checks against the slots live in the
-  tracker;
-* the ring beyond 14 clocks and at 32 beats, and a turn of the store's base
-  queue, because the bounded run grows past a minute a clock from 16 clocks
-  and neither PDR nor k-induction with the invariants of the checker closed
-  in runs of three to ten minutes (the invariants stay in the checker and
-  are checked in simulation).
+  which the scoreboard checks frame for frame. A PDR run did not close in
+  about four minutes, and no smaller size was run;
+* the context store writes of the syndrome unit. The checker
+  ``tk_syndrome_fv`` asserts that every write names a slot owned by a frame
+  in the unit, from its first beat (or its close, for a frame without beats)
+  to its descriptor handshake (WriteOwnSlot_A), comes after a close
+  (WriteClosedFrame_A), and that descriptors leave in close order
+  (DescInCloseOrder_A). Its PDR task at two slots (``syndrome.sby``, not in
+  ``make formal``) took about 2 minutes to elaborate and was still undecided
+  at frame 11 after 420 s in all, with one of the three properties proved.
+  Its cover task reaches both cover points by step 6. The properties run in
+  the simulator, together with the top-level assertion LiveSlotNotWritten_A;
+* the ring with the shipped base queue of 32 entries, where k-induction at
+  depth 6 with the same invariants was still undecided after 300 s (the
+  base case passed, the induction step did not return).
 
 7.6 Simulation of the Properties
 --------------------------------
@@ -625,13 +640,15 @@ The checkers are bound into the default build of the top level and run as
 concurrent SVA under the simulator on the tests contention, store_wrap,
 reorder and slot_pressure (``formal-sva-<test>``, part of ``make formal``).
 A failed assertion stops the test. Each checker prints at the end of the run
-how many slot takes, ring writes, results and frames it checked, and a run
-without these lines fails. The tool commands are in ``tools/``. The runs
-took 4 s (contention, 60 frames), 3 s (reorder), 16 s (slot_pressure) and
-30 s (store_wrap, 640 frames, 20,131 ring writes and 439 engine results
-checked), and the build with the checkers 16 s.
+how many slot takes, ring writes, context writes, results and frames it
+checked, and a run without these lines fails. The tool commands are in
+``tools/``. In the run of Section 7.3 the tests took 2 s (contention,
+60 frames), 2 s (reorder), 12 s (slot_pressure) and 22 s (store_wrap,
+640 frames, 20,131 ring writes and 3,310 context writes checked).
 
 A planted fault that lets the store offer a held slot was caught by
 OfferFreeSlot_A in ``formal-store-slots`` (at step 4) and in
-``formal-sva-contention`` (at cycle 116). The fault is not part of the
-mutant table.
+``formal-sva-contention`` (at cycle 116). A planted fault that drops the
+margin of two from the room limit of the store failed ``formal-store-ring``
+in the induction step (OfferHasRoom_I). Neither fault is part of the mutant
+table.
