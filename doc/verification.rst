@@ -627,6 +627,7 @@ The following are not proved and are checked only in simulation:
   (DescInCloseOrder_A). Its PDR task at two slots (``syndrome.sby``, not in
   ``make formal``) took about 2 minutes to elaborate and was still undecided
   at frame 11 after 420 s in all, with one of the three properties proved.
+  Frames restricted to one or two rows left it at frame 11 after 280 s too.
   Its cover task reaches both cover points by step 6. The properties run in
   the simulator, together with the top-level assertion LiveSlotNotWritten_A;
 * the ring with the shipped base queue of 32 entries, where k-induction at
