@@ -50,17 +50,22 @@ The register header is `sw/tk_irs_regs.h`.
 ## Build and test
 
 ```
-make lint      # Verilator -Wall and slang on the four builds
-make test      # unit and top-level tests, the target measurements at reduced counts
-make elab      # elaboration check of the four builds
-make mutants   # the mutant table, each fault applied to a copy of the tree
-make synth     # synthesis and timing of the default build (outside CI)
-make gls       # top-level test store_wrap on the synthesized netlist (outside CI)
-make reset-x   # synthesized netlist from unknown state through reset (outside CI)
+make lint         # Verilator -Wall and slang on the four builds
+make test         # unit and top-level tests, the target measurements at reduced counts
+make elab         # elaboration check of the four builds
+make formal       # proofs at reduced sizes, and their properties in four top-level tests
+make coverage     # line, branch and cover point coverage of rtl/ over the test list
+make mutants      # the mutant table, each fault applied to a copy of the tree
+make synth        # synthesis and timing of the default build (outside CI)
+make pnr          # synthesis, then a layout of each unit with the router (outside CI)
+make equivalence  # each routed netlist against its RTL (outside CI, after make pnr)
+make gls          # top-level test store_wrap on the synthesized netlist (outside CI)
+make reset-x      # synthesized netlist from unknown state through reset (outside CI)
 ```
 
 CI runs `.ci/run`, which installs what the tests use and runs `make lint test
-elab` and `make mutants`, then prints one line of passed and failed checks.
+elab formal`, then `make coverage` and `make mutants`, and prints one line of
+passed and failed checks.
 The tool-specific commands and versions are kept in `tools/`
 (`tools/README.rst`). The simulator for all tests is Verilator.
 
@@ -77,8 +82,13 @@ the make targets named in the table.
 | the same at l = 1 | none | none (32,000 beats in 32,000 cycles) | test-measure-rate-l1 |
 | l = 4, RS(255,223), cap 25, decoded at each t from 17 to 25, 1,000 frames per t | ≥ 99% | 1,000 of 1,000 at every t | measure-decode-full |
 | same profile, miscorrections at each t from 26 to 32, 20,000 frames per t | < 1 in 20,000 | 0 at every t (every frame failed) | measure-decode-full |
-| mutants killed | 30, at most 2 waived | 28 killed, 2 waived (a reset value that every load writes first, and a queue bound that one entry per decode slot leaves unreachable) | mutants |
-| clock at the slow corner, ASAP7, after synthesis | 425 MHz (2,353 ps) | met, worst slack +91.3 ps, no failing endpoint | synth |
+| mutants killed | 30, at most 2 waived | 42 rows: 40 killed, 2 waived (a reset value that every load writes first, and a queue bound that one entry per decode slot leaves unreachable) | mutants |
+| line and branch coverage of rtl/ | ≥ 90% each | 100% of 752 line and 1,245 branch points after the exclusions of `doc/verification.rst` (section 8.4), every cover point hit | coverage |
+| clock at the slow corner, ASAP7, after synthesis | 425 MHz (2,353 ps) | met, worst slack +76.4 ps, no failing endpoint, 949,705 cells, 143,990 um² | synth |
+| layout at WC and BC with every net routed and no DRC violation | no negative setup or hold slack | met in all 14 unit layouts, worst setup +31.4 ps at WC (encoder), worst hold +5.6 ps at BC, on the RTL before the review changes of the store, encoder, egress and ingress | pnr |
+| each routed netlist equal to its RTL | proved | 13 of 14 units proved, the egress undecided (exit 2) | equivalence |
+| synthesized netlist passes a top-level test with every outcome and backpressure | pass | pass, store_wrap (640 frames, 45,452 cycles) | gls |
+| netlist from unknown state leaves reset with every control output known | pass | see the closing paragraph of this section | reset-x |
 
 `measure-decode-full` (149,000 frames in 74 shards) took about 10 minutes on
 seven cores and runs outside CI. `make test` runs the same measurement with
@@ -92,6 +102,9 @@ any of these runs:
 | Run | Measured | Make target |
 |---|---|---|
 | l = 1, N = 255, 1 to 16 errors per frame, 2,000 frames | no stall, latency 127 worst | test-measure-rate-l1_dec |
+| l = 8, N = 255, slack between a frame's release and the admission deadline of the store, 2,000 frames | 148 cycles at least | test-measure-rate-l8 |
+| l = 8, N = 255 frames with input gaps and the data output held | exactly 8 frames admitted (1,024 beats) | test-top-ring_full |
+| l = 4, N = 192 frames with the data output held from the first data beat | 18 frames accepted, then all 40 match the model | test-top-egress_held |
 | l = 8 and l = 3 at N = 250 | no stall | test-measure-rate-l8_n250, test-measure-rate-l3_n250 |
 | l = 8, N = 255, every row at 32 erasures, 500 frames | no stall, latency 313 | test-measure-rate-l8_era |
 | l = 1, N = 255, 32 erasures per frame, 1,000 frames | no stall, latency 89 | test-measure-rate-l1_era |
@@ -124,6 +137,8 @@ there stays in the suite and does not fail CI. The open items are these.
 | Item | Reason |
 |---|---|
 | Deep frames followed by many shallow ones | one l = 8 and five l = 1 frames in turn at N = 255 stall the ingress 27% of clocks (47.2 clocks per frame against 34.7 beats, 7,543 stall cycles in 600 frames, test-measure-depths-l8_5l1), because a frame keeps its decode slot until the verdicts ahead of it are taken. 32 slots clear it but cost 7.4% more area by make synth (`doc/synthesis.rst`, section 2.5), more than the 5% allowed for the change |
-| Coverage and formal proofs | not run yet |
-| Layout and equivalence check | not run yet; synthesis only |
+| Formal proofs | the slot list, the engine bound and the tracker's order are proved unbounded at reduced sizes. The ring is proved to a bounded depth that does not reach a turn of the store's base queue, and the egress order and the context store's ownership are checked by their assertions in simulation only (`doc/verification.rst`, section 7.5) |
+| Layout | unit by unit, because the whole block had not started global placement after 7 minutes and would run well past an hour. Paths between units are timed only against the port budgets, the top level's own cells and clock tree are not laid out, and the fakeram Liberty files have one corner, used at WC and BC. The layouts are of the RTL before the review changes of the store, the encoder, the egress packer and the ingress, and have not been run again |
+| Equivalence of the egress layout | no answer (exit 2) with 498 registers unmatched, because the job does not name the reset. The other 13 units are proved, with the reset sequence outside the proof |
+| Failure causes capacity and zero | not reachable at the ports as far as coverage and a model probe found (no capacity in 820,000 sequence sets, no zero column in 60,000 frames with erasures), so both are reached only in the unit tests (test-root-search, test-eval) |
 | Counter saturation | reached in the statistics unit test only; 2^32 events are out of reach at the top level |
