@@ -433,7 +433,7 @@ The other 13 routed netlists are proved equal to their RTL.
 7. Gate-Level Simulation
 ========================
 
-The netlist of Section 2 (``build/synth/synth.v``, 943,848 cells with the
+The netlist of Section 2 (``build/synth/synth.v``, 949,705 cells with the
 eight macros, units kept as modules) is simulated with the ASAP7 RVT cell
 models of the PDK platform and with the project's own models of the three
 fakeram macros (``rtl/macros/``). Path delays and timing checks are off, so
@@ -458,7 +458,12 @@ The build of the netlist with the testbench took 213 s of wall time with
 three compile jobs and 5.8 GB at its peak, and is made once per netlist.
 Each run took 3.6 GB, of which loading the model takes about 8 s. The runs
 are listed in the next table, each with seed 1. Only ``store_wrap`` is run
-by ``make gls``, and the others were run with ``GLS_TEST``.
+by ``make gls``, and the others were run with ``GLS_TEST``. The table is
+from the netlist of 943,848 cells before the review changes of the store,
+encoder, egress packer and ingress. On the netlist of Section 2,
+``store_wrap`` was run again and passed with the same outcome counts in
+45,452 cycles (117 s), and the other tests of the table were not run
+again.
 
 ================  ===========================================  =======  =========  ======
 Test              Frames by outcome                            Cycles   Wall time  Result
@@ -500,22 +505,19 @@ in the next table.
 =======  =====================  =========  ======  ==========================================
 Run      Clocks                 Wall time  Memory  Result
 =======  =====================  =========  ======  ==========================================
-netlist  8 in reset, 203 after  18 s       1.4 GB  fail, ``dec_out_tlast_o`` and
-                                                   ``enc_out_tlast_o`` unknown at every clock
-RTL      8 in reset, 203 after  4 s        0.1 GB  fail, the same two outputs
+netlist  8 in reset, 203 after  8 s        1.4 GB  pass
+RTL      8 in reset, 203 after  2 s        0.1 GB  pass
 =======  =====================  =========  ======  ==========================================
 
-The wall times include the simulator's compile. Every other control output
-is known from the assertion of reset on and holds the values above, and both
-ingress readies rise on the third clock after the release. The two
-``tlast`` outputs are read from output storage that is not reset:
-``dec_out_tlast_o`` from the ``last`` field of ``out_mem_q`` in
-``rtl/tk_egress_pack.sv`` and ``enc_out_tlast_o`` from the output FIFO of
-``rtl/tk_encoder.sv``. Their ``tvalid`` is low meanwhile, so no sink takes a
-beat with an unknown ``tlast``, but a release requires every control output
-to be known. The RTL gives the same result, so the fault lies in the
-design and not in synthesis. The failure is listed in
-``dv/known_issues.txt`` and the RTL has not been changed.
+The wall times include the simulator's compile. Every control output is
+known from the assertion of reset on and holds the values above, and both
+ingress readies rise on the third clock after the release. The first run
+of this bench found ``dec_out_tlast_o`` and ``enc_out_tlast_o`` unknown at
+every clock, in the netlist and in the RTL alike, because both are read from
+output storage that is not reset (the ``last`` field of ``out_mem_q`` in
+``tk_egress_pack`` and the output FIFO of ``tk_encoder``). Both outputs are
+now qualified by their ``tvalid``, and assertions check that they are
+known outside reset.
 
 7.3 Not run
 -----------

@@ -87,8 +87,8 @@ the make targets named in the table.
 | clock at the slow corner, ASAP7, after synthesis | 425 MHz (2,353 ps) | met, worst slack +76.4 ps, no failing endpoint, 949,705 cells, 143,990 um² | synth |
 | layout at WC and BC with every net routed and no DRC violation | no negative setup or hold slack | met in all 14 unit layouts, worst setup +31.4 ps at WC (encoder), worst hold +5.6 ps at BC, on the RTL before the review changes of the store, encoder, egress and ingress | pnr |
 | each routed netlist equal to its RTL | proved | 13 of 14 units proved, the egress undecided (exit 2) | equivalence |
-| synthesized netlist passes a top-level test with every outcome and backpressure | pass | pass, store_wrap (640 frames, 45,452 cycles) | gls |
-| netlist from unknown state leaves reset with every control output known | pass | see the closing paragraph of this section | reset-x |
+| synthesized netlist passes a top-level test with every outcome and backpressure | pass | pass, store_wrap (640 frames of every outcome, 45,452 cycles in 117 s) | gls |
+| netlist from unknown state leaves reset with every control output known | pass | pass, every tvalid, tready and tlast, pready, pslverr and irq_o known from the first clock | reset-x |
 
 `measure-decode-full` (149,000 frames in 74 shards) took about 10 minutes on
 seven cores and runs outside CI. `make test` runs the same measurement with
