@@ -131,8 +131,11 @@ parallel.
 
 ## Known issues
 
-No test is listed in `dv/known_issues.txt` at present. A failing test listed
-there stays in the suite and does not fail CI. The open items are these.
+One check is listed in `dv/known_issues.txt`: formal-store-ring, whose
+checker still states the store's admission rule from before frames claimed
+their own beat count, so its induction step fails at a checker invariant
+(OfferHasRoom_I) while its base case passes. A failing test listed there
+stays in the suite and does not fail CI. The open items are these.
 
 | Item | Reason |
 |---|---|
