@@ -507,12 +507,14 @@ Package     SLOTS  SLOT_W  STORE_BEATS  STORE_W  MAX_BEATS  Used by
 ==========  =====  ======  ===========  =======  =========  =================================
 pkg         4      2       32           5        8          store slots, tracker bounded run
 pkg_two     2      1       32           5        8          tracker proof and cover, syndrome
-pkg_ring    4      2       8            3        2          store ring proof and cover
+pkg_ring    4      2       8            3        4          store ring proof and cover
 shipped     16     4       1,024        10       128        engine proof and cover
 ==========  =====  ======  ===========  =======  =========  =================================
 
 The ring proof and its cover run the store with a base queue of four entries
-(parameter ``QUEUE_DEPTH``, 32 as shipped). The engine keeps every width,
+(parameter ``QUEUE_DEPTH``, 32 as shipped). Four frames of ``MAX_BEATS`` = 4
+can claim twice the ring, so the room limit and not the base queue bounds the
+claim, as at the shipped size. The engine keeps every width,
 because they are local to the module. The tracker runs with three
 engines (``NUM_ENGINES = 3``, as shipped). The engine runs at the shipped
 size with jobs restricted to l <= 2 and N - K <= 4 (at most 8 steps), and
@@ -556,10 +558,12 @@ Target                 Properties                                          Kind 
 formal-store-slots     a slot is offered and taken only while free, and    unbounded (PDR)  4 s
                        only below SLOTS (OfferFreeSlot_A,
                        TakeFreeSlot_A, OfferSlotRange_A)
-formal-store-ring      no live beat of the ring is overwritten             k-induction,     10 s
+formal-store-ring      no live beat of the ring is overwritten             k-induction,     17 s
                        (WriteOutsideLive_A), a frame's base follows the    depth 6
                        last beat written (BaseAfterLastWrite_A), at most
-                       QUEUE_DEPTH frames in the ring (FramesBounded_A)
+                       QUEUE_DEPTH frames in the ring (FramesBounded_A),
+                       the claim inside the ring (ClaimInRing_I) and
+                       over every written beat (ClaimCoversWrites_I)
 formal-engine          each context offers its result within               unbounded (PDR)  419 s
                        2 * steps + 8 clocks of its last syndrome word,
                        with both contexts in use (ResultInBudget_A), a
@@ -584,9 +588,10 @@ vacuous assumption fails the run. Their results are listed in the next table.
 =====================  ==============================================  =======
 Cover point            Meaning                                          Step
 =====================  ==============================================  =======
-AllSlotsHeld_C         every slot of the store held (pkg_ring)          7
-QueueWrap_C            a take at the base queue's first entry again     7
+ShortClaimReturned_C   a close that gives back unwritten beats          4
 WriteBeyondRoom_C      a write past the room limit of an offer          9
+AllSlotsHeld_C         every slot of the store held (pkg_ring)          10
+QueueWrap_C            a take at the base queue's first entry again     11
 RingWrap_C             a write at the last ring position                11
 BothContexts_C         both engine contexts past their last word        6
 BothLongest_C          the same with 8 steps in each                    8
@@ -598,7 +603,14 @@ SecondTurn_C           the arrival queue wraps a second time            8
 
 The ring proof is unbounded, so it holds over every turn of the 8-beat ring,
 the write pointer, the tail and the four-entry base queue. Its cover shows
-that the assumptions let the ring and the base queue wrap. The bounded
+that the assumptions let the ring and the base queue wrap. Its invariants tie
+a shadow of the beats written per frame and of the newest frame's claim to
+the store: an offer only while the claimed space is at most the room limit
+(OfferInsideRoom_I), the claim at the write pointer once the newest frame is
+closed (ClaimAtWrite_I) and, while it is open, beyond it by the beats of its
+claim not yet written (ClaimAtOpen_I). The ring proof and the store's cover
+were rerun alone after the change to per-frame claims and took 17 s and 2 s;
+the other times are from the run above. The bounded
 tracker run of 10 clocks covers one turn of its four-entry tag queue, which
 the cover at four slots reaches in 7 clocks.
 
@@ -618,14 +630,17 @@ clock (ResultAlwaysTaken_A), which the engine proof assumes
 its bound and only for a job it holds (formal-engine), which the tracker
 assumes (ResultLoaded_M).
 
-The ring is safe when the ingress writes at consecutive positions, at most
-``MAX_BEATS`` beats per frame after its take, and the egress releases a frame
-only after its writes (formal-store-ring). The ingress holds these as its own
-assertions (WriteAtPointer_A in the store, BeatInsideFrame_A and
-FirstBeatAtBase_A in the ingress), and the egress as ReleaseComplete_A and
-SlotReleaseHeld_A. The store assumes at most two frames per slot in the ring
-(FramesPerSlot_M), because a frame leaves the ring at most one egress queue
-of ``SLOTS`` entries after its slot is freed.
+The ring is safe when the ingress claims at most ``MAX_BEATS`` beats at a
+take (ClaimAtMostFrame_M), writes at consecutive positions, writes a frame's
+beats after its take and before or with its close (WriteOpenFrame_M) and
+within its claim (WriteInsideClaim_M), and the egress releases a frame only
+after its writes (formal-store-ring). A write or a close in the clock of a
+take belongs to the frame before. The ingress holds these as its own
+assertions (WriteAtPointer_A, WriteInsideClaim_A and ClaimAtMostFrame_A in
+the store, BeatInsideFrame_A and FirstBeatAtBase_A in the ingress), and the
+egress as ReleaseComplete_A and SlotReleaseHeld_A. The store assumes at most
+two frames per slot in the ring (FramesPerSlot_M), because a frame leaves the
+ring at most one egress queue of ``SLOTS`` entries after its slot is freed.
 
 7.5 Open Items
 --------------
@@ -668,10 +683,12 @@ checked, and a run without these lines fails. The tool commands are in
 
 A planted fault that lets the store offer a held slot was caught by
 OfferFreeSlot_A in ``formal-store-slots`` (at step 4) and in
-``formal-sva-contention`` (at cycle 116). A planted fault that drops the
-margin of two from the room limit of the store failed ``formal-store-ring``
-in the induction step (OfferHasRoom_I). Neither fault is part of the mutant
-table.
+``formal-sva-contention`` (at cycle 116). A planted fault that raises the
+room limit of the store by one beat failed ``formal-store-ring`` in the
+induction step (OfferInsideRoom_I), and a bounded run of 20 clocks on it
+overwrote a live beat at step 12 (WriteOutsideLive_A). With ``MAX_BEATS`` = 2
+the same fault passed the ring proof, because four frames could not claim
+more than the ring. Neither fault is part of the mutant table.
 
 8. Coverage
 ===========

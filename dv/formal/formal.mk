@@ -10,7 +10,7 @@ FORMAL_TIMEOUT ?= 1200
 # pkg_two the tracker proof and pkg_ring the ring run of the store.
 FORMAL_SIZES_pkg      := SLOTS=4 SLOT_W=2 STORE_BEATS=32 STORE_W=5 MAX_BEATS=8
 FORMAL_SIZES_pkg_two  := SLOTS=2 SLOT_W=1 STORE_BEATS=32 STORE_W=5 MAX_BEATS=8
-FORMAL_SIZES_pkg_ring := SLOTS=4 SLOT_W=2 STORE_BEATS=8 STORE_W=3 MAX_BEATS=2
+FORMAL_SIZES_pkg_ring := SLOTS=4 SLOT_W=2 STORE_BEATS=8 STORE_W=3 MAX_BEATS=4
 FORMAL_PKGS    := $(foreach size,pkg pkg_two pkg_ring,$(FORMAL_BUILD)/$(size)/tk_pkg.sv)
 
 # Proof name, sby file, task
@@ -24,7 +24,7 @@ FORMAL_TARGETS := $(foreach proof,$(FORMAL_PROOFS),formal-$(word 1,$(subst :, ,$
 .PHONY: formal $(FORMAL_TARGETS)
 formal: $(FORMAL_TARGETS)
 
-$(FORMAL_BUILD)/%/tk_pkg.sv: rtl/tk_pkg.sv $(FORMAL_DIR)/reduce_pkg.py
+$(FORMAL_BUILD)/%/tk_pkg.sv: rtl/tk_pkg.sv $(FORMAL_DIR)/reduce_pkg.py $(FORMAL_DIR)/formal.mk
 	@mkdir -p $(@D)
 	@python3 $(FORMAL_DIR)/reduce_pkg.py rtl/tk_pkg.sv $@ $(FORMAL_SIZES_$*)
 

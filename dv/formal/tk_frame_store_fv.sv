@@ -14,6 +14,8 @@ module tk_frame_store_fv
   input logic [ SLOT_W-1:0] alloc_slot_o,
   input logic [STORE_W-1:0] alloc_base_o,
   input logic               alloc_take_i,
+  input logic [BEATS_W-1:0] alloc_beats_i,
+  input logic               close_valid_i,
   input logic               slot_release_valid_i,
   input logic [ SLOT_W-1:0] slot_release_i,
   input logic               release_valid_i,
@@ -28,13 +30,15 @@ module tk_frame_store_fv
   input logic [$clog2(FRAMES):0] count_q,
   input logic [  STORE_W:0] wr_ptr_q,
   input logic [  STORE_W:0] wr_next_q,
-  input logic [  STORE_W:0] tail_q
+  input logic [  STORE_W:0] tail_q,
+  input logic [  STORE_W:0] claim_q
 );
 
   // The shadow has one entry per entry of the base queue
   localparam int unsigned FRAME_W    = $clog2(FRAMES);
   localparam int unsigned BEAT_CNT_W = $clog2(MAX_BEATS + 1);
   localparam int unsigned LIVE_W     = STORE_W + 2;
+  localparam int unsigned ROOM_LIMIT = STORE_BEATS - MAX_BEATS;
 
   typedef logic [BEAT_CNT_W-1:0] beat_count_t;
 
@@ -109,6 +113,29 @@ module tk_frame_store_fv
   end
 
   // ---------------------------------------------------------------------------
+  // Claim of the newest frame
+  // ---------------------------------------------------------------------------
+  // Beats claimed at the take, and open from the take to the close. A close
+  // in the clock of a take belongs to the frame before.
+  beat_count_t claim_beats_q;
+  logic        open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_beats_q <= '0;
+      open_q        <= 1'b0;
+    end else begin
+      if (close_valid_i) begin
+        open_q <= 1'b0;
+      end
+      if (alloc_take_i) begin
+        claim_beats_q <= BEAT_CNT_W'(alloc_beats_i);
+        open_q        <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Ingress and egress behaviour
   // ---------------------------------------------------------------------------
   `TK_FV_ASSUME(TakeOffered_M, alloc_take_i, alloc_valid_o)
@@ -116,7 +143,9 @@ module tk_frame_store_fv
   `TK_FV_ASSUME(WriteOwnFrame_M, wr_valid_i, frames_q != '0)
   `TK_FV_ASSUME(WriteBeforeRelease_M, release_valid_i && (frames_q == (FRAME_W + 1)'(1)),
                 !wr_valid_i)
-  `TK_FV_ASSUME(WriteFrameBound_M, wr_valid_i, newest_beats < BEAT_CNT_W'(MAX_BEATS))
+  `TK_FV_ASSUME(ClaimAtMostFrame_M, alloc_take_i, alloc_beats_i <= BEATS_W'(MAX_BEATS))
+  `TK_FV_ASSUME(WriteOpenFrame_M, wr_valid_i, open_q)
+  `TK_FV_ASSUME(WriteInsideClaim_M, wr_valid_i, newest_beats < claim_beats_q)
   `TK_FV_ASSUME(SlotReleaseHeld_M, slot_release_valid_i, held_q[slot_release_i])
   `TK_FV_ASSUME(ReleaseHasFrame_M, release_valid_i, frames_q != '0)
   // A frame leaves the ring at most one egress queue after its slot, so the
@@ -143,17 +172,19 @@ module tk_frame_store_fv
   // ---------------------------------------------------------------------------
   // Invariants
   // ---------------------------------------------------------------------------
-  // The shadow and the store agree on slots, frames and ring use, and the
-  // bases of queued frames lie apart by their beat counts. They close the
+  // The shadow and the store agree on slots, frames, ring use and the claim,
+  // and the bases of queued frames lie apart by their beat counts. They close the
   // k-induction of the ring. The cover run leaves them out (TK_FV_COVER_RUN).
 `ifndef TK_FV_COVER_RUN
   logic [STORE_W:0] used;
-  logic [ LIVE_W-1:0] room;
+  logic [STORE_W:0] claimed;
+  logic [STORE_W:0] open_beats;
   logic [ FRAMES-1:0] queued;
   logic [STORE_W:0]   offset [FRAMES];
 
-  assign used = wr_ptr_q - tail_q;
-  assign room = live_q + LIVE_W'(MAX_BEATS) - LIVE_W'(newest_beats);
+  assign used       = wr_ptr_q - tail_q;
+  assign claimed    = claim_q - tail_q;
+  assign open_beats = (STORE_W + 1)'(claim_beats_q) - (STORE_W + 1)'(newest_beats);
 
   `TK_FV_ASSERT(HeldIsBusy_I, 1'b1, held_q == busy_q)
   `TK_FV_ASSERT(FramesQueued_I, 1'b1, frames_q == count_q)
@@ -168,8 +199,13 @@ module tk_frame_store_fv
   `TK_FV_ASSERT(LiveBounded_I, 1'b1, live_q <= LIVE_W'(STORE_BEATS))
   `TK_FV_ASSERT(LiveIsUsed_I, 1'b1, LIVE_W'(used) == live_q)
   `TK_FV_ASSERT(OfferHasQueue_I, alloc_valid_o, frames_q < (FRAME_W + 1)'(FRAMES))
-  `TK_FV_ASSERT(OfferHasRoom_I, alloc_valid_o, LIVE_W'(used) <= LIVE_W'(STORE_BEATS - 2 - MAX_BEATS))
-  `TK_FV_ASSERT(NewestHasRoom_I, frames_q != '0, room < LIVE_W'(STORE_BEATS))
+  `TK_FV_ASSERT(OfferInsideRoom_I, alloc_valid_o, LIVE_W'(claimed) <= LIVE_W'(ROOM_LIMIT))
+  `TK_FV_ASSERT(ClaimBounded_I, 1'b1, claim_beats_q <= BEAT_CNT_W'(MAX_BEATS))
+  `TK_FV_ASSERT(NewestInsideClaim_I, open_q, newest_beats <= claim_beats_q)
+  `TK_FV_ASSERT(ClaimAtOpen_I, open_q, claim_q == wr_ptr_q + open_beats)
+  `TK_FV_ASSERT(ClaimAtWrite_I, !open_q, claim_q == wr_ptr_q)
+  `TK_FV_ASSERT(ClaimCoversWrites_I, 1'b1, LIVE_W'(used) <= LIVE_W'(claimed))
+  `TK_FV_ASSERT(ClaimInRing_I, 1'b1, LIVE_W'(claimed) <= LIVE_W'(STORE_BEATS))
   `TK_FV_ASSERT(NewestBeatsBounded_I, 1'b1, newest_beats <= BEAT_CNT_W'(MAX_BEATS))
   `TK_FV_ASSERT(NewestEndsUsed_I, frames_q != '0,
                 offset[newest_q] + (STORE_W + 1)'(newest_beats) == used)
@@ -195,7 +231,9 @@ module tk_frame_store_fv
 `endif
 `endif
 
-  `TK_FV_COVER(WriteBeyondRoom_C, wr_valid_i && (live_q > LIVE_W'(STORE_BEATS - 2 - MAX_BEATS)))
+  `TK_FV_COVER(WriteBeyondRoom_C, wr_valid_i && (live_q > LIVE_W'(ROOM_LIMIT)))
+  `TK_FV_COVER(ShortClaimReturned_C, close_valid_i && !alloc_take_i && open_q &&
+               (newest_beats + BEAT_CNT_W'(wr_valid_i) < claim_beats_q))
   `TK_FV_COVER(RingWrap_C, wr_valid_i && (wr_pos_i == STORE_W'(STORE_BEATS - 1)))
   `TK_FV_COVER(AllSlotsHeld_C, &held_q)
   `TK_FV_COVER(QueueWrap_C, alloc_take_i && (newest_q == '1) && (frames_q != '0))
