@@ -131,16 +131,13 @@ parallel.
 
 ## Known issues
 
-One check is listed in `dv/known_issues.txt`: formal-store-ring, whose
-checker still states the store's admission rule from before frames claimed
-their own beat count, so its induction step fails at a checker invariant
-(OfferHasRoom_I) while its base case passes. A failing test listed there
-stays in the suite and does not fail CI. The open items are these.
+No test is listed in `dv/known_issues.txt` at present. A failing test listed
+there stays in the suite and does not fail CI. The open items are these.
 
 | Item | Reason |
 |---|---|
 | Deep frames followed by many shallow ones | one l = 8 and five l = 1 frames in turn at N = 255 stall the ingress 27% of clocks (47.2 clocks per frame against 34.7 beats, 7,543 stall cycles in 600 frames, test-measure-depths-l8_5l1), because a frame keeps its decode slot until the verdicts ahead of it are taken. 32 slots clear it but cost 7.4% more area by make synth (`doc/synthesis.rst`, section 2.5), more than the 5% allowed for the change |
-| Formal proofs | the slot list, the engine bound and the tracker's order are proved unbounded at reduced sizes. The ring proof (a base queue of 4 and a ring of 8 beats, by k-induction) closed before the store's claim rule and now fails in its induction step at a checker invariant of the old rule (formal-store-ring, listed above). The egress order and count and the context store's ownership are checked by their assertions in simulation only: a proof of the egress did not close in about 4 minutes and one of the syndrome unit's context writes was undecided at depth 11 after 420 s (`doc/verification.rst`, section 7.5) |
+| Formal proofs | the slot list, the ring (a base queue of 4, a ring of 8 beats and frames of up to 4 beats, by k-induction), the engine bound and the tracker's order are proved unbounded at reduced sizes. The ring at the shipped base queue of 32 was undecided after 330 s. The egress order and count and the context store's ownership are checked by their assertions in simulation only: a proof of the egress did not close in about 4 minutes and one of the syndrome unit's context writes was undecided at depth 11 after 420 s (`doc/verification.rst`, section 7.5) |
 | Layout | unit by unit, because the whole block had not started global placement after 7 minutes and would run well past an hour. Paths between units are timed only against the port budgets, the top level's own cells and clock tree are not laid out, and the fakeram Liberty files have one corner, used at WC and BC. The layouts are of the RTL before the review changes of the store, the encoder, the egress packer and the ingress, and have not been run again |
 | Equivalence of the egress layout | no answer (exit 2) with 498 registers unmatched, because the job does not name the reset. The other 13 units are proved, with the reset sequence outside the proof |
 | Failure causes capacity and zero | not reachable at the ports as far as coverage and a model probe found (no capacity in 820,000 sequence sets, no zero column in 60,000 frames with erasures), so both are reached only in the unit tests (test-root-search, test-eval) |
