@@ -90,8 +90,10 @@ the make targets named in the table.
 | synthesized netlist passes a top-level test with every outcome and backpressure | pass | pass, store_wrap (640 frames of every outcome, 45,452 cycles in 117 s) | gls |
 | netlist from unknown state leaves reset with every control output known | pass | pass, every tvalid, tready and tlast, pready, pslverr and irq_o known from the first clock | reset-x |
 
-`measure-decode-full` (149,000 frames in 74 shards) took about 10 minutes on
-seven cores and runs outside CI. `make test` runs the same measurement with
+`measure-decode-full` (149,000 frames in 74 shards) runs outside CI. It was
+run again on the RTL of this release and gave the figures above, in about
+20 minutes with five jobs on a shared machine (about 10 minutes on seven
+free cores before). `make test` runs the same measurement with
 500 frames per t (`test-measure-decode`), which decoded every frame at t 17
 to 25 and failed every frame at t 26 to 32, but is too short for the
 miscorrection target.
