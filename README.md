@@ -67,7 +67,9 @@ CI runs `.ci/run`, which installs what the tests use and runs `make lint test
 elab formal`, then `make coverage` and `make mutants`, and prints one line of
 passed and failed checks.
 The tool-specific commands and versions are kept in `tools/`
-(`tools/README.rst`). The simulator for all tests is Verilator.
+(`tools/README.rst`). Verilator runs the unit and top-level tests and the
+coverage. The simulator named in `tools/` runs the properties of the proofs
+on four top-level tests and the netlist runs.
 
 ## Measured results
 
@@ -144,3 +146,4 @@ there stays in the suite and does not fail CI. The open items are these.
 | Equivalence of the egress layout | no answer (exit 2) with 498 registers unmatched, because the job does not name the reset. The other 13 units are proved, with the reset sequence outside the proof |
 | Failure causes capacity and zero | not reachable at the ports as far as coverage and a model probe found (no capacity in 820,000 sequence sets, no zero column in 60,000 frames with erasures), so both are reached only in the unit tests (test-root-search, test-eval) |
 | Counter saturation | reached in the statistics unit test only; 2^32 events are out of reach at the top level |
+| Release 1.0 | not tagged. It waits for a layout of the release RTL, an equivalence answer for the egress layout and a decision on the two properties that are checked in simulation only |
