@@ -85,7 +85,7 @@ the make targets named in the table.
 | l = 4, RS(255,223), cap 25, decoded at each t from 17 to 25, 1,000 frames per t | ≥ 99% | 1,000 of 1,000 at every t | measure-decode-full |
 | same profile, miscorrections at each t from 26 to 32, 20,000 frames per t | < 1 in 20,000 | 0 at every t (every frame failed) | measure-decode-full |
 | mutants killed | 30, at most 2 waived | 42 rows: 40 killed, 2 waived (a reset value that every load writes first, and a queue bound that one entry per decode slot leaves unreachable) | mutants |
-| line and branch coverage of rtl/ | ≥ 90% each | 100% of 752 line and 1,245 branch points after the exclusions of `doc/verification.rst` (section 8.4), every cover point hit | coverage |
+| line and branch coverage of rtl/ | ≥ 90% each | 754 of 754 line points and 1,249 of 1,250 branch points after the exclusions of `doc/verification.rst` (section 8.4), every cover point and covergroup bin hit. The branch not taken is the ingress's forwarding of a commit that switches a frame's entry in the clock its first beat is accepted | coverage |
 | clock at the slow corner, ASAP7, after synthesis | 425 MHz (2,353 ps) | met, worst slack +76.4 ps, no failing endpoint, 949,705 cells, 143,990 um² | synth |
 | layout at WC and BC with every net routed and no DRC violation | no negative setup or hold slack | met in all 14 unit layouts, worst setup +31.4 ps at WC (encoder), worst hold +5.6 ps at BC, on the RTL before the review changes of the store, encoder, egress and ingress | pnr |
 | each routed netlist equal to its RTL | proved | 13 of 14 units proved, the egress undecided (exit 2) | equivalence |
@@ -120,11 +120,14 @@ any of these runs:
 | N = 255 with l drawn from 1 to 8 for every frame, and l alternating 8 and 1 or 1 and 8, egress ready | no stall, 71.7 and 72.0 cycles per frame as the formula gives, latency 754 worst | test-measure-depths-random, -l8_l1, -l1_l8 |
 | frame period of shorter frames against the formula of `doc/architecture.rst` (section 6) | within 10% at l = 8 and l = 4, N = 128, and l = 2 and l = 1, N = 64 (84.9, 42.8, 22.5 and 11.8 cycles) | test-measure-rate-l8_n128 and others |
 
-CI (`.ci/run` on a clean clone with an empty HOME) took 12 minutes on eight
-cores with a cold compiler cache at a load average of 5 to 8 (337 s for
-`make -k -j8 test lint elab` and 386 s for the mutants), and 4 minutes with
-a warm cache. It ended with 113 checks passed, none failed and no known
-issue. `.ci/run` installs ccache and keeps its cache in
+CI (`.ci/run` on a clean clone with an empty HOME) took 28 minutes on eight
+cores with a compiler cache that held about a third of the objects, at a
+load average of 7 to 15 from other work on the machine: 710 s for
+`make -k -j8 test lint elab formal` (the engine proof, 367 s, runs beside the
+tests), 516 s for `make coverage` and 467 s for the mutants. It ended with
+134 checks passed and none failed, with the ring proof on the known-issue
+list at the time; that proof now passes with the store's claim rule and
+was run again alone. `.ci/run` installs ccache and keeps its cache in
 `/tmp/tackle-irs-ccache`, so a later run on the same machine recompiles only
 changed sources, and each mutant copy recompiles only the files its fault
 changes. `make summary` lists the ten longest checks. The top-level
