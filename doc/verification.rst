@@ -772,11 +772,11 @@ Unit                   Lines         Branches        Cover points
 =====================  ============  ==============  ============
 tk_ctx_store.sv        12 of 12      30 of 30        5 of 5
 tk_egress.sv           32 of 32      91 of 91        4 of 4
-tk_egress_pack.sv      84 of 84      65 of 65        1 of 1
+tk_egress_pack.sv      86 of 86      65 of 65        1 of 1
 tk_enc_intake.sv       21 of 21      53 of 53        0 of 0
 tk_enc_lfsr.sv         33 of 33      53 of 53        2 of 2
-tk_enc_lookahead.sv    12 of 12      44 of 44        1 of 1
-tk_enc_pkg.sv          7 of 7        0 of 0          0 of 0
+tk_enc_lookahead.sv    16 of 16      51 of 51        2 of 2
+tk_enc_pkg.sv          8 of 8        0 of 0          0 of 0
 tk_enc_plan.sv         13 of 13      15 of 15        0 of 0
 tk_encoder.sv          1 of 1        2 of 2          0 of 0
 tk_erasure.sv          32 of 32      54 of 54        3 of 3
@@ -784,12 +784,12 @@ tk_erasure_capture.sv  23 of 23      21 of 21        2 of 2
 tk_errata_locator.sv   64 of 64      107 of 107      2 of 2
 tk_errata_values.sv    79 of 79      92 of 92        2 of 2
 tk_fifo.sv             5 of 5        17 of 17        0 of 0
-tk_frame_store.sv      37 of 37      83 of 83        5 of 5
+tk_frame_store.sv      39 of 39      89 of 89        6 of 6
 tk_frame_tracker.sv    36 of 36      63 of 63        3 of 3
 tk_gen_expand.sv       20 of 20      43 of 43        2 of 2
-tk_gen_table.sv        2 of 2        8 of 8          2 of 2
+tk_gen_table.sv        2 of 2        6 of 6          1 of 1
 tk_gf_pkg.sv           7 of 7        4 of 4          0 of 0
-tk_ingress.sv          13 of 13      42 of 42        0 of 0
+tk_ingress.sv          15 of 15      48 of 49        0 of 0
 tk_irs_top.sv          1 of 1        6 of 6          0 of 0
 tk_ram_1p.sv           1 of 1        4 of 4          0 of 0
 tk_regs.sv             58 of 58      76 of 76        2 of 2
@@ -798,15 +798,19 @@ tk_root_search.sv      44 of 44      44 of 44        0 of 0
 tk_stats.sv            14 of 14      20 of 20        0 of 0
 tk_syndrome.sv         42 of 42      105 of 105      5 of 5
 tk_synth_engine.sv     49 of 49      88 of 88        4 of 4
-block                  743 of 743    1232 of 1232    45 of 45
+block                  754 of 754    1249 of 1250    46 of 46
 =====================  ============  ==============  ============
 
-All 743 line points and 1,232 branch points outside the exclusions are
-reached (targets 90% each), all 45 cover points, and all 80 covergroup bins.
-With only the macro models excluded, the block reaches 745 of 791 line
-points (94.2%) and 1,235 of 1,242 branch points (99.4%). Note that the line
-figure counts Verilator's blocks, not source lines, and that continuous
-assignments carry no line point.
+All 754 line points outside the exclusions are reached (targets 90% each),
+1,249 of the 1,250 branch points, all 46 cover points and all 80 covergroup
+bins. The branch not reached is in the ingress: a commit that switches the
+entry of a profile in the clock that accepts the first beat of a frame on
+that profile is forwarded to the frame, and no test makes the two meet in
+one clock. The figures are from the CI run of the release RTL. Before the
+last changes of the ingress, with only the macro models excluded, the block
+reached 745 of 791 line points (94.2%) and 1,235 of 1,242 branch points
+(99.4%). Note that the line figure counts Verilator's blocks, not source
+lines, and that continuous assignments carry no line point.
 
 8.4 Exclusions
 --------------
