@@ -81,7 +81,7 @@ include tools/synth.mk
 include tools/gls.mk
 include dv/coverage/coverage.mk
 include tools/pnr.mk
-include tools/eqcheck.mk
+include tools/equivalence.mk
 
 # Every check of the goals in CHECKS must leave a verdict. A target that make
 # never reached, for example behind a failed build under -k, counts as failed.
