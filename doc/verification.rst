@@ -195,6 +195,10 @@ commit_at_end        a second COMMIT swept over 61 clocks across the end of a
                      running commit: each is refused with reason 8 and leaves its
                      entry alone, or is taken as a commit of its own, and the
                      sweep must see both
+commit_at_start      a COMMIT swept over 17 clocks across the first beat of a frame on
+                     the same profile, whose K it changes: a frame whose first beat
+                     is accepted at the switch or before takes the old entry, a
+                     later one the new entry
 parity_one           profiles whose rows all have ``N - K = 1`` (cap 0) at l = 1,
                      3, 5 and 8: clean frames, one error column, and with erasures
                      on one flag per row or two (overflow)

@@ -91,7 +91,7 @@ TB_TESTS     := regs_reset regs_rw regs_commit irq clean below_tg galois galois_
                  random_s3 outcomes store_wrap slot_pressure deep_then_shallow ring_full egress_held \
                 enc_codeword enc_loopback enc_rate enc_backpressure enc_length enc_reset \
                 regs_fields regs_refuse regs_staging commit_live stats_model stats_clear \
-                irq_all build_options enc_selfcheck commit_at_end parity_one
+                irq_all build_options enc_selfcheck commit_at_end commit_at_start parity_one
 
 # Frame sets from the generator, kept in dv/tests/cases because the generator
 # takes about half a minute per set. tb-cases-refresh writes them again.

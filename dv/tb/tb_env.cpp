@@ -765,6 +765,13 @@ int Env::commit(int id, const tkm::Profile& prof) {
   return 0;
 }
 
+void Env::model_commit(int id, const tkm::Profile& prof) {
+  tkm::Profile taken = prof;
+  if (!erasure_built) taken.erasure_en = 0;
+  model_.commit(id, taken);
+  committed_[id] = true;
+}
+
 void Env::check_stats() {
   struct Counter {
     uint32_t    addr;

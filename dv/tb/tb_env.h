@@ -143,6 +143,9 @@ class Env {
   int      last_waits() const { return apb_wait_; }
   uint64_t apb_wait_cycles = 0;
   int      commit(int id, const tkm::Profile& prof);
+  // Entry given to the model alone, for a test that drives COMMIT itself and
+  // knows the clock of the switch
+  void     model_commit(int id, const tkm::Profile& prof);
   void     check_stats();
 
   // Decoder streams

@@ -2140,6 +2140,174 @@ void test_commit_at_end(Env& env, const Options&) {
   std::printf("commit_at_end: %d refused, %d taken\n", refused, taken);
 }
 
+// A COMMIT swept across the first beat of a frame on the same profile. The
+// clock of the switch is found first: PROF_CFG and STATUS.COMMIT_BUSY are
+// taken in the setup phase of their read, so the last read set up with the
+// old entry and busy set names it, and both must agree. A frame whose first beat is accepted at that clock
+// or before takes the old entry, a frame starting later the new one. The two
+// entries share l and N, so every frame has the same length, and a codeword
+// of the old entry is not clean under the new one.
+void test_commit_at_start(Env& env, const Options&) {
+  constexpr int kId = 4;
+  constexpr int kSpan = 8;
+  constexpr int kRounds = 3;
+  constexpr int kOffsets = 2 * kSpan + 1;
+  const tkm::Profile old_prof = make_profile(2, 64, {56, 60}, -1, 0);
+  const tkm::Profile new_prof = make_profile(2, 64, {40, 44}, -1, 0);
+  const uint32_t old_cfg = cfg_word(old_prof) | TK_IRS_CFG_VALID_MASK;
+  const uint32_t new_cfg = cfg_word(new_prof) | TK_IRS_CFG_VALID_MASK;
+  env.dec_in_gaps = GapShape{};
+  env.dec_out_ready.shape = ReadyShape{};
+  env.sts_ready.shape = ReadyShape{};
+
+  auto stage_new = [&] {
+    env.write(TK_IRS_STAGE_CFG, cfg_word(new_prof));
+    env.write(TK_IRS_STAGE_DIM0, dim_word(new_prof, 0));
+    env.write(TK_IRS_STAGE_DIM1, dim_word(new_prof, 1));
+  };
+
+  // Switch clock: reads set up k clocks after the COMMIT setup
+  int prof_new = -1;
+  int busy_new = -1;
+  for (int k = 2; k <= 1000 && (prof_new < 0 || busy_new < 0); ++k) {
+    for (int which = 0; which < 2; ++which) {
+      commit_ok(env, kId, old_prof);
+      stage_new();
+      env.apb_queue(true, TK_IRS_COMMIT, kId);
+      env.run(uint64_t(k));
+      if (!env.apb_idle()) {
+        env.wait_for([&env] { return env.apb_idle(); }, 10000, "the COMMIT write");
+      } else if (which == 0) {
+        const uint32_t cfg = env.read(TK_IRS_PROF_CFG(kId));
+        require(env, cfg == old_cfg || cfg == new_cfg, "PROF_CFG reads " + hex32(cfg));
+        if (cfg == new_cfg && prof_new < 0) prof_new = k;
+        if (cfg == old_cfg && prof_new >= 0) env.fail("PROF_CFG old again after the switch");
+      } else {
+        const bool busy = env.read(TK_IRS_STATUS) & TK_IRS_STATUS_COMMIT_BUSY_MASK;
+        if (!busy && busy_new < 0) busy_new = k;
+        if (busy && busy_new >= 0) env.fail("COMMIT_BUSY set again after the switch");
+      }
+      env.wait_for([&env] { return !(env.read(TK_IRS_STATUS) & TK_IRS_STATUS_COMMIT_BUSY_MASK); },
+                   10000, "COMMIT_BUSY to clear");
+    }
+  }
+  require(env, prof_new > 2, "switch not seen after the COMMIT write, first new read at " +
+                                 std::to_string(prof_new));
+  require(env, busy_new == prof_new,
+          "COMMIT_BUSY clears " + std::to_string(busy_new) + " clocks after the COMMIT setup, "
+          "PROF_CFG switches after " + std::to_string(prof_new));
+  const uint64_t lag = uint64_t(prof_new - 1);
+
+  // Sweep: one COMMIT and one frame per offset of the first beat
+  int old_at[kOffsets] = {};
+  int new_at[kOffsets] = {};
+  auto print_table = [&] {
+    for (int i = 0; i < kOffsets; ++i) {
+      std::printf("commit_at_start: offset %+3d: old %d new %d\n", i - kSpan, old_at[i], new_at[i]);
+    }
+  };
+  int frames = 0;
+  int disagree = 0;
+  std::string first_disagree;
+  for (int round = 0; round < kRounds; ++round) {
+    for (int d = -kSpan; d <= kSpan; ++d) {
+      commit_ok(env, kId, old_prof);
+      env.drain();
+      stage_new();
+      const uint64_t commit_at = env.cycles + kSpan + 2;
+      const uint64_t switch_at = commit_at + lag;
+      const uint64_t send_at = uint64_t(int64_t(switch_at) + d);
+
+      // A codeword of the old entry, decoded against its data only there
+      Frame frame = clean_frame(env.rng, kId, old_prof);
+      frame.truth = send_at <= switch_at;
+      build_beats(env.rng, frame);
+      uint64_t first_at = 0;
+      env.drive_hook = [&](PinsIn&) {
+        if (env.cycles == switch_at + 1) env.model_commit(kId, new_prof);
+      };
+      env.sample_hook = [&](const PinsOut&) {
+        if (env.accepted_first_beat()) first_at = env.cycles;
+      };
+      while (env.cycles <= switch_at + kSpan + 1) {
+        if (env.cycles == commit_at) env.apb_queue(true, TK_IRS_COMMIT, kId);
+        if (env.cycles == send_at) env.send(frame);
+        env.cycle();
+      }
+      env.drive_hook = nullptr;
+      env.sample_hook = nullptr;
+
+      const std::string at = " at offset " + std::to_string(d);
+      require(env, first_at == send_at, "first beat accepted " +
+                                            std::to_string(int64_t(first_at - switch_at)) +
+                                            " clocks from the switch" + at);
+      const uint32_t status = env.read(TK_IRS_STATUS);
+      require(env, !(status & (TK_IRS_STATUS_COMMIT_BUSY_MASK | TK_IRS_STATUS_REFUSED_MASK)),
+              "STATUS " + hex32(status) + " after the COMMIT" + at);
+      expect_read(env, TK_IRS_PROF_CFG(kId), new_cfg, "PROF_CFG" + at);
+
+      // Old entry: the codeword is clean. The model has the entry the
+      // specification gives, so the scoreboard fails on a disagreement.
+      const bool spec_old = first_at <= switch_at;
+      const int slot = d + kSpan;
+      env.on_frame_done = [&](const Pending& pending) {
+        const bool took_old = tkm::unpack_status(pending.status).outcome == 0;
+        require(env, took_old == spec_old, std::string("frame took the ") +
+                                               (took_old ? "old" : "new") + " entry" + at);
+        ++(took_old ? old_at : new_at)[slot];
+      };
+      // A disagreement is kept, and a reset clears the scoreboard for the
+      // next offset
+      try {
+        env.drain();
+      } catch (const TestFailure& failure) {
+        // Entry taken, from the status record the scoreboard refused
+        const PinsOut& out = env.pins_out();
+        std::string seen_as;
+        if (out.sts_tvalid) {
+          const tkm::Status st = tkm::unpack_status(out.sts_tdata);
+          const bool took_old = st.outcome == 0;
+          ++(took_old ? old_at : new_at)[slot];
+          // The record against the model given the other entry
+          tkm::Model other(env.field_poly, tkm::Build{env.erasure_built, env.encoder_built});
+          tkm::Profile other_prof = spec_old ? new_prof : old_prof;
+          if (!env.erasure_built) other_prof.erasure_en = 0;
+          other.commit(kId, other_prof);
+          tkm::Status want = tkm::unpack_status(other.frame(frame.beats).status);
+          want.seq = st.seq;
+          seen_as = std::string(", record ") +
+                    (tkm::pack_status(want) == out.sts_tdata ? "matches" : "differs from") +
+                    " the model with the " + (spec_old ? "new" : "old") + " entry";
+        }
+        ++disagree;
+        std::printf("commit_at_start: frame at offset %+d disagrees, expected the %s entry%s: %s\n",
+                    d, spec_old ? "old" : "new", seen_as.c_str(), failure.what());
+        if (first_disagree.empty()) {
+          first_disagree = std::string("offset ") + std::to_string(d) + ", expected the " +
+                           (spec_old ? "old" : "new") + " entry: " + failure.what();
+        }
+        env.on_frame_done = nullptr;
+        env.reset();
+      }
+      env.on_frame_done = nullptr;
+      ++frames;
+    }
+  }
+
+  print_table();
+  int olds = 0;
+  int news = 0;
+  for (int i = 0; i < kOffsets; ++i) {
+    olds += old_at[i];
+    news += new_at[i];
+  }
+  std::printf("commit_at_start: switch %llu clocks after the COMMIT setup, %d frames, old %d, "
+              "new %d\n", (unsigned long long)lag, frames, olds, news);
+  require(env, disagree == 0,
+          std::to_string(disagree) + " frames disagree with their entry, first at " +
+              first_disagree);
+}
+
 // Every row with N - K = 1, so cap 0: clean frames, one error, and with
 // erasures on one flag per row (the row's limit) or two (overflow)
 void test_parity_one(Env& env, const Options&) {
@@ -2219,6 +2387,7 @@ const std::map<std::string, TestFn>& registry() {
       {"reset_first_cycle", test_reset_first_cycle},
       {"encoder", test_encoder},
       {"commit_at_end", test_commit_at_end},
+      {"commit_at_start", test_commit_at_start},
       {"parity_one", test_parity_one},
       {"measure_latency", measure_latency},
       {"measure_rate", measure_rate},
