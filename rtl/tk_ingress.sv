@@ -17,9 +17,6 @@ module tk_ingress
   input  logic                           dec_in_tlast_i,
   input  profile_t    [NUM_PROFILES-1:0] profiles_i,
   input  logic        [NUM_PROFILES-1:0] profile_valid_i,
-  input  logic                           switch_valid_i,
-  input  logic        [      PROF_W-1:0] switch_id_i,
-  input  profile_t                       switch_profile_i,
   input  logic                           alloc_valid_i,
   input  logic        [      SLOT_W-1:0] alloc_slot_i,
   input  logic        [     STORE_W-1:0] alloc_base_i,
@@ -148,25 +145,22 @@ module tk_ingress
   end
 
   // Profile entry of a starting frame
-  // The entry is looked up with the accepted beat, a clock ahead of its use,
-  // so the lane positions start from a register. A commit that switches the
-  // same entry at that edge is forwarded, so the frame sees exactly the entry
-  // that the table holds in the staged clock.
+  // The entry is taken with the accepted beat, a clock ahead of its use, so
+  // the lane positions start from a register. A commit that switches the
+  // entry at the end of this clock is seen by the next frame only.
   logic     [PROF_W-1:0] in_profile_id;
   profile_t              entry_q;
   logic                  entry_valid_q;
-  logic                  switching;
 
   assign in_profile_id = dec_in_tuser_i[PROFILE_LSB+:PROF_W];
-  assign switching     = switch_valid_i && (switch_id_i == in_profile_id);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_q       <= '0;
       entry_valid_q <= 1'b0;
     end else if (in_start) begin
-      entry_q       <= switching ? switch_profile_i : profiles_i[in_profile_id];
-      entry_valid_q <= switching || profile_valid_i[in_profile_id];
+      entry_q       <= profiles_i[in_profile_id];
+      entry_valid_q <= profile_valid_i[in_profile_id];
     end
   end
 
@@ -390,9 +384,9 @@ module tk_ingress
 
   `TK_ASSERT(ReadyInsideFrame_A, active_q && src_frame_q |-> dec_in_tready_o)
   `TK_ASSERT(StageFrameAgrees_A, fire |-> (start == !in_frame_q))
-  `TK_ASSERT(EntryMatchesTable_A,
-             start |-> (entry_q == profiles_i[profile_id])
-                       && (entry_valid_q == profile_valid_i[profile_id]))
+  `TK_ASSERT(EntryFromAcceptClock_A,
+             start |-> (entry_q == $past(profiles_i, 1)[profile_id])
+                       && (entry_valid_q == $past(profile_valid_i, 1)[profile_id]))
   `TK_ASSERT(TakeNeedsSlot_A, alloc_take_o |-> $past(alloc_valid_i))
   `TK_ASSERT(
       CommittedProfileSane_A,

@@ -73,9 +73,6 @@ module tk_irs_top
   // Registers to ingress
   profile_t    [NUM_PROFILES-1:0] profiles;
   logic        [NUM_PROFILES-1:0] profile_valid;
-  logic                           switch_valid;
-  logic        [      PROF_W-1:0] switch_id;
-  profile_t                       switch_profile;
 
   // Slot and store space allocation, slot and store release
   logic                           alloc_valid;
@@ -220,9 +217,6 @@ module tk_irs_top
     .apb_pslverr_o    (apb_pslverr_o),
     .profiles_o       (profiles),
     .profile_valid_o  (profile_valid),
-    .switch_valid_o   (switch_valid),
-    .switch_id_o      (switch_id),
-    .switch_profile_o (switch_profile),
     .event_valid_i    (event_valid),
     .event_i          (event_status),
     .enc_len_err_i    (enc_len_err),
@@ -270,9 +264,6 @@ module tk_irs_top
     .dec_in_tlast_i (dec_in_tlast_i),
     .profiles_i     (profiles),
     .profile_valid_i(profile_valid),
-    .switch_valid_i (switch_valid),
-    .switch_id_i    (switch_id),
-    .switch_profile_i(switch_profile),
     .alloc_valid_i  (alloc_valid),
     .alloc_slot_i   (alloc_slot),
     .alloc_base_i   (alloc_base),

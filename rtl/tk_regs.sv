@@ -24,9 +24,6 @@ module tk_regs
   output logic                              apb_pslverr_o,
   output profile_t [      NUM_PROFILES-1:0] profiles_o,
   output logic     [      NUM_PROFILES-1:0] profile_valid_o,
-  output logic                              switch_valid_o,
-  output logic     [            PROF_W-1:0] switch_id_o,
-  output profile_t                          switch_profile_o,
   input  logic                              event_valid_i,
   input  status_t                           event_i,
   input  logic                              enc_len_err_i,
@@ -490,11 +487,6 @@ module tk_regs
 
   assign profiles_o      = profiles_q;
   assign profile_valid_o = profile_valid_q;
-
-  // Entry taken over at the next edge
-  assign switch_valid_o   = switch_entry;
-  assign switch_id_o      = check_id_q;
-  assign switch_profile_o = check_prof_q;
   assign gen_bank_o      = gen_bank_q;
 
   // ---------------------------------------------------------------------------
@@ -609,9 +601,6 @@ module tk_regs
                                        decide_valid_q}))
   `TK_ASSERT(StagesInCommit_A, |{check_valid_q, row_valid_q, pair_valid_q, total_valid_q,
                                  decide_valid_q} |-> commit_busy_q)
-  `TK_ASSERT(SwitchTakesEntry_A,
-             switch_valid_o |=> (profiles_q[$past(switch_id_o)] == $past(switch_profile_o))
-                                && profile_valid_q[$past(switch_id_o)])
   `TK_ASSERT(CommitHeld_A, commit_busy_q && !commit_start |=> $stable({check_prof_q, check_id_q}))
   `TK_ASSERT(CommitEnds_A, switch_entry || refuse |-> commit_busy_q && !commit_start)
   `TK_ASSERT(OneEnding_A, !(switch_entry && refuse))
