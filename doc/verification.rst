@@ -807,10 +807,13 @@ block                  754 of 754    1249 of 1250    46 of 46
 
 All 754 line points outside the exclusions are reached (targets 90% each),
 1,249 of the 1,250 branch points, all 46 cover points and all 80 covergroup
-bins. The branch not reached is in the ingress: a commit that switches the
-entry of a profile in the clock that accepts the first beat of a frame on
-that profile is forwarded to the frame, and no test makes the two meet in
-one clock. The figures are from the CI run of the release RTL. Before the
+bins. The branch not reached was in the ingress, where a commit that
+switched the entry of a profile in the clock that accepts the first beat of
+a frame on that profile was forwarded to the frame. The test commit_at_start
+written for it found that the frame took the new entry, against the
+interface specification (Section 7.5), and the ingress now takes the entry
+of the accepting clock without a forwarding branch. The figures are from the
+CI run before that change. Before the
 last changes of the ingress, with only the macro models excluded, the block
 reached 745 of 791 line points (94.2%) and 1,235 of 1,242 branch points
 (99.4%). Note that the line figure counts Verilator's blocks, not source
