@@ -568,17 +568,20 @@ module tk_egress_pack
   logic                  compact_mark_q;
   lane_sym_t [LANES-1:0] compact_sym_q;
   count_t                compact_count_q;
+  count_t                compact_room_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       compact_valid_q <= 1'b0;
       compact_last_q  <= 1'b0;
       compact_count_q <= '0;
+      compact_room_q  <= count_t'(LANES);
     end else begin
       compact_valid_q <= fixed_valid_q;
       compact_last_q  <= fixed_valid_q && fixed_last_q;
       if (fixed_valid_q) begin
         compact_count_q <= fixed_count_q;
+        compact_room_q  <= count_t'(LANES) - fixed_count_q;
       end
     end
   end
@@ -600,6 +603,8 @@ module tk_egress_pack
   lane_sym_t [MERGED-1:0] merge_level[POS_W+1];
   lane_sym_t [MERGED-1:0] merged;
   count_t                 merge_total;
+  logic                   fills_beat;
+  logic                   spills_beat;
   logic                   write_first;
   logic                   write_second;
   out_beat_t              first_beat;
@@ -621,12 +626,16 @@ module tk_egress_pack
     merged = merge_level[POS_W] | {{LANES{lane_sym_t'('0)}}, carry_q};
   end
 
+  // The room left by the compacted beat is registered with it, so the beat
+  // decisions compare the carry count against a flop instead of a sum.
   assign merge_total  = COUNT_W'(carry_count_q) + compact_count_q;
-  assign write_first  = compact_valid_q && (merge_total[COUNT_W-1] || compact_last_q);
-  assign write_second = compact_valid_q && compact_last_q && (merge_total > count_t'(LANES));
+  assign fills_beat   = COUNT_W'(carry_count_q) >= compact_room_q;
+  assign spills_beat  = COUNT_W'(carry_count_q) > compact_room_q;
+  assign write_first  = compact_valid_q && (fills_beat || compact_last_q);
+  assign write_second = compact_valid_q && compact_last_q && spills_beat;
 
   always_comb begin
-    first_beat.last  = compact_last_q && (merge_total <= count_t'(LANES));
+    first_beat.last  = compact_last_q && !spills_beat;
     second_beat.last = 1'b1;
     first_beat.user  = '0;
     second_beat.user = '0;
@@ -648,7 +657,7 @@ module tk_egress_pack
       if (compact_last_q) begin
         carry_q       <= '0;
         carry_count_q <= '0;
-      end else if (merge_total[COUNT_W-1]) begin
+      end else if (fills_beat) begin
         carry_q       <= merged[MERGED-1:LANES];
         carry_count_q <= merge_total[POS_W-1:0];
       end else begin
@@ -718,6 +727,8 @@ module tk_egress_pack
   `TK_ASSERT(DecOutQuietInReset_A, !rst_ni |-> !dec_out_tvalid_o, clk_i, 1'b1)
   `TK_ASSERT_KNOWN(DecOutValidKnown_A, dec_out_tvalid_o)
   `TK_ASSERT_KNOWN(DecOutLastKnown_A, dec_out_tlast_o)
+  `TK_ASSERT(RoomMatchesCount_A, compact_room_q == count_t'(LANES) - compact_count_q)
+  `TK_ASSERT(FillsMatchesTotal_A, fills_beat == merge_total[COUNT_W-1])
   `TK_ASSERT(BeatHasCredit_A, beat_valid_i |-> beat_ready_o)
   `TK_ASSERT(CreditsBounded_A, credits_q <= credit_t'(OUT_DEPTH))
   `TK_ASSERT(OutFifoNoOverflow_A,
