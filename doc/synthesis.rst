@@ -55,28 +55,30 @@ changed by that work. The split stage now selects a mask of erased entries
 set when the frame arrives instead of comparing the erasure count, and the
 encoder sums the row dimensions as a tree. After the review changes the
 egress packer's erasure count missed by 11.3 ps and then the ingress lane
-positions by 6.0 to 76.0 ps. The packer now registers the row and padding of
-every lane for the coming beat, and the ingress looks up a starting frame's
-profile with the accepted beat, a clock ahead of its use. Each of these paths
+positions by 6.0 to 76.0 ps, and then the packer's beat decision by
+14.6 ps. The packer now registers the row and padding of every lane for the
+coming beat and the room left by each compacted beat, and the ingress looks
+up a starting frame's profile with the accepted beat, a clock ahead of its
+use. Each of these paths
 was pipelined or moved to registered operands, and the figures below are
 from the run on the design as it stands.
 
 ==============================  ==========================================
 Figure                          Value
 ==============================  ==========================================
-cells                           949,705
-registers                       119,486
-total area                      143,990.3 um²
-worst negative slack (WNS)      0 ps (worst slack +76.4 ps)
+cells                           953,872
+registers                       119,492
+total area                      144,539.0 um²
+worst negative slack (WNS)      0 ps (worst slack +149.2 ps)
 total negative slack (TNS)      0 ps
 failing endpoints               none
-slack by the layout estimate    +6 ps
-run time, memory                460 s of CPU, 2.3 GB
+slack by the layout estimate    +1 ps
+run time, memory                334 s of CPU, 2.3 GB
 ==============================  ==========================================
 
 The layout estimate counts a clock tree and buffers at the ports. Its
-latest path runs in the synthesis engine's update stage (``disc_q`` to
-``aux_q``).
+latest path runs in the encoder's lookahead LFSR (``u_lfsr.state_q`` to
+``u_lfsr.state_q``).
 
 2.1 Worst path by unit
 ----------------------
@@ -87,20 +89,20 @@ counts the cells between the start and the end flop or port.
 ==========================  ==========  =====  ================================================================
 Unit                        Slack (ps)  Depth  Start, end
 ==========================  ==========  =====  ================================================================
-``u_syndrome``              +76.4       27     ``s1_exponent_q[1][0]``, ``s2_slot_q[1][3][4]``
-``u_root_search``           +104.1      27     ``job_q[46]``, ``count_q[7]``
-engines (each)              +183.3      22     ``disc_q[0]``, ``aux_q[0][1979]``
-encoder                     +191.9      20     ``u_plan.plan_q[1]``, ``u_plan.cursor_desc_q[12]``
-``u_egress``                +197.5      20     ``intake_rows_q[2]``, ``position_q[87]``
-``u_error_eval``            +202.9      20     ``u_locator.split_row_q[0]``, ``u_locator.root_q[200]``
-``u_stats``                 +204.7      34     ``count_q[192]``, ``reach_q[6]``
-``u_ingress``               +252.1      28     ``in_frame_q``, ``pos_q[55]``
-``u_regs``                  +384.7      10     ``apb_penable_i``, ``rdata_q[28]``
-``u_frame_tracker``         +398.1      18     ``u_syndrome/queue_head_q[2]``, ``u_job_queue.mem_q[11][10]``
-top level                   +474.2      13     ``u_intake.frame_prof_q[1]``, ``enc_in_tready_o``
-``u_ctx_store``             +652.0      15     ``u_syndrome/drain_row_q[0]``, ``modified_q[6]``
-``u_frame_store``           +842.4      25     ``u_ingress/entry_q[5]``, ``claim_q[9]``
-generator table             +1,301.4    8      ``u_regs/check_id_q[0]``, macro ``addr_in[7]``
+``u_error_eval``            +149.2      23     ``u_locator.quad_valid_q``, ``u_locator.omega_half_q[60]``
+``u_syndrome``              +203.4      27     ``s1_log_q[12][0]``, ``s2_slot_q[6][2][4]``
+``u_ingress``               +206.4      27     ``in_frame_q``, ``discard_q``
+``u_root_search``           +217.8      27     ``job_q[47]``, ``count_q[8]``
+encoder                     +236.7      17     ``u_lfsr.s1_select_q[1346]``, ``u_lfsr.state_q[1219]``
+``u_egress``                +276.2      25     ``u_pack.win_row_q[3]``, ``u_pack.fixed_count_q[3]``
+``u_stats``                 +289.3      32     ``count_q[192]``, ``count_q[196]``
+engines (each)              +314.5      22     ``disc_q[0]``, ``aux_q[0][1987]``
+top level                   +413.5      16     ``u_intake.frame_prof_q[1]``, ``enc_in_tready_o``
+``u_frame_tracker``         +554.6      17     ``u_syndrome/queue_head_q[3]``, ``u_job_queue.mem_q[15][10]``
+``u_ctx_store``             +634.9      15     ``u_syndrome/drain_row_q[0]``, ``modified_q[2]``
+``u_regs``                  +673.2      10     ``apb_penable_i``, ``rdata_q[13]``
+``u_frame_store``           +676.8      23     ``u_ingress/entry_q[6]``, ``claim_q[9]``
+generator table             +1,301.1    7      ``u_regs/check_id_q[0]``, macro ``addr_in[7]``
 ``u_reset_sync``            +2,164.0    1      ``sync_q[0]``, ``sync_q[1]``
 ==========================  ==========  =====  ================================================================
 
@@ -113,21 +115,21 @@ is one of three identical instances.
 ==========================  =========  ============  ======
 Unit                        Cells      Area (um²)    Macros
 ==========================  =========  ============  ======
-encoder                     269,028    36,372.3      0
-``u_syndrome``              175,226    23,293.1      0
-``u_error_eval``            161,846    20,444.6      0
-``u_egress``                97,068     13,852.1      0
-``u_frame_store``           5,586      7,016.3       4
-``u_synth_engine`` (each)   48,084     6,978.4       0
-``u_ctx_store``             2,157      5,797.0       2
-``u_frame_tracker``         35,989     5,320.2       0
-``u_root_search``           25,881     3,567.3       0
+encoder                     272,556    36,774.9      0
+``u_syndrome``              174,746    23,287.5      0
+``u_error_eval``            162,496    20,543.2      0
+``u_egress``                99,241     13,985.9      0
+``u_frame_store``           5,473      7,014.6       4
+``u_synth_engine`` (each)   47,732     6,945.9       0
+``u_ctx_store``             2,148      5,796.0       2
+``u_frame_tracker``         35,698     5,352.7       0
+``u_root_search``           25,822     3,570.1       0
 generator table             30         2,754.8       2
-``u_regs``                  16,027     2,271.3       0
-``u_stats``                 11,485     1,611.4       0
-``u_ingress``               5,123      753.8         0
+``u_regs``                  16,038     2,270.5       0
+``u_stats``                 11,391     1,602.8       0
+``u_ingress``               5,030      747.3         0
 ``u_reset_sync``            5          0.9           0
-**total**                   949,705    143,990.3     8
+**total**                   953,872    144,539.0     8
 ==========================  =========  ============  ======
 
 The encoder is the largest unit. Its 16 lanes of lookahead multipliers for
@@ -163,7 +165,7 @@ listed with their ports in the memory report (``build/synth/memories.rpt``).
 Some arrays, such as the encoder's lookahead vectors (a packed array) and
 the tracker's descriptor table, are built as plain registers and are found
 in the netlist only. The engine row is one of three identical instances, and
-the counts add up to the 119,486 registers of Section 2.
+the counts add up to the 119,492 registers of Section 2.
 
 ==========================  =========  ===========================================================
 Unit                        Registers  Largest groups (bits)
@@ -173,7 +175,7 @@ encoder                     22,957     ``u_lookahead.vectors_q`` 10,752, ``u_lfs
 ``u_syndrome``              18,405     ``u_capture.list_q`` 4,096, ``acc_q`` 4,096, ``queue_q``
                                        2,736, ``u_erasure.job_columns_q`` 2,048,
                                        ``u_erasure.job_syndromes_q`` 2,048
-``u_egress``                17,908     ``held_start_q`` 4,446, ``buffer_q`` 3,456,
+``u_egress``                17,911     ``held_start_q`` 4,446, ``buffer_q`` 3,456,
                                        ``u_pack.list_fix_q`` 2,304, ``u_pack.values_q`` 2,048
 ``u_error_eval``            14,190     ``u_values.fixes_q`` 2,304, ``u_values.erasure_values_q``
                                        2,048, ``u_locator.frame_q`` 1,418, ``u_locator.fifo_q``
@@ -184,12 +186,12 @@ encoder                     22,957     ``u_lookahead.vectors_q`` 10,752, ``u_lfs
 ``u_regs``                  2,177      ``profiles_q`` 1,360, ``u_gen_expand.poly_q`` 256
 ``u_stats``                 1,885      ``count_q`` 1,728
 ``u_frame_store``           1,447      ``base_q`` 320, ``word_data_q`` 256, ``buffer_data_q`` 256
-``u_root_search``           1,345      ``job_q`` 453, ``chien_q`` 264, ``cols_q`` 256
+``u_root_search``           1,348      ``job_q`` 453, ``chien_q`` 264, ``cols_q`` 256
 ``u_ingress``               920        ``pos_q`` 192, ``lane_q`` 192, ``stage_q`` 149
 ``u_ctx_store``             400        ``wdata_q`` 256, ``modified_q`` 128
 generator table             1          response valid
 ``u_reset_sync``            2          ``sync_q`` 2
-**total**                   119,486
+**total**                   119,492
 ==========================  =========  ===========================================================
 
 The one array over 4,096 bits held in flops is the encoder's
@@ -252,13 +254,14 @@ macro name resolved to its Liberty cell. The run reported the following.
 4. Timing
 =========
 
-The design meets 425 MHz at the slow corner after synthesis, with +76.4 ps
+The design meets 425 MHz at the slow corner after synthesis, with +149.2 ps
 of worst slack and no failing endpoint, and the layout estimate meets it with
-+6 ps. No timing exception is used and the clock was not relaxed. Margins of
++1 ps. No timing exception is used and the clock was not relaxed. Margins of
 unchanged paths moved by up to 250 ps between runs after changes elsewhere in
 the design, because the whole netlist is optimized again, so a path under
-about +100 ps (the syndrome unit's slot stage, the root search count and
-the encoder's lookahead LFSR by the layout estimate) is one to watch.
+about +250 ps (the evaluator's Omega stage, the syndrome unit's slot stage,
+the root search count and the encoder's lookahead LFSR, which sets the
+layout estimate) is one to watch.
 
 5. Layout
 =========
@@ -433,7 +436,7 @@ The other 13 routed netlists are proved equal to their RTL.
 7. Gate-Level Simulation
 ========================
 
-The netlist of Section 2 (``build/synth/synth.v``, 949,705 cells with the
+The netlist of Section 2 (``build/synth/synth.v``, 953,872 cells with the
 eight macros, units kept as modules) is simulated with the ASAP7 RVT cell
 models of the PDK platform and with the project's own models of the three
 fakeram macros (``rtl/macros/``). Path delays and timing checks are off, so
