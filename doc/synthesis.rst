@@ -465,7 +465,7 @@ by ``make gls``, and the others were run with ``GLS_TEST``. The table is
 from the netlist of 943,848 cells before the review changes of the store,
 encoder, egress packer and ingress. On the netlist of Section 2,
 ``store_wrap`` was run again and passed with the same outcome counts in
-45,452 cycles (117 s), and the other tests of the table were not run
+45,452 cycles (121 s), and the other tests of the table were not run
 again.
 
 ================  ===========================================  =======  =========  ======

@@ -793,7 +793,7 @@ tk_frame_tracker.sv    36 of 36      63 of 63        3 of 3
 tk_gen_expand.sv       20 of 20      43 of 43        2 of 2
 tk_gen_table.sv        2 of 2        6 of 6          1 of 1
 tk_gf_pkg.sv           7 of 7        4 of 4          0 of 0
-tk_ingress.sv          15 of 15      48 of 49        0 of 0
+tk_ingress.sv          15 of 15      47 of 47        0 of 0
 tk_irs_top.sv          1 of 1        6 of 6          0 of 0
 tk_ram_1p.sv           1 of 1        4 of 4          0 of 0
 tk_regs.sv             58 of 58      76 of 76        2 of 2
@@ -802,22 +802,24 @@ tk_root_search.sv      44 of 44      44 of 44        0 of 0
 tk_stats.sv            14 of 14      20 of 20        0 of 0
 tk_syndrome.sv         42 of 42      105 of 105      5 of 5
 tk_synth_engine.sv     49 of 49      88 of 88        4 of 4
-block                  754 of 754    1249 of 1250    46 of 46
+block                  754 of 754    1248 of 1248    46 of 46
 =====================  ============  ==============  ============
 
-All 754 line points outside the exclusions are reached (targets 90% each),
-1,249 of the 1,250 branch points, all 46 cover points and all 80 covergroup
-bins. The branch not reached was in the ingress, where a commit that
-switched the entry of a profile in the clock that accepts the first beat of
-a frame on that profile was forwarded to the frame. The test commit_at_start
-written for it found that the frame took the new entry, against the
-interface specification (Section 7.5), and the ingress now takes the entry
-of the accepting clock without a forwarding branch. The figures are from the
-CI run before that change. Before the
-last changes of the ingress, with only the macro models excluded, the block
+All 754 line points and all 1248 branch points outside the exclusions are
+reached (targets 90% each), with all 46 cover points and all 80
+covergroup bins. The figures are from the CI run of the release RTL before
+the last change of the egress packer, which registers the room of each
+compacted beat and changes no branch. An earlier run found one branch
+never taken, in the ingress, where a commit that switched the entry of a
+profile in the clock that accepts the first beat of a frame on that profile
+was forwarded to the frame. The test commit_at_start written for it found
+that the frame took the new entry, against the interface specification
+(Section 7.5), and the ingress now takes the entry of the accepting clock
+without a forwarding branch. With only the macro models excluded, the block
 reached 745 of 791 line points (94.2%) and 1,235 of 1,242 branch points
-(99.4%). Note that the line figure counts Verilator's blocks, not source
-lines, and that continuous assignments carry no line point.
+(99.4%) in a run before the review changes. Note that the line figure counts
+Verilator's blocks, not source lines, and that continuous assignments carry
+no line point.
 
 8.4 Exclusions
 --------------

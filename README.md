@@ -85,11 +85,11 @@ the make targets named in the table.
 | l = 4, RS(255,223), cap 25, decoded at each t from 17 to 25, 1,000 frames per t | ≥ 99% | 1,000 of 1,000 at every t | measure-decode-full |
 | same profile, miscorrections at each t from 26 to 32, 20,000 frames per t | < 1 in 20,000 | 0 at every t (every frame failed) | measure-decode-full |
 | mutants killed | 30, at most 2 waived | 42 rows: 40 killed, 2 waived (a reset value that every load writes first, and a queue bound that one entry per decode slot leaves unreachable) | mutants |
-| line and branch coverage of rtl/ | ≥ 90% each | 754 of 754 line points and 1,249 of 1,250 branch points after the exclusions of `doc/verification.rst` (section 8.4), every cover point and covergroup bin hit, in the CI run before the last ingress change (the branch then missed, a commit meeting a frame's first beat, is now reached by test-top-commit_at_start) | coverage |
+| line and branch coverage of rtl/ | ≥ 90% each | 754 of 754 line points and 1,248 of 1,248 branch points after the exclusions of `doc/verification.rst` (section 8.4), every cover point and covergroup bin hit | coverage |
 | clock at the slow corner, ASAP7, after synthesis | 425 MHz (2,353 ps) | met, worst slack +149.2 ps, no failing endpoint, 953,872 cells, 144,539 um² (+1 ps by the layout estimate) | synth |
 | layout at WC and BC with every net routed and no DRC violation | no negative setup or hold slack | met in all 14 unit layouts, worst setup +31.4 ps at WC (encoder), worst hold +5.6 ps at BC, on the RTL before the review changes of the store, encoder, egress and ingress | pnr |
 | each routed netlist equal to its RTL | proved | 13 of 14 units proved, the egress undecided (exit 2) | equivalence |
-| synthesized netlist passes a top-level test with every outcome and backpressure | pass | pass, store_wrap (640 frames of every outcome, 45,452 cycles in 117 s) | gls |
+| synthesized netlist passes a top-level test with every outcome and backpressure | pass | pass, store_wrap (640 frames of every outcome, 45,452 cycles in 121 s) | gls |
 | netlist from unknown state leaves reset with every control output known | pass | pass, every tvalid, tready and tlast, pready, pslverr and irq_o known from the first clock | reset-x |
 
 `measure-decode-full` (149,000 frames in 74 shards) runs outside CI. It was
