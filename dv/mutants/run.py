@@ -76,6 +76,16 @@ def run_one(row, timeout):
             if name.endswith(".result"):
                 with open(os.path.join(results, name)) as handle:
                     verdicts.append(handle.read().strip())
+    # Drop the copy's models and sources once read, keeping only its results,
+    # because 40 copies of the built tree fill a small disk
+    for name in os.listdir(copy):
+        path = os.path.join(copy, name)
+        if name != "build":
+            shutil.rmtree(path) if os.path.isdir(path) else os.remove(path)
+    build = os.path.join(copy, "build")
+    for name in os.listdir(build) if os.path.isdir(build) else []:
+        if name != "results":
+            shutil.rmtree(os.path.join(build, name), ignore_errors=True)
     if not verdicts:
         return row, "no-result", "the test left no verdict"
     # A test on the known-issue list fails without the mutant too, so its
