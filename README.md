@@ -120,16 +120,17 @@ any of these runs:
 | N = 255 with l drawn from 1 to 8 for every frame, and l alternating 8 and 1 or 1 and 8, egress ready | no stall, 71.7 and 72.0 cycles per frame as the formula gives, latency 754 worst | test-measure-depths-random, -l8_l1, -l1_l8 |
 | frame period of shorter frames against the formula of `doc/architecture.rst` (section 6) | within 10% at l = 8 and l = 4, N = 128, and l = 2 and l = 1, N = 64 (84.9, 42.8, 22.5 and 11.8 cycles) | test-measure-rate-l8_n128 and others |
 
-CI (`.ci/run` on a clean clone with an empty HOME) took 28 minutes on eight
-cores with a compiler cache that held about a third of the objects, at a
-load average of 7 to 15 from other work on the machine: 710 s for
-`make -k -j8 test lint elab formal` (the engine proof, 367 s, runs beside the
-tests), 516 s for `make coverage` and 467 s for the mutants. It ended with
-134 checks passed and none failed, with the ring proof on the known-issue
-list at the time; that proof now passes with the store's claim rule and
-was run again alone. `.ci/run` installs ccache and keeps its cache in
-`/tmp/tackle-irs-ccache`, so a later run on the same machine recompiles only
-changed sources, and each mutant copy recompiles only the files its fault
+CI (`.ci/run` on a clean clone with an empty HOME) took 23 minutes on eight
+cores with a partly warm compiler cache: 492 s for
+`make -k -j8 test lint elab formal` (the engine proof, about 370 s, runs
+beside the tests), 554 s for `make coverage` and about 340 s for the
+mutants. All 135 other checks passed. The mutant run of that clone stopped
+when the machine's disk filled with the 42 built copies, so it was run again
+alone on the same tree (40 of 42 killed, 2 waived, 341 s), and each copy now
+keeps only its results once its verdict is read. `.ci/run` installs ccache
+and keeps its cache in `/tmp/tackle-irs-ccache`, so a later run on the same
+machine recompiles only changed sources, and each mutant copy recompiles
+only the files its fault
 changes. `make summary` lists the ten longest checks. The top-level
 simulation runs at about 1,900 to 5,300 cycles per second, by test and
 load. Nearly all of that time is in the Verilated model, and two
