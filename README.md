@@ -126,7 +126,7 @@ cores with a partly warm compiler cache: 492 s for
 beside the tests), 554 s for `make coverage` and about 340 s for the
 mutants. All 135 other checks passed. The mutant run of that clone stopped
 when the machine's disk filled with the 42 built copies, so it was run again
-alone on the same tree (40 of 42 killed, 2 waived, 341 s), and each copy now
+alone on the tree with the packer's last change (40 of 42 killed, 2 waived, 341 s), and each copy now
 keeps only its results once its verdict is read. `.ci/run` installs ccache
 and keeps its cache in `/tmp/tackle-irs-ccache`, so a later run on the same
 machine recompiles only changed sources, and each mutant copy recompiles
