@@ -169,6 +169,19 @@ module tk_frame_store_fv
   `TK_FV_ASSERT(WriteOutsideLive_A, wr_valid_i, live_q < LIVE_W'(STORE_BEATS))
   `TK_FV_ASSERT(FramesBounded_A, 1'b1, frames_q <= (FRAME_W + 1)'(FRAMES))
 
+  // An offer not taken stays, as the ingress assumes (OfferHeld_M)
+  logic offer_kept_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_kept_q <= 1'b0;
+    end else begin
+      offer_kept_q <= alloc_valid_o && !alloc_take_i;
+    end
+  end
+
+  `TK_FV_ASSERT(OfferHeld_A, offer_kept_q, alloc_valid_o)
+
   // ---------------------------------------------------------------------------
   // Invariants
   // ---------------------------------------------------------------------------
