@@ -1,0 +1,54 @@
+# =============================================================================
+# ingress.sby : takes, writes, starts and closes of the ingress
+# =============================================================================
+# The wide tasks run frames of up to six beats and three rows, where the
+# lane rows of a three-row frame wrap between beats. Processes are lowered
+# without proc_prune, as in syndrome.sby. dc2 simplifies the logic before
+# PDR, which about halved the wide run.
+[tasks]
+prove
+wide
+cover
+wide_cover
+
+[options]
+prove: mode prove
+wide: mode prove
+cover: mode cover
+cover: depth 24
+wide_cover: mode cover
+wide_cover: depth 32
+
+[engines]
+prove: abc dc2; pdr
+wide: abc dc2; pdr
+cover: smtbmc yices
+wide_cover: smtbmc yices
+
+[script]
+read_slang -DFORMAL -DTK_NO_SVA --no-proc -I. tk_pkg.sv tk_ingress.sv tk_ingress_fv.sv --top tk_ingress
+hierarchy -top tk_ingress
+proc_clean
+proc_rmdead
+proc_init
+proc_arst
+proc_rom
+proc_mux
+proc_dlatch
+proc_dff
+proc_memwr
+proc_clean
+flatten
+delete -output w:wr_data_o w:wr_flags_o w:beat_data_o w:beat_flags_o w:beat_lane_o w:frame_event_o w:beat_desc_o w:close_desc_o
+opt_clean
+prep -top tk_ingress
+
+[files]
+prove: tk_pkg.sv ../../build/formal/pkg_two_rows/tk_pkg.sv
+cover: tk_pkg.sv ../../build/formal/pkg_two_rows/tk_pkg.sv
+wide: tk_pkg.sv ../../build/formal/pkg_three_rows/tk_pkg.sv
+wide_cover: tk_pkg.sv ../../build/formal/pkg_three_rows/tk_pkg.sv
+../../rtl/tk_assert.svh
+../../rtl/tk_ingress.sv
+tk_fv.svh
+tk_ingress_fv.sv

@@ -1,0 +1,124 @@
+// =============================================================================
+// tk_root_search_fv.sv : job order through the root search
+// =============================================================================
+`include "tk_fv.svh"
+
+module tk_root_search_fv
+  import tk_pkg::*;
+(
+  input logic        clk_i,
+  input logic        rst_ni,
+  input logic        locate_valid_i,
+  input logic        locate_ready_o,
+  input locate_job_t locate_i,
+  input logic        eval_valid_o,
+  input logic        eval_ready_i,
+  input eval_job_t   eval_o
+);
+
+  // The shadow is deeper than the unit, so a second job taken while one is
+  // held shows up as a count of two instead of being lost
+  localparam int unsigned PTR_W  = 1;
+  localparam int unsigned DEPTH  = 1 << PTR_W;
+  localparam int unsigned CNT_W  = PTR_W + 1;
+  localparam int unsigned WAIT_W = 4;
+  // Take, eight search groups, the flag and rank stages and the drain
+  localparam int unsigned SEARCH_CLOCKS = 11;
+
+  logic accept;
+  logic leave;
+
+  assign accept = locate_valid_i && locate_ready_o;
+  assign leave  = eval_valid_o && eval_ready_i;
+
+  // ---------------------------------------------------------------------------
+  // Jobs in acceptance order
+  // ---------------------------------------------------------------------------
+  logic [DEPTH-1:0][SLOT_W-1:0] slots_q;
+  logic [DEPTH-1:0]             decode_q;
+  logic [PTR_W-1:0]             head_q;
+  logic [CNT_W-1:0]             count_q;
+  logic [WAIT_W-1:0]            wait_q;
+  logic [1:0]                   turns_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slots_q  <= '0;
+      decode_q <= '0;
+      head_q   <= '0;
+      count_q  <= '0;
+      turns_q  <= '0;
+    end else begin
+      if (accept) begin
+        slots_q[head_q + PTR_W'(count_q)]  <= locate_i.sd.desc.slot;
+        decode_q[head_q + PTR_W'(count_q)] <= locate_i.decode;
+      end
+      if (leave) begin
+        head_q <= head_q + 1'b1;
+      end
+      if (leave && (head_q == '1) && (turns_q != '1)) begin
+        turns_q <= turns_q + 1'b1;
+      end
+      count_q <= count_q + CNT_W'(accept) - CNT_W'(leave);
+    end
+  end
+
+  // Clocks since the oldest job was taken, up to its offer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else if (accept || leave) begin
+      wait_q <= '0;
+    end else if ((count_q != '0) && !eval_valid_o && (wait_q != '1)) begin
+      wait_q <= wait_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Order
+  // ---------------------------------------------------------------------------
+  `TK_FV_ASSERT(LeaveInOrder_A, eval_valid_o,
+                (count_q != '0) && (eval_o.sd.desc.slot == slots_q[head_q]))
+  `TK_FV_ASSERT(LeaveDecodeFlag_A, eval_valid_o, eval_o.decode == decode_q[head_q])
+  `TK_FV_ASSERT(OneJobHeld_A, 1'b1, count_q <= CNT_W'(1))
+  `TK_FV_ASSERT(OfferInBudget_A, count_q != '0, wait_q < WAIT_W'(SEARCH_CLOCKS))
+
+  `TK_FV_COVER(DecodeLeaves_C, leave && eval_o.decode)
+  `TK_FV_COVER(BypassLeaves_C, leave && !eval_o.decode)
+  `TK_FV_COVER(HeldOffer_C, eval_valid_o && !eval_ready_i)
+  `TK_FV_COVER(LongestWait_C, wait_q == WAIT_W'(SEARCH_CLOCKS - 1))
+  `TK_FV_COVER(SecondTurn_C, leave && (turns_q == 2'd1) && (head_q == '1))
+
+`ifndef FORMAL
+  int unsigned jobs_seen;
+
+  // Counted since the last reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      jobs_seen <= 0;
+    end else begin
+      jobs_seen <= jobs_seen + 32'(leave);
+    end
+  end
+
+  final begin
+    $display("%m: checked the order of %0d jobs", jobs_seen);
+  end
+`endif
+
+`ifdef FORMAL
+  // Reset in the first clock, then none
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    assume (rst_ni == !first_q);
+  end
+`endif
+
+endmodule
+
+bind tk_root_search tk_root_search_fv u_root_search_fv (.*);
