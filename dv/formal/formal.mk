@@ -6,19 +6,32 @@ FORMAL_BUILD   := $(BUILD_DIR)/formal
 FORMAL_TIMEOUT ?= 1200
 
 # Reduced sizes. The shipped package is copied with these values, so the RTL
-# is read unchanged. pkg serves the slot proof and the bounded tracker run,
-# pkg_two the tracker proof and pkg_ring the ring run of the store.
+# is read unchanged. doc/verification.rst (Section 7.2) lists which proof
+# takes which copy.
 FORMAL_SIZES_pkg      := SLOTS=4 SLOT_W=2 STORE_BEATS=32 STORE_W=5 MAX_BEATS=8
 FORMAL_SIZES_pkg_two  := SLOTS=2 SLOT_W=1 STORE_BEATS=32 STORE_W=5 MAX_BEATS=8
 FORMAL_SIZES_pkg_ring := SLOTS=4 SLOT_W=2 STORE_BEATS=8 STORE_W=3 MAX_BEATS=4
-FORMAL_PKGS    := $(foreach size,pkg pkg_two pkg_ring,$(FORMAL_BUILD)/$(size)/tk_pkg.sv)
+FORMAL_SIZES_pkg_syndrome := SLOTS=2 SLOT_W=1 STORE_BEATS=32 STORE_W=5 MAX_BEATS=4 MAX_PARITY=4
+FORMAL_SIZES_pkg_two_rows := SLOTS=2 SLOT_W=1 STORE_BEATS=8 STORE_W=3 MAX_BEATS=4 MAX_ROWS=2
+FORMAL_SIZES_pkg_three_rows := SLOTS=2 SLOT_W=1 STORE_BEATS=8 STORE_W=3 MAX_BEATS=6 MAX_ROWS=3
+FORMAL_SIZES_pkg_egress := SLOTS=2 SLOT_W=1 STORE_BEATS=8 STORE_W=3 MAX_BEATS=4 STATUS_DEPTH=4
+FORMAL_PKG_NAMES := pkg pkg_two pkg_ring pkg_syndrome pkg_two_rows pkg_three_rows pkg_egress
+FORMAL_PKGS    := $(foreach size,$(FORMAL_PKG_NAMES),$(FORMAL_BUILD)/$(size)/tk_pkg.sv)
 
 # Proof name, sby file, task
 FORMAL_PROOFS  := store-slots:store.sby:slots store-ring:store.sby:ring \
                   store-cover:store.sby:cover \
                   engine:engine.sby:prove engine-cover:engine.sby:cover \
                   tracker:tracker.sby:prove tracker-bmc:tracker.sby:bmc \
-                  tracker-cover:tracker.sby:cover
+                  tracker-cover:tracker.sby:cover \
+                  syndrome:syndrome.sby:prove syndrome-era0:syndrome.sby:prove_era0 \
+                  syndrome-bound:syndrome.sby:live_era0 syndrome-cover:syndrome.sby:cover \
+                  ingress:ingress.sby:prove ingress-wide:ingress.sby:wide \
+                  ingress-cover:ingress.sby:cover ingress-wide-cover:ingress.sby:wide_cover \
+                  root-search:root_search.sby:prove root-search-cover:root_search.sby:cover \
+                  error-eval-rows:error_eval.sby:rows error-eval-verdict:error_eval.sby:verdict \
+                  error-eval-cover:error_eval.sby:cover \
+                  egress:egress.sby:prove egress-data:egress.sby:data egress-cover:egress.sby:cover
 FORMAL_TARGETS := $(foreach proof,$(FORMAL_PROOFS),formal-$(word 1,$(subst :, ,$(proof))))
 
 .PHONY: formal $(FORMAL_TARGETS)
