@@ -505,15 +505,20 @@ named in Section 7.3. A failed, undecided or timed-out task fails ``make formal`
 The RTL is read unchanged. ``reduce_pkg.py`` copies ``tk_pkg`` with the
 sizes of the next table into ``build/formal`` and stops when a named
 constant is missing, so a renamed constant cannot leave a proof at full size.
+A constant that the table does not name keeps its shipped value.
 
-==========  =====  ======  ===========  =======  =========  =================================
-Package     SLOTS  SLOT_W  STORE_BEATS  STORE_W  MAX_BEATS  Used by
-==========  =====  ======  ===========  =======  =========  =================================
-pkg         4      2       32           5        8          store slots, tracker bounded run
-pkg_two     2      1       32           5        8          tracker proof and cover, syndrome
-pkg_ring    4      2       8            3        4          store ring proof and cover
-shipped     16     4       1,024        10       128        engine proof and cover
-==========  =====  ======  ===========  =======  =========  =================================
+==============  =====  ======  ===========  =======  =========  ===================  ====================================
+Package         SLOTS  SLOT_W  STORE_BEATS  STORE_W  MAX_BEATS  Other                Used by
+==============  =====  ======  ===========  =======  =========  ===================  ====================================
+pkg             4      2       32           5        8                               store slots, tracker bounded run
+pkg_two         2      1       32           5        8                               tracker, root search
+pkg_ring        4      2       8            3        4                               store ring
+pkg_syndrome    2      1       32           5        4          MAX_PARITY = 4       syndrome unit
+pkg_two_rows    2      1       8            3        4          MAX_ROWS = 2         ingress, error evaluator
+pkg_three_rows  2      1       8            3        6          MAX_ROWS = 3         ingress, wide run
+pkg_egress      2      1       8            3        4          STATUS_DEPTH = 4     egress
+shipped         16     4       1,024        10       128                             engine
+==============  =====  ======  ===========  =======  =========  ===================  ====================================
 
 The ring proof and its cover run the store with a base queue of four entries
 (parameter ``QUEUE_DEPTH``, 32 as shipped). Four frames of ``MAX_BEATS`` = 4
@@ -523,6 +528,18 @@ because they are local to the module. The tracker runs with three
 engines (``NUM_ENGINES = 3``, as shipped). The engine runs at the shipped
 size with jobs restricted to l <= 2 and N - K <= 4 (at most 8 steps), and
 its checker counters are 4 and 5 bits wide in the proof.
+
+``MAX_PARITY = 4`` limits every row of the syndrome proofs to N - K <= 4 and
+takes the elaboration of the unit from about a minute to two seconds. The
+syndrome unit does not read ``MAX_BEATS``, so its frames have any length.
+The ingress proofs limit every committed profile to ``MAX_BEATS`` beats
+(ProfileInScope_R), which gives one or two rows, and up to three in the wide
+run, where the rows of a three-row frame wrap between beats. At one or two
+rows no row wraps, so the wide run is the one that checks the wrap. The
+egress proofs restrict frames to one or two rows, N - K <= 4 and at most
+``MAX_BEATS`` beats (ProfileInScope_R), and reduce the status FIFO to four
+entries, which they fill (StatusFull_C). The egress keeps ``MAX_ROWS = 8``,
+because its intake reads fixed row indices past the second.
 
 Datapaths that no property reads are cut to free inputs or left without a
 load, so Yosys removes them. The cuts are listed in the next table.
@@ -539,7 +556,32 @@ tk_frame_tracker   syndrome words, Lambda, the descriptor fields and the job fie
                    other than slot, rows and decode flag left without a load
 tk_syndrome        context word, row and kind and the descriptor fields other than
                    the slot left without a load, which removes the syndrome
-                   datapath and the products of the erasure unit
+                   datapath, the result fields and the erasure products. In the
+                   erasure build the next row counts of the capture (``count_d``)
+                   and the job length of the erasure unit (``issue_count``) are cut
+                   to free values on every clock, which removes the flag sort and
+                   the lists of erased columns, so a frame may flag any row and a
+                   job may take any number of factor groups
+tk_ingress         write and beat data, flags and lane map and the frame event left
+                   without a load, which removes the data path and the positions of
+                   every lane but lane 0
+tk_root_search     the job at the evaluator port other than slot and decode flag
+                   left without a load, which removes the root search, the rank
+                   and count stages and the validity checks
+tk_error_eval      the verdict other than its slot and the request's slot, row and
+                   kind left without a load. The locator's FIFO, root, pair,
+                   quad, gamma and Omega registers and the value unit's located
+                   erasure flags are cut to free values. The rows task also cuts
+                   the value unit's row ready, which removes the value unit, and
+                   the verdict task cuts the row handshake's valid and payload,
+                   which removes the locator
+tk_egress          data, tuser, the event record and every status field but the
+                   sequence number left without a load, which removes the buffer
+                   contents, fixes, erasure values and the symbol path of the
+                   packer. formal-egress cuts the packer's beat ready to a free
+                   value, which removes the packer, and formal-egress-data cuts
+                   the buffer fill count, so a beat can leave the buffer at any
+                   time
 =================  ===================================================================
 
 Cutting ``disc_q`` lets the solver choose any discrepancy at any step, so the
@@ -550,127 +592,280 @@ them.
 ----------
 
 The proofs are listed in the next table. Times are wall times of one
-``make -j3 formal`` from an empty build folder on the eight-core build
-machine at a load average of 11 to 15 from other jobs. The whole run took
-423 s, set by the engine proof (419 s), and every other target had finished
-within the first four minutes. Earlier runs took 305 s at a load average of 13 to
-14 and 472 s at 15.
+``make -j8 formal`` from an empty ``build/formal`` on the eight-core build
+machine at a load average of 10 to 18 from other jobs. The whole run took
+403 s with the four simulator runs of Section 7.6, and was set by the
+engine proof and the evaluator's rows proof (289 s each).
 
-=====================  ==================================================  ===============  ========
-Target                 Properties                                          Kind             Time
-=====================  ==================================================  ===============  ========
-formal-store-slots     a slot is offered and taken only while free, and    unbounded (PDR)  4 s
-                       only below SLOTS (OfferFreeSlot_A,
-                       TakeFreeSlot_A, OfferSlotRange_A)
-formal-store-ring      no live beat of the ring is overwritten             k-induction,     17 s
-                       (WriteOutsideLive_A), a frame's base follows the    depth 6
-                       last beat written (BaseAfterLastWrite_A), at most
-                       QUEUE_DEPTH frames in the ring (FramesBounded_A),
-                       the claim inside the ring (ClaimInRing_I) and
-                       over every written beat (ClaimCoversWrites_I)
-formal-engine          each context offers its result within               unbounded (PDR)  419 s
-                       2 * steps + 8 clocks of its last syndrome word,
-                       with both contexts in use (ResultInBudget_A), a
-                       result only for a loaded job (ResultOwnJob_A,
-                       ResultKnownSlot_A), no load into two busy
-                       contexts (LoadWithRoom_A)
-formal-tracker         order port and root search port in arrival order    unbounded (PDR)  16 s
-                       (OrderInArrival_A, LocateInArrival_A), decode
-                       flag kept (LocateDecodeFlag_A), a job dispatched
-                       once and only for a tracked frame (LoadTracked_A,
-                       LoadOnce_A) with the rows past l at length 0
-                       (LoadRowsQuiet_A), queues bounded, engine results
-                       always taken (ResultAlwaysTaken_A)
-formal-tracker-bmc     the same at four slots                              bounded,         6 s
-                                                                           10 clocks
-=====================  ==================================================  ===============  ========
+=========================  ==================================================  ===============  ========
+Target                     Properties                                          Kind             Time
+=========================  ==================================================  ===============  ========
+formal-store-slots         a slot is offered and taken only while free, and    unbounded (PDR)  6 s
+                           only below SLOTS (OfferFreeSlot_A,
+                           TakeFreeSlot_A, OfferSlotRange_A)
+formal-store-ring          no live beat of the ring is overwritten             k-induction,     96 s
+                           (WriteOutsideLive_A), a frame's base follows the    depth 6
+                           last beat written (BaseAfterLastWrite_A), at most
+                           QUEUE_DEPTH frames in the ring (FramesBounded_A),
+                           an offer stays until taken (OfferHeld_A), the
+                           claim inside the ring (ClaimInRing_I) and over
+                           every written beat (ClaimCoversWrites_I)
+formal-ingress             closes in the order of takes, each once, with the   unbounded (PDR)  145 s
+                           slot of the take (CloseInTakeOrder_A,
+                           FirstBeatOfTake_A, BeatOfTake_A), numbered from
+                           reset (CloseNumbered_A), two clocks after the
+                           last beat (CloseAfterLastBeat_A), one frame open
+                           (OneFrameOpen_A), and what the store and the
+                           syndrome unit assume of the ingress
+                           (Section 7.4), at one or two rows
+formal-ingress-wide        the same at up to three rows                        unbounded (PDR)  180 s
+formal-syndrome            every context write, raw or from the erasure        k-induction,     46 s
+                           unit, names a slot held by a frame in the unit      depth 4
+                           (WriteOwnSlot_A) and closed there
+                           (WriteClosedFrame_A), descriptors in close order
+                           and never more than the closes
+                           (DescInCloseOrder_A)
+formal-syndrome-era0       the same in the build without erasures              unbounded (PDR)  23 s
+formal-syndrome-bound      with the store and tracker always ready, the head   unbounded (PDR)  22 s
+                           descriptor leaves within 5 clocks
+                           (DescWithinBound_A), build without erasures
+formal-engine              each context offers its result within               unbounded (PDR)  289 s
+                           2 * steps + 8 clocks of its last syndrome word,
+                           with both contexts in use (ResultInBudget_A), a
+                           result only for a loaded job (ResultOwnJob_A,
+                           ResultKnownSlot_A), no load into two busy
+                           contexts (LoadWithRoom_A)
+formal-tracker             order port and root search port in arrival order    unbounded (PDR)  36 s
+                           (OrderInArrival_A, LocateInArrival_A), decode
+                           flag kept (LocateDecodeFlag_A), a job dispatched
+                           once and only for a tracked frame (LoadTracked_A,
+                           LoadOnce_A) with the rows past l at length 0
+                           (LoadRowsQuiet_A), queues bounded, engine results
+                           always taken (ResultAlwaysTaken_A)
+formal-tracker-bmc         the same at four slots                              bounded,         11 s
+                                                                               10 clocks
+formal-root-search         each job leaves once, in acceptance order, with     unbounded (PDR)  49 s
+                           its slot and decode flag (LeaveInOrder_A,
+                           LeaveDecodeFlag_A), one job held
+                           (OneJobHeld_A), offered within 11 clocks
+                           (OfferInBudget_A)
+formal-error-eval-rows     every row item belongs to the oldest unfinished     unbounded (PDR)  289 s
+                           frame, with its slot (RowInOrder_A), at most two
+                           frames in the locator (LocatorBounded_A), first
+                           and skip rows well formed (RowFirstOpens_A,
+                           RowSkipAlone_A)
+formal-error-eval-verdict  each verdict carries the slot of its frame's first  unbounded (PDR)  53 s
+                           row, one frame at a time (VerdictInOrder_A,
+                           ValuesBounded_A)
+formal-egress              one status record per frame of the order port, in   k-induction,     147 s
+                           arrival order (VerdictForFrame_A,                   depth 4
+                           StatusPending_A, StatusInOrder_A), store reads
+                           of each frame in order (ReadInOrder_A), one
+                           release per frame in order after its reads and
+                           verdict (ReleaseInOrder_A), one slot release per
+                           verdict while held (SlotReleaseHeld_A,
+                           SlotReleaseInOrder_A), at most SLOTS frames
+                           queued (OrderWithRoom_A)
+formal-egress-data         data frames in verdict order, each of               k-induction,     277 s
+                           ``ceil(sum K_r / 16)`` beats with tlast on the      depth 2
+                           last (DataFrameAhead_A, DataBeatCount_A), the
+                           properties of formal-egress with the packer in
+=========================  ==================================================  ===============  ========
 
-The cover tasks (``formal-store-cover``, ``formal-engine-cover``,
-``formal-tracker-cover``) must reach every cover point of their checker, so a
-vacuous assumption fails the run. Their results are listed in the next table.
+The cover tasks (``formal-store-cover``, ``formal-ingress-cover``,
+``formal-ingress-wide-cover``, ``formal-syndrome-cover``,
+``formal-engine-cover``, ``formal-tracker-cover``,
+``formal-root-search-cover``, ``formal-error-eval-cover`` and
+``formal-egress-cover``) must reach every cover point of their checker, so a
+vacuous assumption fails the run. Their results are listed in the next
+table, with the step at which each point was reached (ingress steps at one
+or two rows, then at three).
 
-=====================  ==============================================  =======
-Cover point            Meaning                                          Step
-=====================  ==============================================  =======
-ShortClaimReturned_C   a close that gives back unwritten beats          4
-WriteBeyondRoom_C      a write past the room limit of an offer          9
-AllSlotsHeld_C         every slot of the store held (pkg_ring)          10
-QueueWrap_C            a take at the base queue's first entry again     11
-RingWrap_C             a write at the last ring position                11
-BothContexts_C         both engine contexts past their last word        6
-BothLongest_C          the same with 8 steps in each                    8
-OutOfOrder_C           the later job's result taken first               6
-AllSlotsTracked_C      every slot in the tracker (pkg_two)              4
-TagWrap_C              the arrival queue wraps                          5
-SecondTurn_C           the arrival queue wraps a second time            8
-=====================  ==============================================  =======
+======================  ==================================================  =======
+Cover point             Meaning                                             Step
+======================  ==================================================  =======
+ShortClaimReturned_C    a close that gives back unwritten beats (store)     4
+WriteBeyondRoom_C       a write past the room limit of an offer             9
+AllSlotsHeld_C          every slot of the store held (pkg_ring)             10
+QueueWrap_C             a take at the base queue's first entry again        11
+RingWrap_C              a write at the last ring position                   11
+ProfileErrorClosed_C    a profile-error frame closed by the ingress         5, 5
+OneBeatFrame_C          first beat and close in one clock                   5, 5
+ShortClaimClosed_C      an ingress close that gives back unwritten beats    5, 5
+CloseWithTake_C         last write, close and next take in one clock        7, 7
+LongFrameClosed_C       a long frame closed                                 7, 7
+FullFrameClosed_C       a frame of ``MAX_BEATS`` beats                      8, 10
+TwoRowsClosed_C         a two-row frame closed                              8, 8
+RowWrapClosed_C         a three-row frame, rows wrapping between beats      10
+RingWrap_C (ingress)    a write at the last ring position                   12, 12
+SecondTurn_C (ingress)  the take queue wraps twice                          14, 14
+AllSlotsOwned_C         both slots held by frames in the syndrome unit      4
+WriteAfterReuse_C       a context write after the close queue wraps         6
+DescWaitsOnErasure_C    a drained head frame held back by erasure writes    6
+BothContexts_C          both engine contexts past their last word           6
+BothLongest_C           the same with 8 steps in each                       8
+OutOfOrder_C            the later job's result taken first                  6
+AllSlotsTracked_C       every slot in the tracker (pkg_two)                 4
+TagWrap_C               the arrival queue wraps                             5
+SecondTurn_C            the arrival queue wraps a second time               8
+HeldOffer_C             a root search offer held under backpressure         3
+BypassLeaves_C          a bypassed job leaves the root search               3
+SecondTurn_C (root)     a job leaves at the end of the checker queue's      9
+                        second turn
+DecodeLeaves_C          a decoded job leaves the root search                13
+LongestWait_C           a root search job offered after 10 clocks           13
+LocatorFull_C           two frames in the evaluator's locator               4
+HeldVerdict_C           a verdict held under backpressure                   8
+SkipLeaves_C            a skipped frame leaves the evaluator                8
+FactorGroups_C          a row with more than 4 erasures, two factor groups  11
+DecodedLeaves_C         a decoded two-row frame leaves the evaluator        13
+SecondTurn_C (eval)     a verdict leaves at the end of the checker queue's  29
+                        second turn
+QueueFull_C             SLOTS frames between order and release (egress)     5
+ShortFrameRecord_C      verdict of a short, long or profile frame           7
+RecordWithoutData_C     verdict of an accepted frame without data (drop)    7
+ReleaseBeforeData_C     store release while data frames still wait          9
+RingSecondTurn_C        second read at the last ring position               10
+TwoDataFrames_C         a data frame ends with another one behind it        15
+QueueWrap_C (egress)    fourth release, the queue pointers wrap             16
+TagWrap_C (egress)      eighth response, the read tags wrap                 16
+StatusFull_C            data held off while the status FIFO is full         18
+OutputWrap_C            eighth output beat, the output FIFO wraps           21
+======================  ==================================================  =======
 
-The ring proof is unbounded, so it holds over every turn of the 8-beat ring,
-the write pointer, the tail and the four-entry base queue. Its cover shows
-that the assumptions let the ring and the base queue wrap. Its invariants tie
-a shadow of the beats written per frame and of the newest frame's claim to
-the store: an offer only while the claimed space is at most the room limit
-(OfferInsideRoom_I), the claim at the write pointer once the newest frame is
-closed (ClaimAtWrite_I) and, while it is open, beyond it by the beats of its
-claim not yet written (ClaimAtOpen_I). The ring proof and the store's cover
-were rerun alone after the change to per-frame claims and took 17 s and 2 s;
-the other times are from the run above. The bounded
-tracker run of 10 clocks covers one turn of its four-entry tag queue, which
-the cover at four slots reaches in 7 clocks.
+Every proof but the tracker's bounded run is unbounded, so each holds over
+every turn of the slots, queues and pointers of its size. The covers show
+that the assumptions let them wrap. The k-induction proofs close through
+invariants (the ``_I`` properties) that tie a shadow of the checker to the
+unit's own pointers and queues: in the ring proof the beats written per
+frame and the newest frame's claim, in the syndrome proof the frame queue,
+drain pointer, row counter, accumulator sets and erasure job queue, and in
+the egress proofs the order queue, read tags, status FIFO and output FIFO.
+A PDR run of the whole egress was still open at frame 45 after 265 s and a
+bounded run reached step 17 in 90 s, which is why the egress is proved by
+induction. The evaluator is proved in two parts joined at its row handshake,
+because one PDR run of the whole unit was open at frame 17 after 210 s. The
+bounded tracker run of 10 clocks covers one turn of its four-entry tag queue,
+which the cover at four slots reaches in 7 clocks.
 
 7.4 Composition
 ---------------
 
-The proofs combine as follows. The store offers and takes only free slots
-(formal-store-slots), so at most one frame holds a slot at a time. Every
-unit after the store uses the slot as the frame's tag, and the tracker
-assumes exactly this of its input (DescSlotFree_M). Given distinct tags, the
-tracker passes frames to the order port and to the root search in arrival
-order, each once (formal-tracker). The engines receive only jobs of tracked
-frames, once each, with the rows past l at length 0 (LoadRowsQuiet_A, which
-the engine assumes as JobUnusedRows_M), and get their results taken on every
-clock (ResultAlwaysTaken_A), which the engine proof assumes
-(ResultAlwaysTaken_M). Each engine returns each job's result within
-its bound and only for a job it holds (formal-engine), which the tracker
-assumes (ResultLoaded_M).
+Frame order and count are proved link by link from the decoder ingress to
+the egress, each link at its reduced size and each assumption of a link
+either proved on the neighbour that provides it or listed in Section 7.5.
+The chain is listed in the next table, in the order a frame passes it.
 
-The ring is safe when the ingress claims at most ``MAX_BEATS`` beats at a
-take (ClaimAtMostFrame_M), writes at consecutive positions, writes a frame's
-beats after its take and before or with its close (WriteOpenFrame_M) and
-within its claim (WriteInsideClaim_M), and the egress releases a frame only
-after its writes (formal-store-ring). A write or a close in the clock of a
-take belongs to the frame before. The ingress holds these as its own
-assertions (WriteAtPointer_A, WriteInsideClaim_A and ClaimAtMostFrame_A in
-the store, BeatInsideFrame_A and FirstBeatAtBase_A in the ingress), and the
-egress as ReleaseComplete_A and SlotReleaseHeld_A. The store assumes at most
-two frames per slot in the ring (FramesPerSlot_M), because a frame leaves the
-ring at most one egress queue of ``SLOTS`` entries after its slot is freed.
+==================  ===================================================  =========================
+Link                What the proof gives the next link                   Proof
+==================  ===================================================  =========================
+store slots         a slot is offered and taken only while free          formal-store-slots
+ingress             closes leave in the order of takes, each exactly     formal-ingress,
+                    once, with the slot of the take, numbered from       formal-ingress-wide
+                    reset, two clocks after the last beat; one frame
+                    open at a time; every first beat and write inside
+                    its frame and claim
+store ring          no live beat is overwritten, a frame's base follows  formal-store-ring
+                    the last beat written
+syndrome unit       descriptors leave in close order, never more than    formal-syndrome,
+                    the closes; context writes only for a frame closed   formal-syndrome-era0,
+                    in the unit; without erasures every close leaves     formal-syndrome-bound
+                    within 5 clocks once the tracker is ready
+tracker             order port and root search port in arrival order,    formal-tracker
+                    each frame once; engine jobs once per tracked frame
+engines             each result within its bound, only for a loaded job  formal-engine
+root search         each job leaves once, in acceptance order, with its  formal-root-search
+                    slot and decode flag, within 11 clocks
+error evaluator     each verdict once, in acceptance order, with the     formal-error-eval-rows,
+                    slot of its frame                                    formal-error-eval-verdict
+egress              one status record per frame of the order port, in    formal-egress,
+                    arrival order; data frames in the same order with    formal-egress-data
+                    their beat counts; reads, store release and slot
+                    release once per frame, in order
+==================  ===================================================  =========================
+
+The ingress numbers its closes from reset (CloseNumbered_A) in take order
+(CloseInTakeOrder_A). The syndrome unit keeps close order
+(DescInCloseOrder_A), and the tracker keeps arrival order on the order port
+(OrderInArrival_A) and on the root search port (LocateInArrival_A). The root
+search and the evaluator keep acceptance order (LeaveInOrder_A,
+VerdictInOrder_A). The egress therefore receives on its order port the
+frames in ingress order, which it assumes as OrderInArrival_M, and its
+verdicts in the same order, which it assumes as VerdictInOrder_M. From these
+it proves one status record per frame, in order, and the data frames in the
+same order with ``ceil(sum K_r / 16)`` beats each. Order and count therefore
+hold from ingress to egress at the sizes of Section 7.2 (two slots, frames
+of at most four beats, one or two rows, N - K <= 4), for safety: what
+leaves is an in-order prefix of what entered, with nothing lost or
+duplicated in between. That every frame eventually leaves is not proved for
+the whole chain (Section 7.5).
+
+The neighbour assumptions of each link are proved as follows.
+
+- The ingress proves, under the same names ending in ``_A``, what the store
+  assumes of it (TakeOffered_M, WriteConsecutive_M, ClaimAtMostFrame_M,
+  WriteOpenFrame_M, WriteInsideClaim_M) and what the syndrome unit assumes of
+  it (StartWhenReady_M, StartWhenClosed_M, BeatInFrame_M, CloseOwnSlot_M,
+  CloseFirstSlot_M, CloseSaneProfile_M). It assumes of the store that an
+  offer stays until it is taken (OfferHeld_M, proved as OfferHeld_A in
+  formal-store-ring) and that the base is the position after the last write
+  (BaseAtNextWrite_M, proved as BaseAfterLastWrite_A).
+- The store's StartFreeSlot_M and CloseFreeSlot_M of the syndrome unit follow
+  from FirstBeatOfTake_A and CloseInTakeOrder_A in the ingress, TakeFreeSlot_A
+  in the store, and the slot staying held until the egress releases it after
+  the frame's verdict (SlotReleaseHeld_A in formal-egress).
+- The tracker assumes distinct tags (DescSlotFree_M), which the store's slot
+  proof and the egress's slot release give. The engines receive only jobs of
+  tracked frames, once each, with the rows past l at length 0
+  (LoadRowsQuiet_A, assumed as JobUnusedRows_M), and get their results taken
+  on every clock (ResultAlwaysTaken_A, assumed as ResultAlwaysTaken_M). Each
+  engine returns each result within its bound and only for a job it holds,
+  which the tracker assumes (ResultLoaded_M).
+- The evaluator's rows task gives the verdict task its inputs
+  (RowFirstOpens_A and RowSkipAlone_A, assumed as RowFirstOpens_M and
+  RowSkipAlone_M). A decoded job has 1 to ``MAX_ROWS`` rows
+  (DecodeRows_M), which follows from CloseSaneProfile_A in the ingress with
+  the decode flag carried by the tracker (LocateDecodeFlag_A) and the root
+  search (LeaveDecodeFlag_A).
+- The egress releases a frame's store beats once, in order, after its reads
+  and its verdict (ReleaseInOrder_A), returns each slot once while it is
+  held (SlotReleaseHeld_A, SlotReleaseInOrder_A), which the store assumes
+  as ReleaseHasFrame_M and SlotReleaseHeld_M, and holds at most ``SLOTS``
+  frames from order to release (OrderWithRoom_A), the egress side of the
+  store's FramesPerSlot_M.
+
+A write or a close in the clock of a take belongs to the frame before.
 
 7.5 Open Items
 --------------
 
-The following are not proved and are checked only in simulation:
+The following are not proved and are checked only in simulation, where
+every property of the checkers runs as an assertion (Section 7.6):
 
-* the neighbour assumptions on the ingress, the syndrome unit, the context
-  store and the egress (every ``_M`` property of Section 7.4 whose provider
-  has no proof), which the top-level tests check as assertions;
-* the order and count of the status records and data frames at the egress,
-  which the scoreboard checks frame for frame. A PDR run did not close in
-  about four minutes, and no smaller size was run;
-* the context store writes of the syndrome unit. The checker
-  ``tk_syndrome_fv`` asserts that every write names a slot owned by a frame
-  in the unit, from its first beat (or its close, for a frame without beats)
-  to its descriptor handshake (WriteOwnSlot_A), comes after a close
-  (WriteClosedFrame_A), and that descriptors leave in close order
-  (DescInCloseOrder_A). Its PDR task at two slots (``syndrome.sby``, not in
-  ``make formal``) took about 2 minutes to elaborate and was still undecided
-  at frame 11 after 420 s in all, with one of the three properties proved.
-  Frames restricted to one or two rows left it at frame 11 after 280 s too.
-  Its cover task reaches both cover points by step 6. The properties run in
-  the simulator, together with the top-level assertion LiveSlotNotWritten_A;
+* the register unit's profiles passing the commit checks (ProfileSane_M of
+  the ingress and OrderProfileLegal_M of the egress);
+* the syndrome unit keeping ``start_ready`` from the accept of a frame's
+  first beat until that beat arrives (StartReadyKept_M of the ingress),
+  which holds because every frame in the unit holds a store slot, and its
+  room for a close without beats (CloseOnlyRoom_M of the syndrome unit);
+* the context store answering only requests (ResponseRequested_M of the
+  tracker and the evaluator), the store answering each read once and in
+  order (ResponseRequested_M of the egress), and the outcome of a verdict
+  following the ingress verdict (VerdictOutcome_M of the egress);
+* progress: that every frame leaves the syndrome unit in the erasure build
+  (a PDR run of the 24-clock bound did not close in about 15 minutes, and a
+  bounded run showed a frame at the head waiting more than 12 clocks behind
+  erasure jobs), that every evaluator job leaves, which rests on the latency
+  of the context store, and that every frame announced to the egress gets
+  its record and data. The engine bound and the root search bound are
+  proved, and the scoreboard checks that every frame leaves;
 * the ring with the shipped base queue of 32 entries, where k-induction at
   depth 6 with the same invariants was still undecided after 300 s (the
-  base case passed, the induction step did not return).
+  base case passed, the induction step did not return);
+* the data invariants of formal-egress-data take lane k of a beat to belong
+  to row k mod l, which holds only at one or two rows, so they run in the
+  proof only. The simulator runs the other egress properties and the order
+  invariants at full size.
 
 7.6 Simulation of the Properties
 --------------------------------
@@ -679,20 +874,50 @@ The checkers are bound into the default build of the top level and run as
 concurrent SVA under the simulator on the tests contention, store_wrap,
 reorder and slot_pressure (``formal-sva-<test>``, part of ``make formal``).
 A failed assertion stops the test. Each checker prints at the end of the run
-how many slot takes, ring writes, context writes, results and frames it
-checked, and a run without these lines fails. The tool commands are in
-``tools/``. In the run of Section 7.3 the tests took 2 s (contention,
-60 frames), 2 s (reorder), 12 s (slot_pressure) and 22 s (store_wrap,
-640 frames, 20,131 ring writes and 3,310 context writes checked).
+how many slot takes, ring writes, context writes, results, verdicts, status
+records and frames it checked, and a run without these lines fails.
+Properties that read a unit's internal registers through hierarchical names
+(the erasure job queue of the syndrome unit, the data invariants of the
+egress) are compiled in the proofs only. The tool commands are in
+``tools/``. In the run of Section 7.3 the tests took 9 s (contention,
+60 frames), 7 s (reorder), 41 s (slot_pressure, 688 frames) and 69 s
+(store_wrap, 640 frames, 20,131 ring writes, 3,310 context writes and
+15,218 egress store reads checked).
 
-A planted fault that lets the store offer a held slot was caught by
-OfferFreeSlot_A in ``formal-store-slots`` (at step 4) and in
-``formal-sva-contention`` (at cycle 116). A planted fault that raises the
-room limit of the store by one beat failed ``formal-store-ring`` in the
-induction step (OfferInsideRoom_I), and a bounded run of 20 clocks on it
-overwrote a live beat at step 12 (WriteOutsideLive_A). With ``MAX_BEATS`` = 2
-the same fault passed the ring proof, because four frames could not claim
-more than the ring. Neither fault is part of the mutant table.
+Faults were planted in copies of the RTL, outside ``rtl/``, to show that
+the proofs catch them. They are listed in the next table and are not part of
+the mutant table.
+
+=====================================================  ==========================================  ======
+Planted fault                                          Caught by                                   Step
+=====================================================  ==========================================  ======
+store offers a held slot                               OfferFreeSlot_A (formal-store-slots, and    4
+                                                       formal-sva-contention at cycle 116)
+store room limit one beat higher                       OfferInsideRoom_I (induction step), a
+                                                       bounded run overwrote a live beat
+                                                       (WriteOutsideLive_A)                        12
+ingress start bubble of two clocks removed             StartWhenReady_A                            7
+ingress write position not reloaded from the base      FirstBeatAtBase_A, WriteConsecutive_A       5
+ingress slot inverted                                  CloseInTakeOrder_A, FirstBeatOfTake_A       5
+ingress sequence number off by one                     CloseNumbered_A                             5
+ingress lane rows not wrapped between beats            WriteInsideClaim_A (wide run only)          11
+syndrome descriptor before its words are written       WriteOwnSlot_A, WriteClosedFrame_A          5
+syndrome descriptor from the newest entry              DescInCloseOrder_A                          4
+syndrome descriptor ignoring pending erasure writes    JobOfFrame_I (induction), a bounded run
+                                                       failed WriteClosedFrame_A                   10
+root search job passed through from its input          LeaveInOrder_A                              3
+evaluator frame read from the wrong register           RowInOrder_A                                8
+evaluator frame register freed at the first row        LocatorBounded_A                            10
+evaluator descriptor copied on every row               VerdictInOrder_A                            6
+evaluator verdict dropped without ready                ValuesBounded_A                             7
+egress packer spills a beat one lane early             DataBeatCount_A (bounded run)               13
+=====================================================  ==========================================  ======
+
+With ``MAX_BEATS`` = 2 the store's room fault passed the ring proof,
+because four frames could not claim more than the ring, and the lane-row
+fault of the ingress passes at one or two rows, because those rows divide
+the 16 lanes. The ring and wide ingress runs use the larger frames for this
+reason.
 
 8. Coverage
 ===========
