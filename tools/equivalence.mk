@@ -12,6 +12,7 @@ EQCHECK      ?= eqcheck
 EQ_DIR       := $(BUILD_DIR)/eq
 EQ_WALL_S    ?= 3600
 EQ_THREADS   ?= 2
+EQ_RESET_CYCLES ?= 2
 EQ_LIBS      := $(SYNTH_LIBS)
 
 # Parameters that the top level gives its units, where they differ from
@@ -55,6 +56,9 @@ equivalence-%:
 	   echo "liberty_files:"; \
 	   for lib in $(EQ_LIBS); do echo "  - '$$lib'"; done; \
 	   echo "mode: replace"; \
+	   echo "reset: {rst_ni: 0}"; \
+	   echo "reset_cycles: $(EQ_RESET_CYCLES)"; \
+	   echo "unset_registers: chosen_after_reset"; \
 	   echo "golden_x: free"; \
 	   echo "coarse_cells: true"; \
 	   echo "clock: ['clk_i']"; \
