@@ -352,45 +352,37 @@ and time is the sum of the flow's steps.
 ====================  =======  ==========  ======  =============  ============  ===  ==================  ==========  ======
 Layout                Cells    Area (um²)  Macros  Setup WC (ps)  Hold BC (ps)  DRC  Routed nets         Time (min)  Result
 ====================  =======  ==========  ======  =============  ============  ===  ==================  ==========  ======
-``tk_encoder``        652,709  39,267.6    0       +31.4          +8.2          0    314,480 of 314,480  55.0        PASS
-``tk_syndrome``       412,187  25,479.0    0       +64.0          +21.2         0    201,344 of 201,344  32.9        PASS
-``tk_error_eval``     371,980  23,047.9    0       +684.2         +15.4         0    192,388 of 192,388  27.2        PASS
-``tk_egress``         245,457  19,519.7    0       +704.0         +19.3         0    163,011 of 163,011  20.2        PASS
-``tk_synth_engine``   114,833  7,629.5     0       +707.4         +24.9         0    55,441 of 55,441    8.1         PASS
-``tk_frame_tracker``  89,614   6,402.1     0       +704.0         +18.2         0    49,141 of 49,141    6.2         PASS
-``tk_root_search``    64,468   4,142.6     0       +499.3         +16.1         0    34,604 of 34,604    5.9         PASS
-``tk_regs``           40,067   2,531.2     0       +656.1         +26.0         0    19,471 of 19,471    1.6         PASS
-``tk_stats``          25,613   1,692.7     0       +909.3         +34.4         0    12,206 of 12,206    1.8         PASS
-``tk_frame_store``    80,438   7,372.6     4       +504.9         +5.6          0    8,492 of 8,492      1.3         PASS
-``tk_ingress``        13,749   901.1       0       +431.3         +18.3         0    9,063 of 9,063      1.2         PASS
-``tk_ctx_store``      63,826   6,152.8     2       +774.4         +7.8          0    5,026 of 5,026      0.8         PASS
-``tk_gen_table``      28,502   2,934.7     2       +611.1         +15.9         0    1,208 of 1,208      0.6         PASS
-``tk_reset_sync``     1,950    6.3         0       +1445.0        +8.2          0    12 of 12            0.4         PASS
+``tk_encoder``        651,486  40,491.5    0       +38.6          +20.6         0    316,522 of 316,522  19.4        PASS
+``tk_syndrome``       408,812  25,222.5    0       +68.1          +20.4         0    198,153 of 198,153  5.6         PASS
+``tk_error_eval``     373,663  22,962.5    0       +728.2         +12.1         0    191,923 of 191,923  16.7        PASS
+``tk_egress``         249,108  19,888.3    0       +676.1         +20.8         0    167,038 of 167,038  9.3         PASS
+``tk_synth_engine``   115,136  7,624.1     0       +714.7         +24.8         0    55,656 of 55,656    3.8         PASS
+``tk_frame_tracker``  90,158   6,371.5     0       +767.0         +16.5         0    48,367 of 48,367    2.6         PASS
+``tk_root_search``    65,040   4,199.9     0       +615.9         +22.2         0    35,427 of 35,427    3.1         PASS
+``tk_regs``           39,628   2,537.2     0       +683.6         +25.4         0    19,548 of 19,548    1.2         PASS
+``tk_stats``          25,899   1,691.4     0       +844.8         +41.1         0    12,291 of 12,291    0.8         PASS
+``tk_frame_store``    81,095   7,404.7     4       +499.7         +13.5         0    8,569 of 8,569      0.5         PASS
+``tk_ingress``        14,368   959.3       0       +594.5         +19.1         0    9,496 of 9,496      0.4         PASS
+``tk_ctx_store``      62,299   6,076.0     2       +822.8         +6.6          0    4,367 of 4,367      0.3         PASS
+``tk_gen_table``      27,267   2,916.2     2       +820.7         +20.7         0    1,273 of 1,273      0.3         PASS
+``tk_reset_sync``     1,950    6.3         0       +1442.8        +10.9         0    12 of 12            0.2         PASS
 ====================  =======  ==========  ======  =============  ============  ===  ==================  ==========  ======
 
-The 14 layouts ran two at a time with two cores each, from 22:13 to 23:44
-on a machine that other jobs kept at a load of about 19 on eight cores,
-so ``make pnr`` took about 95 minutes with synthesis. Every layout but
-``tk_ctx_store`` was made before ``HOLD_SLACK_MARGIN = 10`` was set. Its
-first layout missed hold at ``BC`` by 0.45 ps on a macro data pin
-(``wdata_q[82]`` to ``u_ram_syn.g_macro_256x256.u_macro``), because the
-repair had met hold against estimated wires exactly. The row above is its
-layout with the margin. The other units met hold without it and were not
-laid out again.
+The 14 layouts ran two at a time with two cores each, from 02:22 to 02:59
+on the eight-core build machine, which other jobs kept at a load of 9 to
+18, so ``make pnr`` took 38 minutes with synthesis. The netlist is that of
+Section 2, the RTL of release 1.0. Every layout was made with
+``HOLD_SLACK_MARGIN = 10``. The thinnest hold slack is that of
+``tk_ctx_store`` (+6.6 ps at ``BC``).
 
 The worst setup endpoints of each layout are listed in
 ``reports/asap7/<module>/base/6_worst_setup.rpt`` and the worst path in
 ``6_finish.rpt``.
 
-The paths that Section 4 names were timed again on the routed encoder and
-evaluator at ``WC`` with ``report_checks`` from and to their registers, by
-hand and not by ``make pnr``. The encoder's lookahead loop
-(``u_lfsr.state_q`` to ``u_lfsr.state_q``) has +199.9 ps, against +3.2 ps by
-the synthesis layout estimate, and the evaluator's Omega stage
-(``u_locator.omega_half_q``) has +688.3 ps. The thinnest setup paths of
-the layouts end in the encoder intake (``u_intake.frame_prof_q``,
-+31.4 ps) and in the syndrome unit (``s1_exponent_q``, +64.0 ps). No RTL
-was changed for the layout.
+The thinnest setup paths of the layouts end in the encoder intake
+(``u_intake.frame_prof_q``, +38.6 ps, and ``enc_in_tready_o`` against its
+port budget, +42.7 ps) and in the syndrome unit (``s1_exponent_q``,
++68.1 ps). No RTL was changed for the layout.
 
 6. Equivalence
 ==============
@@ -400,38 +392,42 @@ equal to the RTL of the same module. The reference is elaborated from the
 sources of the default build with the parameters that ``tk_irs_top`` gives
 the unit (``NUM_ENGINES = 3`` for ``tk_regs`` and ``tk_frame_tracker``), and
 the SRAM macros are black boxes compared at their pins. Registers may be
-merged, copied or moved, and the reset sequence is not part of the proof,
-so reset behaviour rests on the simulations. Each power-up state of the routed netlist must act as some
-power-up state of the RTL (mode ``replace``). Only a proof counts as a
-pass, and a difference, an open result or a run past its one-hour budget
-fails. The results are listed in the next table, with the time of each
-proof on two threads.
+merged, copied or moved. Each power-up state of the routed netlist must act
+as some power-up state of the RTL (mode ``replace``), from a reset held for
+two clocks, after which registers that no reset sets may hold any value, so
+the proofs cover the reset sequence but not the values of unreset registers
+before their first load, which rest on the simulations (Section 7.2). Only a
+proof counts as a pass, and a difference, an open result or a run past its
+one-hour budget fails. The results are listed in the next table, with the
+time of each proof on two threads, four proofs at a time.
 
 ====================  =======  ==========  ========
 Layout                Exit     Result      Time (s)
 ====================  =======  ==========  ========
-``tk_encoder``        0        equivalent  720
-``tk_syndrome``       0        equivalent  763
-``tk_error_eval``     0        equivalent  1,206
-``tk_egress``         2        no answer   1,452
-``tk_synth_engine``   0        equivalent  104
-``tk_frame_tracker``  0        equivalent  55
-``tk_root_search``    0        equivalent  75
-``tk_regs``           0        equivalent  51
-``tk_stats``          0        equivalent  14
-``tk_frame_store``    0        equivalent  3
+``tk_encoder``        0        equivalent  208
+``tk_syndrome``       0        equivalent  132
+``tk_error_eval``     0        equivalent  475
+``tk_egress``         2        no answer   2,972
+``tk_synth_engine``   0        equivalent  14
+``tk_frame_tracker``  0        equivalent  12
+``tk_root_search``    0        equivalent  35
+``tk_regs``           0        equivalent  16
+``tk_stats``          0        equivalent  10
+``tk_frame_store``    0        equivalent  4
 ``tk_ingress``        0        equivalent  6
 ``tk_ctx_store``      0        equivalent  2
 ``tk_gen_table``      0        equivalent  2
 ``tk_reset_sync``     0        equivalent  1
 ====================  =======  ==========  ========
 
-The check of ``tk_egress`` ended after 24 minutes with no answer (exit 2),
-which fails. It found no relation for 498 registers of the RTL (110
-merged, 146 constant and more) and asks for the reset to be named
-(``rst_ni`` at 0), because without a reset the routed netlist may start in
-a state that the RTL lacks. A job with the reset named has not been run.
-The other 13 routed netlists are proved equal to their RTL.
+The check of ``tk_egress`` ended with no answer (exit 2), which fails. Its
+search for a relation between the registers used up the budget after
+2,972 s, and a second run with the reset held for eight clocks and four
+threads ended the same way after 2,732 s. Both found no partner for 504
+registers of the RTL, of which 114 were merged by synthesis and 142 are
+constant in the netlist. Without the reset named, the check of the previous
+layout had ended the same way. The other 13 routed netlists are proved equal
+to their RTL.
 
 7. Gate-Level Simulation
 ========================
