@@ -10,6 +10,8 @@ corrected past half the minimum distance of the rows (up to 28 columns for
 eight rows of RS(255,223)). A systematic encoder on its own pair of streams
 produces the frames that the decoder takes.
 
+`BUILD.VERSION` reads 0x0100. Release 1.0 is not tagged yet, because one of its checks is open (see the known issues).
+
 ```
  dec_in ─► ingress ─┬─► syndrome and erasure ─► frame tracker ─► synthesis engine ─► frame tracker ─► root search ─► error evaluator ─► egress ─► dec_out
                     │       └─► context store ◄──────────────────────────────────────────────────────────────────────────┘              │    └─► status
@@ -85,10 +87,11 @@ the make targets named in the table.
 | l = 4, RS(255,223), cap 25, decoded at each t from 17 to 25, 1,000 frames per t | ≥ 99% | 1,000 of 1,000 at every t | measure-decode-full |
 | same profile, miscorrections at each t from 26 to 32, 20,000 frames per t | < 1 in 20,000 | 0 at every t (every frame failed) | measure-decode-full |
 | mutants killed | 30, at most 2 waived | 42 rows: 40 killed, 2 waived (a reset value that every load writes first, and a queue bound that one entry per decode slot leaves unreachable) | mutants |
+| frame order and count, and the engine bound, by SymbiYosys at l ≤ 2 and N − K ≤ 4 | proved | order and count proved link by link from ingress to egress (ingress, store, syndrome unit, tracker, root search, evaluator, egress), with the engine bound and context ownership. 14 of 15 proofs are unbounded, and the tracker's run at four slots is bounded at 10 clocks (`doc/verification.rst`, section 7) | formal |
 | line and branch coverage of rtl/ | ≥ 90% each | 754 of 754 line points and 1,248 of 1,248 branch points after the exclusions of `doc/verification.rst` (section 8.4), every cover point and covergroup bin hit | coverage |
 | clock at the slow corner, ASAP7, after synthesis | 425 MHz (2,353 ps) | met, worst slack +149.2 ps, no failing endpoint, 953,872 cells, 144,539 um² (+1 ps by the layout estimate) | synth |
-| layout at WC and BC with every net routed and no DRC violation | no negative setup or hold slack | met in all 14 unit layouts, worst setup +31.4 ps at WC (encoder), worst hold +5.6 ps at BC, on the RTL before the review changes of the store, encoder, egress and ingress | pnr |
-| each routed netlist equal to its RTL | proved | 13 of 14 units proved, the egress undecided (exit 2) | equivalence |
+| layout at WC and BC with every net routed and no DRC violation | no negative setup or hold slack | met in all 14 unit layouts of the release RTL, worst setup +38.6 ps at WC (encoder intake), worst hold +6.6 ps at BC (context store), 0 DRC | pnr |
+| each routed netlist equal to its RTL | proved | 13 of 14 units proved with the reset named, the egress with no answer (exit 2) after 2,972 s | equivalence |
 | synthesized netlist passes a top-level test with every outcome and backpressure | pass | pass, store_wrap (640 frames of every outcome, 45,452 cycles in 121 s) | gls |
 | netlist from unknown state leaves reset with every control output known | pass | pass, every tvalid, tready and tlast, pready, pslverr and irq_o known from the first clock | reset-x |
 
@@ -145,9 +148,8 @@ there stays in the suite and does not fail CI. The open items are these.
 | Item | Reason |
 |---|---|
 | Deep frames followed by many shallow ones | one l = 8 and five l = 1 frames in turn at N = 255 stall the ingress 27% of clocks (47.2 clocks per frame against 34.7 beats, 7,543 stall cycles in 600 frames, test-measure-depths-l8_5l1), because a frame keeps its decode slot until the verdicts ahead of it are taken. 32 slots clear it but cost 7.4% more area by make synth (`doc/synthesis.rst`, section 2.5), more than the 5% allowed for the change |
-| Formal proofs | the slot list, the ring (a base queue of 4, a ring of 8 beats and frames of up to 4 beats, by k-induction), the engine bound and the tracker's order are proved unbounded at reduced sizes. The ring at the shipped base queue of 32 was undecided after 330 s. The egress order and count and the context store's ownership are checked by their assertions in simulation only: a proof of the egress did not close in about 4 minutes and one of the syndrome unit's context writes was undecided at depth 11 after 420 s (`doc/verification.rst`, section 7.5) |
-| Layout | unit by unit, because the whole block had not started global placement after 7 minutes and would run well past an hour. Paths between units are timed only against the port budgets, the top level's own cells and clock tree are not laid out, and the fakeram Liberty files have one corner, used at WC and BC. The layouts are of the RTL before the review changes of the store, the encoder, the egress packer and the ingress, and have not been run again |
-| Equivalence of the egress layout | no answer (exit 2) with 498 registers unmatched, because the job does not name the reset. The other 13 units are proved, with the reset sequence outside the proof |
+| Formal scope | the proofs are of safety at reduced sizes (two slots, frames of at most 4 beats, one or two rows, N − K ≤ 4). Progress through the erasure build of the syndrome unit, the evaluator and the egress, a few neighbour assumptions and the ring at the shipped base queue of 32 are checked in simulation only (`doc/verification.rst`, section 7.5) |
+| Layout | unit by unit, because the whole block had not started global placement after 7 minutes and would run well past an hour. Paths between units are timed only against the port budgets, the top level's own cells and clock tree are not laid out, and the fakeram Liberty files have one corner, used at WC and BC |
+| Equivalence of the egress layout | no answer (exit 2) in two runs with the reset named (held 2 clocks, 2,972 s, and 8 clocks, 2,732 s), with 504 registers of the RTL unpaired, 114 of them merged and 142 constant in the netlist (`doc/synthesis.rst`, section 6). Release 1.0 is not tagged while it is open |
 | Failure causes capacity and zero | not reachable at the ports as far as coverage and a model probe found (no capacity in 820,000 sequence sets, no zero column in 60,000 frames with erasures), so both are reached only in the unit tests (test-root-search, test-eval) |
 | Counter saturation | reached in the statistics unit test only; 2^32 events are out of reach at the top level |
-| Release 1.0 | not tagged. It waits for a layout of the release RTL, an equivalence answer for the egress layout and a decision on the two properties that are checked in simulation only |
