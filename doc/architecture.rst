@@ -983,3 +983,114 @@ The encoder is synthesized with the rest of the block by ``make synth``
 index and slot base in the first and the per-row counts as balanced trees in
 the second, so a plan reaches the LFSR one clock later than the first
 design, at the same rate.
+
+9. Header Path
+==============
+
+Header frames (Tackle-IRS Interface, Section 9) add a header decoder to the
+ingress path and a header beat to both egress streams. This section gives
+the design of the header path. The README lists which of its parts are
+built.
+
+9.1 Header decoder
+------------------
+
+``tk_hdr_decoder`` corrects and checks the two header beats of a frame and
+builds the frame's profile. Its ports are listed in the next table.
+
+==================  =====  ============================================================
+Signal              Dir    Meaning
+==================  =====  ============================================================
+``start_ready_o``   out    a header may start, held high from 4 clocks after the
+                           previous header's beat 0
+``beat_valid_i``    in     a header beat, at most one per clock, beats of a header in
+                           order with any gap between them
+``beat_second_i``   in     0 on beat 0, 1 on beat 1
+``beat_data_i``     in     the 16 header symbols of the beat
+``cfg_i``           in     HDR_CFG as captured by the frame, with beat 0
+``result_valid_o``  out    the result of a header, exactly ``HDR_LATENCY`` clocks
+                           after its beat 1
+``result_cause_o``  out    0 for a good header, else the cause of Interface 9.3
+``result_prof_o``   out    the applied profile (``profile_t``), when the cause is 0
+``result_fixed_o``  out    header symbols changed, 0 to 12
+==================  =====  ============================================================
+
+Results leave in the order of the headers and have no backpressure, so the
+ingress knows from the beat-1 clock when a frame's result arrives.
+``HDR_LATENCY`` is 19 clocks (``tk_pkg``). ``cfg_i`` is sampled with beat 0
+only, and HDR_CFG.ENABLE is not used, because the ingress applies it before
+it sends the header. ``result_prof_o`` is 0 when the cause is not 0.
+``result_fixed_o`` is ``L`` of a correctable header, also when a later check
+fails, and 0 for cause 12.
+
+The decoder is pipelined as in the next table, counted in clocks after the
+beat-1 clock.
+
+=======  ==================================================================
+Clock    Work
+=======  ==================================================================
+0        24 syndromes from both beats, load of one of four locator units
+1-12     two reformulated inversionless Berlekamp–Massey iterations per
+         clock, the second with two multiplies in series
+13       root search of all 32 columns, Lambda' and the value numerator of
+         the eight information columns, degree check
+14       root count against ``L``, inverse of Lambda'
+15       error values and the corrected information symbols
+16-18    header fields, profile check, applied cap, cause
+19       ``result_valid_o``
+=======  ==================================================================
+
+Error values are computed for the eight information columns only, because
+parity symbols carry no field. A header is uncorrectable unless the locator
+length ``L`` is at most 12, the locator has degree ``L`` and it has ``L``
+distinct roots among columns 0 to 31.
+
+A new header can start every 4 clocks, the shortest header frame
+(``l = 1``, ``N = 32``, two header and two data beats). A locator unit is
+free again 13 clocks after its load, and beat 1 of the fourth header after a
+given one comes at least 14 clocks later, so four units take headers in
+turn. ``start_ready_o`` is low for the 3 clocks after each beat 0. The
+ingress holds ``dec_in_tready_o`` low at the first beat of a header frame
+while ``start_ready_o`` is low, which a frame of four beats or more never
+sees.
+
+The commit rules of Interface Section 7.5 are defined once, in
+``tk_profile_check``, a pipelined unit that takes a profile on any clock and
+returns the reason of its first failing rule two clocks later
+(``PROFILE_CHECK_LATENCY``). ``tk_regs`` checks a commit with it and the
+header decoder checks the header's profile with it, with a cap of 0 so that
+only rules 2, 3 and 7 can fail. The applied cap is found without a divide.
+The 31 comparisons ``c * (l + 1) <= S`` for c = 1 to 31 form a thermometer
+code, and the position of its top bit is ``floor(S / (l + 1))``, which stays
+below 32 because ``S`` is at most ``32 l``. It is then limited by
+HDR_CFG.CAP and the smallest row redundancy.
+
+9.2 Ingress and store
+---------------------
+
+Every resource of a header frame is reserved at its first accepted beat,
+exactly as for a committed-profile frame: the decode slot, the store base,
+a claim of ``MAX_BEATS`` beats and the start of the syndrome unit. The
+header beats go to the header decoder and are not written to the ring. Data
+beats are written to the ring as they arrive, at most ``MAX_BEATS`` of them,
+because a write needs no profile, and the close returns the part of the
+claim that was not written, as for a short frame. Admission therefore never
+counts a frame that waits for its header, and eight frames of l = 8,
+N = 255 still fit the ring.
+
+Only the path to the syndrome unit waits for the header. The data beats,
+their flags and the frame's end are delayed by ``HDR_LATENCY + 2`` clocks in
+a delay buffer, which is an SRAM macro behind ``tk_ram_1p`` because it holds
+more than 4,096 bits, and leave it with the lane map of the decoded profile.
+The frame is closed towards the syndrome unit with the outcome of Interface
+Section 9.4. A header error, a short header and a profile error close the
+frame with no beats sent, as a profile error does today.
+
+9.3 Rate and latency
+--------------------
+
+A header frame of ``B`` data beats takes ``B + 2`` ingress beats, so the
+first term of the frame period of Section 6 becomes ``B + 2`` and the header
+decoder adds the term 4. Each frame's latency grows by the delay
+``HDR_LATENCY + 2``, and so does the time its beats hold the store, which
+enters the store term as ``B (2B + 2S + 62 + HDR_LATENCY) / (896 + B)``.

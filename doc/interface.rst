@@ -454,3 +454,182 @@ every frame that reaches the decoder, overflow frames included. A failed frame f
 under the raw or marked policy carries the received flags of its
 information symbols in the egress ERASE bits. In a build without erasure
 support the flags are not stored, ERASURES is 0, and ERASE is 0.
+
+9. Header Frames
+================
+
+A header frame carries its own profile in a header of two beats ahead of its
+data, so a transmitter can change the code from frame to frame without a
+register commit. The ports, fields and registers of this section extend
+those of Sections 2 to 7. They are not part of release 1.0, whose ports are
+those of Section 2, and the README lists which of them are built.
+
+9.1 Frame format
+----------------
+
+A header frame is marked by HEADER, bit 20 of ``dec_in_tuser_i``, on its
+first beat. Its first two beats are the header and the beats that follow are
+the frame in the format of Section 3.1. A header frame of ``l`` rows and
+length ``N`` therefore takes ``2 + ceil(l*N/16)`` beats. HEADER and PROFILE
+are sampled on the first beat only. The PROFILE field of a header frame is
+not looked up and is returned in the status record as a tag.
+
+The ERASE flags of the two header beats are ignored. The flags of the data
+beats are used as in Section 8, under the erasure enable of HDR_CFG.
+
+9.2 Header code
+---------------
+
+The header holds eight information symbols ``u_0`` to ``u_7``, laid out as in
+the next table. ``F`` is a 40-bit word in which bits ``5r+4:5r`` hold
+``N - K_r - 1`` of row ``r``, for r = 0 to 7.
+
+=========  ============  ========================================================
+Symbol     Bits          Content
+=========  ============  ========================================================
+u_0        2:0           ``l - 1``
+u_0        7:3           spare, 0
+u_1        7:0           ``N``
+u_2..u_6   7:0           ``F[8i+7:8i]`` in ``u_(2+i)``, i = 0 to 4
+u_7        7:0           spare, 0
+=========  ============  ========================================================
+
+The header is one row of the code of Section 1 with ``N = 32`` and
+``K = 8``: a codeword ``c`` over the block's field whose syndromes
+``c(alpha^j)`` are zero for j = 8 to 31, so its generator is the product of
+``(x - alpha^j)`` over the same ``j``. Its information is in its first eight
+columns in stream order, ``u_i`` being the coefficient of ``x^(31-i)``, and
+its 24 parity symbols fill columns 23 to 0. The symbols are sent as in
+Section 3.1 with ``l = 1``: beat 0 carries coefficients 31 down to 16 in
+lanes 0 to 15, and beat 1 carries coefficients 15 down to 0. The minimum
+distance is 25, so any 12 symbol errors in the header are corrected.
+
+At a symbol error rate of 32/255 a header has more than 12 errors with
+probability 6.4e-5.
+
+9.3 Header checks and the applied profile
+-----------------------------------------
+
+The decoder corrects the header without its flags and then checks it. The
+checks are applied in the order of the next table, and the first that fails
+is the frame's cause. Rules 2, 3 and 7 are the commit checks of Section 7.5,
+applied to the profile that the header and HDR_CFG give, and the other
+commit checks cannot fail on that profile.
+
+=====  ==========  ===============================================================
+Cause  Check       Condition
+=====  ==========  ===============================================================
+12     header      no error locator of degree 12 or less has as many distinct
+                   roots among columns 0 to 31 as its degree
+13     spare       a spare bit of ``u_0`` or ``u_7`` is 1
+2      length      ``N`` is below 32
+3      dim         some row below ``l`` has ``K_r = 0`` (``N = 32`` with
+                   ``N - K_r - 1 = 31``)
+7      policy      HDR_CFG.POLICY is 3
+=====  ==========  ===============================================================
+
+The fields of rows at and past ``l`` are not checked and not used. A header
+that passes gives the frame its profile: ``l``, ``N`` and ``K_r`` from the
+header, erasure enable and policy from HDR_CFG, and the radius cap
+
+``min(HDR_CFG.CAP, floor(S / (l + 1)), min over r < l of (N - K_r))``
+
+where ``S`` is the sum of ``N - K_r`` over the rows below ``l``. The last two
+terms are ``t_max`` of the header's code, so the applied cap always passes
+the commit checks 5 and 6.
+
+9.4 Outcomes, status and registers
+----------------------------------
+
+A header frame ends in one of the outcomes of Section 4 or in outcome 6,
+header. The conditions are taken in the next table's order.
+
+==========================================  ============  ========================
+Condition                                   Outcome       Data
+==========================================  ============  ========================
+HDR_CFG.ENABLE is 0 at the first beat       5, profile    none
+``tlast`` on header beat 0 or 1             3, short      none
+a header check of Section 9.3 fails         6, header     none
+fewer beats than ``2 + ceil(l*N/16)``       3, short      none
+no ``tlast`` on beat ``1 + ceil(l*N/16)``   4, long       none
+otherwise                                   0, 1 or 2     as Section 4
+==========================================  ============  ========================
+
+A frame of outcome header is never decoded. Its beats up to ``tlast`` are
+accepted, and its status record carries the check in CAUSE and 0 in T,
+ERASURES and CORRECTED. A profile-error header frame has CAUSE 0.
+
+The status record of Section 5 gains the fields of the next table. Both
+are 0 for a frame without HEADER.
+
+========  ===========  ===========================================================
+Bits      Field        Description
+========  ===========  ===========================================================
+23        HEADER       the frame had HEADER on its first beat
+60:57     HDR_FIXED    header symbols changed by the correction, 0 to 12
+========  ===========  ===========================================================
+
+HDR_CFG (offset 0x030, read-write, reset 0) sets how header frames are
+decoded. Its fields are listed in the next table. A header frame captures
+HDR_CFG with its first beat and keeps it to its end, as a committed-profile
+frame keeps its entry (Section 7.5).
+
+======  ===========  ==============================================================
+Bits    Field        Description
+======  ===========  ==============================================================
+0       ENABLE       1 to take header frames, else they are profile errors
+21:16   CAP          radius cap before the limit of Section 9.3
+24      ERASURE_EN   1 to decode the erasure flags of the data beats (reads 0 in a
+                     build without erasures)
+26:25   POLICY       failure policy of header frames (Section 4)
+======  ===========  ==============================================================
+
+Outcome header sets IRQ_STATUS bit 6 (HDR_ERR) and is counted in
+FRAMES_HEADER (offset 0x228). BUILD.VERSION is 0x0101 in the release that
+takes header frames.
+
+9.5 Egress header beat
+----------------------
+
+A header frame that sends data sends its profile first, as one beat marked
+by HEADER, bit 17 of ``dec_out_tuser_o``. The beat is laid out as in the next
+table, in the register layouts of Section 7.5, and is followed at once by the
+frame's data beats. ``tlast`` is never set on it, ERASE is 0 and MARK is as on
+the frame's data beats. A frame that sends no data sends no header beat, and
+every beat of a committed-profile frame has HEADER at 0.
+
+==========  =================================================================
+Bits        Content
+==========  =================================================================
+31:0        PROF_CFG layout: ROWS, LENGTH, the applied cap, ERASURE_EN and
+            POLICY of the frame, VALID = 1
+63:32       PROF_DIM0 layout, ``K_r`` of rows 0 to 3, 0 for rows at and past l
+95:64       PROF_DIM1 layout, ``K_r`` of rows 4 to 7, 0 for rows at and past l
+127:96      0
+==========  =================================================================
+
+9.6 Encoder headers
+-------------------
+
+HEADER, bit 4 of ``enc_in_tuser_i``, on the first beat of an encoder frame
+makes the encoder send the header of the frame's profile ahead of its beats.
+The header is built as in Section 9.2 from the committed entry that the frame
+captured, with 0 in the fields of rows at and past ``l`` and in every spare
+bit. The frame then takes ``2 + ceil(l*N/16)`` output beats, and
+``enc_out_tuser_o`` (21 bits, the decoder ingress layout) has HEADER on the
+first of them and PROFILE on all of them. The encoder still gives an output
+beat on every clock while the source and the sink keep up.
+
+9.7 Port widths
+---------------
+
+With header frames the tuser ports have the widths of the next table.
+
+=================  =====  ===========================================
+Port               Width  Added bit
+=================  =====  ===========================================
+dec_in_tuser_i     21     20, HEADER
+dec_out_tuser_o    18     17, HEADER
+enc_in_tuser_i     5      4, HEADER
+enc_out_tuser_o    21     20, HEADER
+=================  =====  ===========================================
