@@ -66,6 +66,26 @@ package tk_pkg;
   } profile_t;
 
   // ---------------------------------------------------------------------------
+  // Commit checks
+  // ---------------------------------------------------------------------------
+  // The profile check gives reasons 1 to 7. REASON_BUSY is the register
+  // unit's own, for a COMMIT write while a commit runs.
+  localparam int unsigned REASON_W              = 4;
+  localparam int unsigned PROFILE_CHECK_LATENCY = 2;
+
+  typedef enum logic [REASON_W-1:0] {
+    REASON_NONE     = 4'd0,
+    REASON_ROWS     = 4'd1,
+    REASON_LENGTH   = 4'd2,
+    REASON_DIM      = 4'd3,
+    REASON_PARITY   = 4'd4,
+    REASON_RATE     = 4'd5,
+    REASON_HEADROOM = 4'd6,
+    REASON_POLICY   = 4'd7,
+    REASON_BUSY     = 4'd8
+  } reason_e;
+
+  // ---------------------------------------------------------------------------
   // Frame descriptors
   // ---------------------------------------------------------------------------
   typedef enum logic [1:0] {
@@ -131,7 +151,8 @@ package tk_pkg;
     OUT_FAILED    = 3'd2,
     OUT_SHORT     = 3'd3,
     OUT_LONG      = 3'd4,
-    OUT_PROFILE   = 3'd5
+    OUT_PROFILE   = 3'd5,
+    OUT_HEADER    = 3'd6
   } outcome_e;
 
   typedef enum logic [3:0] {
@@ -225,6 +246,37 @@ package tk_pkg;
     logic [PROF_W-1:0] profile;
     logic [SEQ_W-1:0]  seq;
   } status_t;
+
+  // ---------------------------------------------------------------------------
+  // Header frames
+  // ---------------------------------------------------------------------------
+  // The header is one row of length 32 and dimension 8, corrected up to 12
+  // symbol errors. Results leave the header decoder HDR_LATENCY clocks after
+  // the second header beat.
+  localparam int unsigned HDR_LENGTH  = 32;
+  localparam int unsigned HDR_INFO    = 8;
+  localparam int unsigned HDR_PARITY  = HDR_LENGTH - HDR_INFO;
+  localparam int unsigned HDR_T       = HDR_PARITY / 2;
+  localparam int unsigned HDR_BEATS   = HDR_LENGTH / LANES;
+  localparam int unsigned HDR_LATENCY = 19;
+  localparam int unsigned HDR_GAP     = 4;
+  localparam int unsigned HDR_FIXED_W = 4;
+
+  typedef enum logic [3:0] {
+    HDR_CAUSE_NONE   = 4'd0,
+    HDR_CAUSE_LENGTH = 4'd2,
+    HDR_CAUSE_DIM    = 4'd3,
+    HDR_CAUSE_POLICY = 4'd7,
+    HDR_CAUSE_HEADER = 4'd12,
+    HDR_CAUSE_SPARE  = 4'd13
+  } hdr_cause_e;
+
+  typedef struct packed {
+    policy_e          policy;
+    logic             erasure_en;
+    logic [LEN_W-1:0] cap;
+    logic             enable;
+  } hdr_cfg_t;
 
   // ---------------------------------------------------------------------------
   // Helpers
