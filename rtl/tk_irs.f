@@ -18,6 +18,7 @@ rtl/tk_reset_sync.sv
 
 // Units
 rtl/tk_gen_expand.sv
+rtl/tk_profile_check.sv
 rtl/tk_regs.sv
 rtl/tk_stats.sv
 rtl/tk_ingress.sv

@@ -70,20 +70,8 @@ module tk_regs
 
   localparam int unsigned CTRL_STATS_CLEAR = 0;
 
-  localparam int unsigned REASON_W = 4;
-  localparam int unsigned SUM_W    = 11;
-
-  typedef enum logic [REASON_W-1:0] {
-    REASON_NONE     = 4'd0,
-    REASON_ROWS     = 4'd1,
-    REASON_LENGTH   = 4'd2,
-    REASON_DIM      = 4'd3,
-    REASON_PARITY   = 4'd4,
-    REASON_RATE     = 4'd5,
-    REASON_HEADROOM = 4'd6,
-    REASON_POLICY   = 4'd7,
-    REASON_BUSY     = 4'd8
-  } reason_e;
+  // A commit is decided this many clocks after its COMMIT write
+  localparam int unsigned COMMIT_CLOCKS = 5;
 
   localparam logic [31:0] BUILD_WORD = {
     VERSION,
@@ -185,24 +173,15 @@ module tk_regs
   // ---------------------------------------------------------------------------
   // Commit pipeline
   // ---------------------------------------------------------------------------
-  localparam int unsigned PAIRS  = MAX_ROWS / 2;
-  localparam int unsigned QUADS  = MAX_ROWS / 4;
-  localparam int unsigned PAIR_W = COL_W + 1;
-  localparam int unsigned QUAD_W = COL_W + 2;
-
-  function automatic logic [COL_W-1:0] max_col(input logic [COL_W-1:0] a,
-                                               input logic [COL_W-1:0] b);
-    return (a > b) ? a : b;
-  endfunction
+  // The verdict of the profile check is held for HOLD clocks, so a commit is
+  // still decided COMMIT_CLOCKS clocks after its write and COMMIT_BUSY keeps
+  // its timing.
+  localparam int unsigned HOLD = COMMIT_CLOCKS - 1 - PROFILE_CHECK_LATENCY;
 
   logic commit_busy_q;
   logic commit_start;
   logic commit_collide;
   logic check_valid_q;
-  logic row_valid_q;
-  logic pair_valid_q;
-  logic total_valid_q;
-  logic decide_valid_q;
 
   // A COMMIT write during a commit is refused and leaves that commit running
   assign commit_start   = commit_write && !commit_busy_q;
@@ -210,17 +189,9 @@ module tk_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      check_valid_q  <= 1'b0;
-      row_valid_q    <= 1'b0;
-      pair_valid_q   <= 1'b0;
-      total_valid_q  <= 1'b0;
-      decide_valid_q <= 1'b0;
+      check_valid_q <= 1'b0;
     end else begin
-      check_valid_q  <= commit_start;
-      row_valid_q    <= check_valid_q;
-      pair_valid_q   <= row_valid_q;
-      total_valid_q  <= pair_valid_q;
-      decide_valid_q <= total_valid_q;
+      check_valid_q <= commit_start;
     end
   end
 
@@ -235,150 +206,56 @@ module tk_regs
     end
   end
 
-  // Row checks
-  logic                           rows_bad;
-  logic                           length_bad;
-  logic                           dim_bad;
-  logic [MAX_ROWS-1:0][COL_W-1:0] parity;
-  logic [MAX_ROWS-1:0][COL_W-1:0] active_dim;
+  // Rules
+  logic    rule_valid;
+  reason_e rule_reason;
 
-  logic                           rows_bad_q;
-  logic                           length_bad_q;
-  logic                           dim_bad_q;
-  logic [MAX_ROWS-1:0][COL_W-1:0] parity_q;
-  logic [MAX_ROWS-1:0][COL_W-1:0] active_dim_q;
-  logic [SUM_W-1:0]               cap_product_q;
+  tk_profile_check u_profile_check (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .check_valid_i  (check_valid_q),
+    .check_prof_i   (check_prof_q),
+    .result_valid_o (rule_valid),
+    .result_reason_o(rule_reason)
+  );
 
-  always_comb begin
-    logic row_active;
-    rows_bad   = (check_prof_q.rows == '0) || (check_prof_q.rows > ROWS_W'(MAX_ROWS));
-    length_bad = check_prof_q.length < COL_W'(MIN_LENGTH);
-    dim_bad    = 1'b0;
-    parity     = '0;
-    active_dim = '0;
-    for (int r = 0; r < MAX_ROWS; r++) begin
-      row_active = ROWS_W'(r) < check_prof_q.rows;
-      if (row_active) begin
-        parity[r]     = check_prof_q.length - check_prof_q.dim[r];
-        active_dim[r] = check_prof_q.dim[r];
-        dim_bad       = dim_bad || (check_prof_q.dim[r] == '0) ||
-                        (check_prof_q.dim[r] >= check_prof_q.length);
+  // Hold
+  logic    [HOLD-1:0] hold_valid_q;
+  reason_e [HOLD-1:0] hold_reason_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_valid_q <= '0;
+    end else begin
+      hold_valid_q[0] <= rule_valid;
+      for (int i = 1; i < HOLD; i++) begin
+        hold_valid_q[i] <= hold_valid_q[i-1];
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (check_valid_q) begin
-      rows_bad_q    <= rows_bad;
-      length_bad_q  <= length_bad;
-      dim_bad_q     <= dim_bad;
-      parity_q      <= parity;
-      active_dim_q  <= active_dim;
-      cap_product_q <= SUM_W'(check_prof_q.cap) * SUM_W'({1'b0, check_prof_q.rows} + 5'd1);
+    if (rule_valid) begin
+      hold_reason_q[0] <= rule_reason;
     end
-  end
-
-  // Pair sums and maxima
-  logic                         parity_bad;
-  logic [PAIRS-1:0][PAIR_W-1:0] parity_pair;
-  logic [QUADS-1:0][COL_W-1:0]  max_quad;
-
-  logic                         parity_bad_q;
-  logic [PAIRS-1:0][PAIR_W-1:0] parity_pair_q;
-  logic [QUADS-1:0][COL_W-1:0]  max_quad_q;
-
-  always_comb begin
-    parity_bad = 1'b0;
-    for (int r = 0; r < MAX_ROWS; r++) begin
-      parity_bad = parity_bad || (parity_q[r] > COL_W'(MAX_PARITY));
-    end
-    for (int p = 0; p < PAIRS; p++) begin
-      parity_pair[p] = PAIR_W'(parity_q[2*p]) + PAIR_W'(parity_q[2*p+1]);
-    end
-    for (int q = 0; q < QUADS; q++) begin
-      max_quad[q] = max_col(max_col(active_dim_q[4*q], active_dim_q[4*q+1]),
-                            max_col(active_dim_q[4*q+2], active_dim_q[4*q+3]));
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (row_valid_q) begin
-      parity_bad_q  <= parity_bad;
-      parity_pair_q <= parity_pair;
-      max_quad_q    <= max_quad;
-    end
-  end
-
-  // Totals
-  logic [QUADS-1:0][QUAD_W-1:0] parity_quad;
-  logic [SUM_W-1:0]             parity_sum;
-  logic [COL_W-1:0]             max_dim;
-
-  logic [SUM_W-1:0]             parity_sum_q;
-  logic [COL_W-1:0]             max_dim_q;
-
-  always_comb begin
-    parity_sum = '0;
-    for (int q = 0; q < QUADS; q++) begin
-      parity_quad[q] = QUAD_W'(parity_pair_q[2*q]) + QUAD_W'(parity_pair_q[2*q+1]);
-      parity_sum     = parity_sum + SUM_W'(parity_quad[q]);
-    end
-    max_dim = '0;
-    for (int q = 0; q < QUADS; q++) begin
-      max_dim = max_col(max_dim, max_quad_q[q]);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (pair_valid_q) begin
-      parity_sum_q <= parity_sum;
-      max_dim_q    <= max_dim;
-    end
-  end
-
-  // Rate and headroom
-  logic [COL_W-1:0] headroom;
-  logic             rate_bad_q;
-  logic             headroom_bad_q;
-  logic             policy_bad_q;
-
-  assign headroom = check_prof_q.length - max_dim_q;
-
-  always_ff @(posedge clk_i) begin
-    if (total_valid_q) begin
-      rate_bad_q     <= cap_product_q > parity_sum_q;
-      headroom_bad_q <= COL_W'(check_prof_q.cap) > headroom;
-      policy_bad_q   <= check_prof_q.policy == POLICY_BAD;
+    for (int i = 1; i < HOLD; i++) begin
+      if (hold_valid_q[i-1]) begin
+        hold_reason_q[i] <= hold_reason_q[i-1];
+      end
     end
   end
 
   // Decide
+  logic    decide_valid;
   reason_e reason;
   logic    refuse;
   logic    accept;
 
-  always_comb begin
-    if (rows_bad_q) begin
-      reason = REASON_ROWS;
-    end else if (length_bad_q) begin
-      reason = REASON_LENGTH;
-    end else if (dim_bad_q) begin
-      reason = REASON_DIM;
-    end else if (parity_bad_q) begin
-      reason = REASON_PARITY;
-    end else if (rate_bad_q) begin
-      reason = REASON_RATE;
-    end else if (headroom_bad_q) begin
-      reason = REASON_HEADROOM;
-    end else if (policy_bad_q) begin
-      reason = REASON_POLICY;
-    end else begin
-      reason = REASON_NONE;
-    end
-  end
+  assign decide_valid = hold_valid_q[HOLD-1];
+  assign reason       = hold_reason_q[HOLD-1];
 
-  assign refuse = decide_valid_q && (reason != REASON_NONE);
-  assign accept = decide_valid_q && (reason == REASON_NONE);
+  assign refuse = decide_valid && (reason != REASON_NONE);
+  assign accept = decide_valid && (reason == REASON_NONE);
 
   // ---------------------------------------------------------------------------
   // Generator expansion
@@ -597,10 +474,12 @@ module tk_regs
   `TK_ASSERT_HANDSHAKE(ApbHold_A, access, apb_pready_o, {apb_paddr_i, apb_pwrite_i, apb_pwdata_i})
   `TK_ASSERT(ApbEnable_A, apb_penable_i |-> apb_psel_i)
   `TK_ASSERT(NoWaitState_A, access |-> apb_pready_o)
-  `TK_ASSERT(CommitStages_A, $onehot0({check_valid_q, row_valid_q, pair_valid_q, total_valid_q,
-                                       decide_valid_q}))
-  `TK_ASSERT(StagesInCommit_A, |{check_valid_q, row_valid_q, pair_valid_q, total_valid_q,
-                                 decide_valid_q} |-> commit_busy_q)
+  `TK_ASSERT(CommitStages_A, $onehot0({check_valid_q, rule_valid, hold_valid_q}))
+  `TK_ASSERT(StagesInCommit_A, |{check_valid_q, rule_valid, hold_valid_q} |-> commit_busy_q)
+  `TK_ASSERT(DecideAfterWrite_A, $past(rst_ni) && $past(rst_ni, 2) && $past(rst_ni, 3) &&
+                                 $past(rst_ni, 4) && $past(rst_ni, 5) |->
+                                 decide_valid == $past(commit_start, COMMIT_CLOCKS))
+  `TK_ASSERT(NoBusyRule_A, decide_valid |-> reason != REASON_BUSY)
   `TK_ASSERT(CommitHeld_A, commit_busy_q && !commit_start |=> $stable({check_prof_q, check_id_q}))
   `TK_ASSERT(CommitEnds_A, switch_entry || refuse |-> commit_busy_q && !commit_start)
   `TK_ASSERT(OneEnding_A, !(switch_entry && refuse))

@@ -34,6 +34,7 @@ for encoder in 1 0; do
       "$root/rtl/macros/fakeram7_256x256.sv" \
       "$root/rtl/macros/fakeram7_256x32.sv" \
       "$root/rtl/tk_gen_expand.sv" \
+      "$root/rtl/tk_profile_check.sv" \
       "$root/rtl/tk_regs.sv" \
       "$root/rtl/tk_gen_table.sv" \
       "$here/tb_regs.sv" \
