@@ -38,6 +38,8 @@ produces the frames that the decoder takes.
 | Statistics counters, histogram of t, level interrupt | built |
 | Three synthesis engines of two frame contexts each, full rate at N = 255 | built |
 | Systematic encoder, lookahead LFSR per row, 16 output symbols per clock | built (`ENCODER_EN`) |
+| Commit rules defined once (`tk_profile_check`), for the register unit and later the header decoder | built |
+| In-band profile headers (header frames, `doc/interface.rst`, section 9) | specified, not built |
 
 The build options `ENCODER_EN` and `ERASURE_EN` are set by the file lists
 (`rtl/tk_irs.f` has both, `rtl/tk_irs_enc0_era1.f`, `rtl/tk_irs_enc1_era0.f`
@@ -153,3 +155,4 @@ there stays in the suite and does not fail CI. The open items are these.
 | Equivalence of the egress layout | no answer (exit 2) in two runs with the reset named (held 2 clocks, 2,972 s, and 8 clocks, 2,732 s), with 504 registers of the RTL unpaired, 114 of them merged and 142 constant in the netlist (`doc/synthesis.rst`, section 6). Release 1.0 is not tagged while it is open |
 | Failure causes capacity and zero | not reachable at the ports as far as coverage and a model probe found (no capacity in 820,000 sequence sets, no zero column in 60,000 frames with erasures), so both are reached only in the unit tests (test-root-search, test-eval) |
 | Counter saturation | reached in the statistics unit test only; 2^32 events are out of reach at the top level |
+| In-band profile headers | specified in `doc/interface.rst` (section 9) and `doc/architecture.rst` (section 9), with their constants and types in `tk_pkg`. No unit takes header frames yet, the tuser ports have their release widths, and HDR_CFG is not mapped |
