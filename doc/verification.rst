@@ -1020,21 +1020,21 @@ tk_gen_table.sv        2 of 2        6 of 6          1 of 1
 tk_gf_pkg.sv           7 of 7        4 of 4          0 of 0
 tk_ingress.sv          15 of 15      47 of 47        0 of 0
 tk_irs_top.sv          1 of 1        6 of 6          0 of 0
+tk_profile_check.sv    21 of 21      20 of 20        3 of 3
 tk_ram_1p.sv           1 of 1        4 of 4          0 of 0
-tk_regs.sv             58 of 58      76 of 76        2 of 2
+tk_regs.sv             39 of 39      62 of 62        2 of 2
 tk_reset_sync.sv       1 of 1        2 of 2          0 of 0
 tk_root_search.sv      44 of 44      44 of 44        0 of 0
 tk_stats.sv            14 of 14      20 of 20        0 of 0
 tk_syndrome.sv         42 of 42      105 of 105      5 of 5
 tk_synth_engine.sv     49 of 49      88 of 88        4 of 4
-block                  754 of 754    1248 of 1248    46 of 46
+block                  756 of 756    1254 of 1254    49 of 49
 =====================  ============  ==============  ============
 
-All 754 line points and all 1248 branch points outside the exclusions are
-reached (targets 90% each), with all 46 cover points and all 80
-covergroup bins. The figures are from the CI run of the release RTL before
-the last change of the egress packer, which registers the room of each
-compacted beat and changes no branch. An earlier run found one branch
+All 756 line points and all 1254 branch points outside the exclusions are
+reached (targets 90% each), with all 49 cover points and all 80
+covergroup bins. The figures are from the CI run of this tree, in which the
+commit rules moved from ``tk_regs`` into ``tk_profile_check``. An earlier run found one branch
 never taken, in the ingress, where a commit that switched the entry of a
 profile in the clock that accepts the first beat of a frame on that profile
 was forwarded to the frame. The test commit_at_start written for it found

@@ -90,7 +90,7 @@ the make targets named in the table.
 | same profile, miscorrections at each t from 26 to 32, 20,000 frames per t | < 1 in 20,000 | 0 at every t (every frame failed) | measure-decode-full |
 | mutants killed | 30, at most 2 waived | 42 rows: 40 killed, 2 waived (a reset value that every load writes first, and a queue bound that one entry per decode slot leaves unreachable) | mutants |
 | frame order and count, and the engine bound, by SymbiYosys at l ≤ 2 and N − K ≤ 4 | proved | order and count proved link by link from ingress to egress (ingress, store, syndrome unit, tracker, root search, evaluator, egress), with the engine bound and context ownership. 14 of 15 proofs are unbounded, and the tracker's run at four slots is bounded at 10 clocks (`doc/verification.rst`, section 7) | formal |
-| line and branch coverage of rtl/ | ≥ 90% each | 754 of 754 line points and 1,248 of 1,248 branch points after the exclusions of `doc/verification.rst` (section 8.4), every cover point and covergroup bin hit | coverage |
+| line and branch coverage of rtl/ | ≥ 90% each | 756 of 756 line points and 1,254 of 1,254 branch points after the exclusions of `doc/verification.rst` (section 8.4), every cover point (49) and covergroup bin (80) hit | coverage |
 | clock at the slow corner, ASAP7, after synthesis | 425 MHz (2,353 ps) | met, worst slack +149.2 ps, no failing endpoint, 953,872 cells, 144,539 um² (+1 ps by the layout estimate) | synth |
 | layout at WC and BC with every net routed and no DRC violation | no negative setup or hold slack | met in all 14 unit layouts of the release RTL, worst setup +38.6 ps at WC (encoder intake), worst hold +6.6 ps at BC (context store), 0 DRC | pnr |
 | each routed netlist equal to its RTL | proved | 13 of 14 units proved with the reset named, the egress with no answer (exit 2) after 2,972 s | equivalence |
@@ -125,14 +125,11 @@ any of these runs:
 | N = 255 with l drawn from 1 to 8 for every frame, and l alternating 8 and 1 or 1 and 8, egress ready | no stall, 71.7 and 72.0 cycles per frame as the formula gives, latency 754 worst | test-measure-depths-random, -l8_l1, -l1_l8 |
 | frame period of shorter frames against the formula of `doc/architecture.rst` (section 6) | within 10% at l = 8 and l = 4, N = 128, and l = 2 and l = 1, N = 64 (84.9, 42.8, 22.5 and 11.8 cycles) | test-measure-rate-l8_n128 and others |
 
-CI (`.ci/run` on a clean clone with an empty HOME) took 23 minutes on eight
-cores with a partly warm compiler cache: 492 s for
-`make -k -j8 test lint elab formal` (the engine proof, about 370 s, runs
-beside the tests), 554 s for `make coverage` and about 340 s for the
-mutants. All 135 other checks passed. The mutant run of that clone stopped
-when the machine's disk filled with the 42 built copies, so it was run again
-alone on the tree with the packer's last change (40 of 42 killed, 2 waived, 341 s), and each copy now
-keeps only its results once its verdict is read. `.ci/run` installs ccache
+CI (`.ci/run` on a clean clone with an empty HOME) took 24 minutes on eight
+cores with a compiler cache that served 26% of the compiles: 643 s for
+`make -k -j8 test lint elab formal` (the egress and engine proofs, up to
+about 280 s each, run beside the tests), 505 s for `make coverage` and 292 s
+for the mutants. All 152 checks passed. `.ci/run` installs ccache
 and keeps its cache in `/tmp/tackle-irs-ccache`, so a later run on the same
 machine recompiles only changed sources, and each mutant copy recompiles
 only the files its fault
