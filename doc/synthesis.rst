@@ -429,6 +429,23 @@ constant in the netlist. Without the reset named, the check of the previous
 layout had ended the same way. The other 13 routed netlists are proved equal
 to their RTL.
 
+The register record of a synthesis run with its inner stages written names
+the unpaired bits. Most are registers without a reset whose values are
+constants or copies only by their loads: 244 bits of the packer's
+``same_row_q`` (loaded from the row count, with its upper triangle 0 and
+its other bits equal in groups by lane distance), the reserved fields of
+the status record in ``event_q`` and in every entry of ``sts_mem_q``
+(221 bits), 31 bits of ``fixed_pos_q`` and ``win_rank_q`` bounded by the
+lane number, and a few plain copies (``row0_q`` of ``lane_row_q``,
+``slot_release_valid_q`` of ``event_valid_q``, the low bit of
+``compact_room_q``). Synthesis took the unreset ones to power up at their
+constant, as the synthesis log reports, and the check has to find each such
+invariant again. Storing the row count as a one-hot register and deriving
+``same_row`` from it, leaving the reserved fields out of the stored status
+words and removing the copies would take these registers out of the RTL.
+A trial with hints from the synthesis stages did not close, because the
+stages of the whole block cannot serve a check of one unit.
+
 7. Gate-Level Simulation
 ========================
 

@@ -149,7 +149,7 @@ there stays in the suite and does not fail CI. The open items are these.
 | Deep frames followed by many shallow ones | one l = 8 and five l = 1 frames in turn at N = 255 stall the ingress 27% of clocks (47.2 clocks per frame against 34.7 beats, 7,543 stall cycles in 600 frames, test-measure-depths-l8_5l1), because a frame keeps its decode slot until the verdicts ahead of it are taken. 32 slots clear it but cost 7.4% more area by make synth (`doc/synthesis.rst`, section 2.5), more than the 5% allowed for the change |
 | Formal scope | the proofs are of safety at reduced sizes (two slots, frames of at most 4 beats, one or two rows, N − K ≤ 4). Progress through the erasure build of the syndrome unit, the evaluator and the egress, a few neighbour assumptions and the ring at the shipped base queue of 32 are checked in simulation only (`doc/verification.rst`, section 7.5) |
 | Layout | unit by unit, because the whole block had not started global placement after 7 minutes and would run well past an hour. Paths between units are timed only against the port budgets, the top level's own cells and clock tree are not laid out, and the fakeram Liberty files have one corner, used at WC and BC |
-| Equivalence of the egress layout | no answer (exit 2) in two runs with the reset named (held 2 clocks, 2,972 s, and 8 clocks, 2,732 s), with 504 registers of the RTL unpaired, 114 of them merged and 142 constant in the netlist (`doc/synthesis.rst`, section 6). Release 1.0 is not tagged while it is open |
+| Equivalence of the egress layout | no answer (exit 2) in two runs with the reset named (held 2 clocks, 2,972 s, and 8 clocks, 2,732 s). 504 registers of the RTL stay unpaired, mostly unreset registers of the packer and the status store that hold constants or copies by their loads (`doc/synthesis.rst`, section 6, which names them and the RTL change that would remove them). Release 1.0 is not tagged while it is open |
 | Failure causes capacity and zero | not reachable at the ports as far as coverage and a model probe found (no capacity in 820,000 sequence sets, no zero column in 60,000 frames with erasures), so both are reached only in the unit tests (test-root-search, test-eval) |
 | Counter saturation | reached in the statistics unit test only; 2^32 events are out of reach at the top level |
 | In-band profile headers | specified in `doc/interface.rst` (section 9) and `doc/architecture.rst` (section 9), with their constants and types in `tk_pkg`. No unit takes header frames yet, the tuser ports have their release widths, and HDR_CFG is not mapped |
