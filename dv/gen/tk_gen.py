@@ -27,6 +27,11 @@ row's real error is the part below N of a minimum-weight codeword of the
 length-255 code whose support holds the B columns beyond N, so it has
 N - K_r + 1 - B errors inside the frame. A decoder that finds the B-column
 locator must then report a root beyond N. It needs N < 255.
+
+With --header, every frame also gets the header of its profile (Interface
+Section 9.2, built by tk_header.py) in an hdr line and, with --header-errors
+symbol errors at random positions, the received header in an hdrrx line, both
+in stream order.
 """
 
 import argparse
@@ -36,6 +41,8 @@ import sys
 import galois
 import numpy as np
 import reedsolo
+
+import tk_header
 
 GF = galois.GF(2**8)
 ALPHA = GF.primitive_element
@@ -122,6 +129,10 @@ def parse_args(argv):
                         help="flagged columns per row, one value or one per row")
     parser.add_argument("--decode", action="store_true",
                         help="add single-row decodes (reedsolo with --erasures, else galois)")
+    parser.add_argument("--header", action="store_true",
+                        help="add the header of the frame's profile")
+    parser.add_argument("--header-errors", type=int, default=0,
+                        help="symbol errors in the received header")
     parser.add_argument("--out", default="-")
     parser.add_argument("--batch", default=None,
                         help="file of option lines, one set per line")
@@ -157,6 +168,8 @@ def parse_args(argv):
         parser.error("--beyond needs N below 255")
     if not args.beyond and args.errors > args.length:
         parser.error("--errors exceeds N")
+    if not 0 <= args.header_errors <= tk_header.HDR_LENGTH:
+        parser.error("--header-errors must be 0 to 32")
     return args
 
 
@@ -222,9 +235,11 @@ def col_list(cols):
     return ",".join(str(c) for c in cols) if cols else "-"
 
 
-def write_frame(out, index, args, codes, words, received, columns, erased):
+def write_frame(out, index, args, codes, words, received, columns, erased, header=None):
     dims = " ".join(str(k) for k in args.dims)
     out.write(f"frame {index} rows {args.rows} length {args.length} dims {dims}\n")
+    if header is not None:
+        out.write(f"hdr {hex_row(header[0])}\nhdrrx {hex_row(header[1])}\n")
     for r, w in enumerate(words):
         out.write(f"cw {r} {hex_row(w)}\n")
     for r, w in enumerate(received):
@@ -250,11 +265,20 @@ def write_frame(out, index, args, codes, words, received, columns, erased):
 def write_set(args):
     rng = np.random.default_rng(args.seed)
     codes = [RowCode(args.length, k) for k in args.dims]
+    header_word = None
+    if args.header:
+        fields = tk_header.fields_of(args.length, args.dims, args.rows)
+        info = tk_header.pack_info(args.rows, args.length, fields)
+        header_word = tk_header.HeaderCode().encode(info)
     out = sys.stdout if args.out == "-" else open(args.out, "w", encoding="ascii")
     try:
         for index in range(args.count):
             words, received, columns, erased = make_frame(args, codes, rng)
-            write_frame(out, index, args, codes, words, received, columns, erased)
+            header = None
+            if header_word is not None:
+                error = tk_header.random_error(rng, args.header_errors)
+                header = (header_word, header_word ^ error)
+            write_frame(out, index, args, codes, words, received, columns, erased, header)
     finally:
         if out is not sys.stdout:
             out.close()

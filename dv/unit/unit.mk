@@ -28,3 +28,11 @@ endef
 
 $(eval $(call UNIT_TEST_RULE,engine,tk_synth_engine,1200,))
 $(eval $(call UNIT_TEST_RULE,eval,tk_error_eval,1200,))
+
+# Header decoder: cases from galois at test time, erasure builds 1 and 0
+.PHONY: test-hdr_decoder
+TEST_TARGETS += test-hdr_decoder
+test-hdr_decoder:
+	@mkdir -p $(UNIT_BUILD)/hdr_decoder
+	@$(if $(RUN_TEST),$(RUN_TEST) test-hdr_decoder 600) env BUILD_DIR=$(abspath $(UNIT_BUILD)/hdr_decoder) \
+	  SEED=$(UNIT_SEED) bash dv/unit/hdr_decoder/run.sh
