@@ -86,22 +86,59 @@ package tk_pkg;
   } reason_e;
 
   // ---------------------------------------------------------------------------
-  // Frame descriptors
+  // Header frames
   // ---------------------------------------------------------------------------
-  typedef enum logic [1:0] {
-    ING_OK      = 2'd0,
-    ING_SHORT   = 2'd1,
-    ING_LONG    = 2'd2,
-    ING_PROFILE = 2'd3
-  } ingress_e;
+  // The header is one row of length 32 and dimension 8, corrected up to 12
+  // symbol errors. Results leave the header decoder HDR_LATENCY clocks after
+  // the second header beat.
+  localparam int unsigned HDR_LENGTH  = 32;
+  localparam int unsigned HDR_INFO    = 8;
+  localparam int unsigned HDR_PARITY  = HDR_LENGTH - HDR_INFO;
+  localparam int unsigned HDR_T       = HDR_PARITY / 2;
+  localparam int unsigned HDR_BEATS   = HDR_LENGTH / LANES;
+  localparam int unsigned HDR_LATENCY = 19;
+  localparam int unsigned HDR_GAP     = 4;
+  localparam int unsigned HDR_FIXED_W = 4;
+
+  typedef enum logic [3:0] {
+    HDR_CAUSE_NONE   = 4'd0,
+    HDR_CAUSE_LENGTH = 4'd2,
+    HDR_CAUSE_DIM    = 4'd3,
+    HDR_CAUSE_POLICY = 4'd7,
+    HDR_CAUSE_HEADER = 4'd12,
+    HDR_CAUSE_SPARE  = 4'd13
+  } hdr_cause_e;
 
   typedef struct packed {
-    profile_t           prof;
-    logic [PROF_W-1:0]  profile_id;
-    logic [SEQ_W-1:0]   seq;
-    ingress_e           verdict;
-    logic [STORE_W-1:0] base;
-    logic [SLOT_W-1:0]  slot;
+    policy_e          policy;
+    logic             erasure_en;
+    logic [LEN_W-1:0] cap;
+    logic             enable;
+  } hdr_cfg_t;
+
+  // ---------------------------------------------------------------------------
+  // Frame descriptors
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    ING_OK      = 3'd0,
+    ING_SHORT   = 3'd1,
+    ING_LONG    = 3'd2,
+    ING_PROFILE = 3'd3,
+    ING_HEADER  = 3'd4
+  } ingress_e;
+
+  // A header frame carries its header decoder's cause and correction count
+  // to the status record. Both are 0 for a committed-profile frame.
+  typedef struct packed {
+    hdr_cause_e             hdr_cause;
+    logic [HDR_FIXED_W-1:0] hdr_fixed;
+    logic                   header;
+    profile_t               prof;
+    logic [PROF_W-1:0]      profile_id;
+    logic [SEQ_W-1:0]       seq;
+    ingress_e               verdict;
+    logic [STORE_W-1:0]     base;
+    logic [SLOT_W-1:0]      slot;
   } frame_desc_t;
 
   typedef struct packed {
@@ -246,37 +283,6 @@ package tk_pkg;
     logic [PROF_W-1:0] profile;
     logic [SEQ_W-1:0]  seq;
   } status_t;
-
-  // ---------------------------------------------------------------------------
-  // Header frames
-  // ---------------------------------------------------------------------------
-  // The header is one row of length 32 and dimension 8, corrected up to 12
-  // symbol errors. Results leave the header decoder HDR_LATENCY clocks after
-  // the second header beat.
-  localparam int unsigned HDR_LENGTH  = 32;
-  localparam int unsigned HDR_INFO    = 8;
-  localparam int unsigned HDR_PARITY  = HDR_LENGTH - HDR_INFO;
-  localparam int unsigned HDR_T       = HDR_PARITY / 2;
-  localparam int unsigned HDR_BEATS   = HDR_LENGTH / LANES;
-  localparam int unsigned HDR_LATENCY = 19;
-  localparam int unsigned HDR_GAP     = 4;
-  localparam int unsigned HDR_FIXED_W = 4;
-
-  typedef enum logic [3:0] {
-    HDR_CAUSE_NONE   = 4'd0,
-    HDR_CAUSE_LENGTH = 4'd2,
-    HDR_CAUSE_DIM    = 4'd3,
-    HDR_CAUSE_POLICY = 4'd7,
-    HDR_CAUSE_HEADER = 4'd12,
-    HDR_CAUSE_SPARE  = 4'd13
-  } hdr_cause_e;
-
-  typedef struct packed {
-    policy_e          policy;
-    logic             erasure_en;
-    logic [LEN_W-1:0] cap;
-    logic             enable;
-  } hdr_cfg_t;
 
   // ---------------------------------------------------------------------------
   // Helpers
