@@ -34,7 +34,7 @@ module tk_egress
   output logic                       dec_out_tvalid_o,
   input  logic                       dec_out_tready_i,
   output logic [DATA_W-1:0]          dec_out_tdata_o,
-  output logic [LANES:0]             dec_out_tuser_o,
+  output logic [LANES+1:0]           dec_out_tuser_o,
   output logic                       dec_out_tlast_o,
 
   output logic                       sts_tvalid_o,
@@ -115,7 +115,9 @@ module tk_egress
   assign unused_order_fields = ^{order_i.erasures, order_i.erased, order_i.overflow, order_i.fast,
                                  order_i.desc.prof.policy, order_i.desc.prof.erasure_en,
                                  order_i.desc.prof.cap, order_i.desc.prof.length,
-                                 order_i.desc.profile_id, order_i.desc.seq, order_i.desc.slot};
+                                 order_i.desc.profile_id, order_i.desc.seq, order_i.desc.slot,
+                                 order_i.desc.header, order_i.desc.hdr_fixed,
+                                 order_i.desc.hdr_cause};
   assign order_ready_o       = order_ready_q;
   assign order_take          = order_valid_i && order_ready_o;
 
@@ -325,13 +327,13 @@ module tk_egress
   // in a hold register, so the evaluator can go on with the next frame. A
   // frame starts on the clock that pops the last beat of the current one,
   // directly from the verdict when the hold register is empty, so
-  // back-to-back frames leave no gap.
+  // back-to-back frames leave no gap. A header frame sends its header beat on
+  // the clock after its start and pops its first beat one clock later.
   typedef struct packed {
     erasure_values_t                values;
     fix_t [MAX_PARITY-1:0]          fixes;
-    logic [MAX_ROWS-1:0][COL_W-1:0] dims;
-    logic [COL_W-1:0]               length;
-    logic [ROWS_W-1:0]              rows;
+    profile_t                       prof;
+    logic                           header;
     logic [LEN_W-1:0]               count;
     logic                           failed;
     logic                           mark;
@@ -342,6 +344,8 @@ module tk_egress
 
   logic                 consume_active_q;
   logic                 consume_emit_q;
+  logic                 header_due_q;
+  logic                 header_send;
   beats_t               beats_left_q;
   logic                 pack_ready;
   logic                 pop_last;
@@ -358,7 +362,8 @@ module tk_egress
   logic                 pack_start;
   logic [STS_CNT_W-1:0] sts_count_q;
 
-  assign pop             = consume_active_q && (buffer_count_q != '0)
+  assign header_send     = header_due_q && pack_ready;
+  assign pop             = consume_active_q && !header_due_q && (buffer_count_q != '0)
                            && (!consume_emit_q || pack_ready);
   assign pop_last        = pop && (beats_left_q == beats_t'(1));
   assign consume_free    = !consume_active_q || pop_last;
@@ -370,19 +375,20 @@ module tk_egress
   assign take_failed     = (verdict_i.outcome == OUT_FAILED);
 
   always_comb begin
-    take_start         = '0;
-    take_start.fixes   = verdict_i.fixes;
-    take_start.dims    = verdict_i.sd.desc.prof.dim;
-    take_start.length  = verdict_i.sd.desc.prof.length;
-    take_start.rows    = verdict_i.sd.desc.prof.rows;
-    take_start.count   = (verdict_i.outcome == OUT_CORRECTED) ? verdict_i.count : '0;
-    take_start.failed  = take_failed;
-    take_start.mark    = take_failed && (take_policy == POLICY_MARKED);
-    take_start.erasure = ERASURE_EN && (verdict_i.outcome == OUT_CORRECTED)
-                         && verdict_i.sd.desc.prof.erasure_en;
-    take_start.emit    = (verdict_i.outcome == OUT_CLEAN) || (verdict_i.outcome == OUT_CORRECTED)
-                         || (take_failed && (take_policy != POLICY_DROP));
-    take_start.beats   = queue_beats_q[verdict_index];
+    take_start                 = '0;
+    take_start.fixes           = verdict_i.fixes;
+    take_start.prof            = verdict_i.sd.desc.prof;
+    take_start.prof.erasure_en = ERASURE_EN && verdict_i.sd.desc.prof.erasure_en;
+    take_start.header          = verdict_i.sd.desc.header;
+    take_start.count           = (verdict_i.outcome == OUT_CORRECTED) ? verdict_i.count : '0;
+    take_start.failed          = take_failed;
+    take_start.mark            = take_failed && (take_policy == POLICY_MARKED);
+    take_start.erasure         = ERASURE_EN && (verdict_i.outcome == OUT_CORRECTED)
+                                 && verdict_i.sd.desc.prof.erasure_en;
+    take_start.emit            = (verdict_i.outcome == OUT_CLEAN)
+                                 || (verdict_i.outcome == OUT_CORRECTED)
+                                 || (take_failed && (take_policy != POLICY_DROP));
+    take_start.beats           = queue_beats_q[verdict_index];
     if (ERASURE_EN) begin
       take_start.values = verdict_i.erasure_values;
     end
@@ -412,9 +418,16 @@ module tk_egress
     if (!rst_ni) begin
       consume_active_q <= 1'b0;
       consume_emit_q   <= 1'b0;
+      header_due_q     <= 1'b0;
       beats_left_q     <= '0;
       verdict_ptr_q    <= '0;
     end else begin
+      if (pack_start) begin
+        header_due_q <= start.header;
+      end else if (header_send) begin
+        header_due_q <= 1'b0;
+      end
+
       if (verdict_take) begin
         verdict_ptr_q <= verdict_ptr_q + 1'b1;
       end
@@ -527,6 +540,10 @@ module tk_egress
     record.t         = verdict_i.t;
     record.erasures  = verdict_i.sd.erasures;
     record.corrected = verdict_i.corrected;
+    // HEADER (bit 23) and HDR_FIXED (bits 60:57) still sit in fields that
+    // status_t names reserved.
+    record.reserved0 = verdict_i.sd.desc.header;
+    record.reserved3 = $bits(record.reserved3)'(verdict_i.sd.desc.hdr_fixed);
   end
 
   assign sts_pop = sts_tvalid_o && sts_tready_i;
@@ -571,15 +588,14 @@ module tk_egress
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .start_valid_i   (pack_start),
-    .start_rows_i    (start.rows),
-    .start_length_i  (start.length),
-    .start_dims_i    (start.dims),
+    .start_prof_i    (start.prof),
     .start_fixes_i   (start.fixes),
     .start_count_i   (start.count),
     .start_flags_i   (start.failed),
     .start_mark_i    (start.mark),
     .start_erasure_i (start.erasure),
     .start_values_i  (start.values),
+    .header_valid_i  (header_send),
     .beat_ready_o    (pack_ready),
     .beat_valid_i    (pop && consume_emit_q),
     .beat_last_i     (beats_left_q == beats_t'(1)),
@@ -635,6 +651,9 @@ module tk_egress
                               && ((verdict_i.sd.desc.verdict == ING_OK)
                                   == (take_start.beats != '0)))
   `TK_ASSERT(HeldStartsFirst_A, held_valid_q && consume_free |-> start_now)
+  `TK_ASSERT(HeaderBeforeData_A, header_due_q |-> consume_active_q && consume_emit_q && !pop)
+  `TK_ASSERT(HeaderOnlyWithData_A, pack_start && start.header |-> start.emit)
+  `TK_COVER(HeaderBackToBack_C, header_send && $past(pop_last))
   `TK_ASSERT(HeldNotOverwritten_A, held_valid_q && !consume_free |-> !verdict_take)
   `TK_COVER(VerdictHeld_C, verdict_take && !consume_free)
   `TK_ASSERT(ReleaseComplete_A,

@@ -10,15 +10,15 @@ module tk_egress_pack
   input  logic                           rst_ni,
 
   input  logic                           start_valid_i,
-  input  logic [ROWS_W-1:0]              start_rows_i,
-  input  logic [COL_W-1:0]               start_length_i,
-  input  logic [MAX_ROWS-1:0][COL_W-1:0] start_dims_i,
+  input  profile_t                       start_prof_i,
   input  fix_t [MAX_PARITY-1:0]          start_fixes_i,
   input  logic [LEN_W-1:0]               start_count_i,
   input  logic                           start_flags_i,
   input  logic                           start_mark_i,
   input  logic                           start_erasure_i,
   input  erasure_values_t                start_values_i,
+
+  input  logic                           header_valid_i,
 
   output logic                           beat_ready_o,
   input  logic                           beat_valid_i,
@@ -29,7 +29,7 @@ module tk_egress_pack
   output logic                           dec_out_tvalid_o,
   input  logic                           dec_out_tready_i,
   output logic [DATA_W-1:0]              dec_out_tdata_o,
-  output logic [LANES:0]                 dec_out_tuser_o,
+  output logic [LANES+1:0]               dec_out_tuser_o,
   output logic                           dec_out_tlast_o
 );
 
@@ -49,7 +49,9 @@ module tk_egress_pack
   localparam int unsigned OUT_DEPTH   = 8;
   localparam int unsigned OUT_PTR_W   = $clog2(OUT_DEPTH);
   localparam int unsigned CREDIT_W    = $clog2(OUT_DEPTH + 1);
-  localparam int unsigned TUSER_W     = LANES + 1;
+  localparam int unsigned TUSER_W     = LANES + 2;
+  localparam int unsigned USER_MARK   = LANES;
+  localparam int unsigned USER_HEADER = LANES + 1;
   localparam int unsigned SEEN_W      = LEN_W;
   localparam int unsigned RANK_W      = $clog2(LANES);
 
@@ -85,6 +87,25 @@ module tk_egress_pack
 
   typedef logic [$bits(lane_geo_t)-1:0] geo_table_t[GEO_ENTRIES];
 
+  // PROF_CFG register layout
+  typedef struct packed {
+    logic              valid;
+    logic [3:0]        reserved2;
+    policy_e           policy;
+    logic              erasure_en;
+    logic [1:0]        reserved1;
+    logic [LEN_W-1:0]  cap;
+    logic [COL_W-1:0]  length;
+    logic [3:0]        reserved0;
+    logic [ROWS_W-1:0] rows;
+  } prof_cfg_t;
+
+  typedef struct packed {
+    logic [DATA_W-$bits(prof_cfg_t)-MAX_ROWS*COL_W-1:0] reserved;
+    logic [MAX_ROWS-1:0][COL_W-1:0]                     dims;
+    prof_cfg_t                                          cfg;
+  } header_beat_t;
+
   // ---------------------------------------------------------------------------
   // Lane geometry table
   // ---------------------------------------------------------------------------
@@ -114,6 +135,7 @@ module tk_egress_pack
   // ---------------------------------------------------------------------------
   logic [ROWS_W-1:0]              rows_q;
   logic [MAX_ROWS-1:0][COL_W-1:0] dims_q;
+  prof_cfg_t                      cfg_q;
   logic                           flags_q;
   logic                           mark_q;
   logic [ROW_W-1:0]               row0_q;
@@ -154,9 +176,9 @@ module tk_egress_pack
     lane_geo_t        ahead_geo;
     logic [COL_W-1:0] start_column0;
     lane_col_t        start_column;
-    start_column0 = start_length_i - 1'b1;
+    start_column0 = start_prof_i.length - 1'b1;
     for (int k = 0; k < LANES; k++) begin
-      start_geo         = GEO_TABLE[{ROW_W'(start_rows_i - 1'b1), ROW_W'(0), GEO_LANE_W'(k)}];
+      start_geo         = GEO_TABLE[{ROW_W'(start_prof_i.rows - 1'b1), ROW_W'(0), GEO_LANE_W'(k)}];
       start_column      = {1'b0, start_column0} - LANE_COL_W'(start_geo.dcol);
       start_lane_row[k] = start_geo.row;
       start_lane_pad[k] = start_column[COL_W];
@@ -166,6 +188,29 @@ module tk_egress_pack
       next_lane_pad[k] = (column0_q >= COL_W'(next_geo.dcol))
                          && (column0_q < COL_W'(ahead_geo.dcol));
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Header beat
+  // ---------------------------------------------------------------------------
+  // Rows at and past l already carry K = 0 in the frame's profile.
+  prof_cfg_t    start_cfg;
+  header_beat_t header_beat;
+
+  always_comb begin
+    start_cfg            = '0;
+    start_cfg.valid      = 1'b1;
+    start_cfg.policy     = start_prof_i.policy;
+    start_cfg.erasure_en = start_prof_i.erasure_en;
+    start_cfg.cap        = start_prof_i.cap;
+    start_cfg.length     = start_prof_i.length;
+    start_cfg.rows       = start_prof_i.rows;
+  end
+
+  always_comb begin
+    header_beat      = '0;
+    header_beat.dims = dims_q;
+    header_beat.cfg  = cfg_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -335,7 +380,7 @@ module tk_egress_pack
   always_ff @(posedge clk_i) begin
     if (start_valid_i) begin
       values_q   <= start_values_i;
-      same_row_q <= same_row_pairs(start_rows_i);
+      same_row_q <= same_row_pairs(start_prof_i.rows);
     end
   end
 
@@ -348,6 +393,7 @@ module tk_egress_pack
     if (!rst_ni) begin
       rows_q    <= ROWS_W'(1);
       dims_q    <= '0;
+      cfg_q     <= '0;
       flags_q   <= 1'b0;
       mark_q    <= 1'b0;
       row0_q    <= '0;
@@ -357,13 +403,14 @@ module tk_egress_pack
       lane_row_q <= '0;
       lane_pad_q <= ~LANES'(1);
     end else if (start_valid_i) begin
-      rows_q    <= start_rows_i;
-      dims_q    <= start_dims_i;
+      rows_q    <= start_prof_i.rows;
+      dims_q    <= start_prof_i.dim;
+      cfg_q     <= start_cfg;
       flags_q   <= start_flags_i;
       mark_q    <= start_mark_i;
       row0_q    <= '0;
       index0_q  <= '0;
-      column0_q <= start_length_i - 1'b1;
+      column0_q <= start_prof_i.length - 1'b1;
       for (int i = 0; i < MAX_PARITY; i++) begin
         list_valid_q[i] <= start_list[i].valid;
       end
@@ -398,6 +445,7 @@ module tk_egress_pack
   // ---------------------------------------------------------------------------
   logic                           win_valid_q;
   logic                           win_last_q;
+  logic                           win_header_q;
   logic                           win_mark_q;
   logic [DATA_W-1:0]              win_data_q;
   logic [LANES-1:0]               win_flags_q;
@@ -415,22 +463,30 @@ module tk_egress_pack
       win_valid_q <= 1'b0;
       win_last_q  <= 1'b0;
     end else begin
-      win_valid_q <= beat_valid_i;
+      win_valid_q <= beat_valid_i || header_valid_i;
       win_last_q  <= beat_valid_i && beat_last_i;
     end
   end
 
+  // A header beat takes the frame's mark and no flags, and leaves the lane
+  // state of the frame alone. It keeps every lane and meets no fix, because
+  // its lanes enter with index 0 against a dimension of 255 and with a column
+  // below column 0. Forcing these here keeps the header out of the keep and
+  // fix match logic, which is the egress's longest path.
   always_ff @(posedge clk_i) begin
-    if (beat_valid_i) begin
+    if (beat_valid_i || header_valid_i) begin
+      win_header_q <= header_valid_i;
       win_mark_q   <= mark_q;
-      win_data_q   <= beat_data_i;
-      win_flags_q  <= beat_flags_i & {LANES{flags_q}};
-      win_dims_q   <= dims_q;
-      win_row_q    <= lane_row_q;
-      win_index_q  <= lane_index;
-      win_column_q <= lane_column;
+      win_data_q   <= header_valid_i ? DATA_W'(header_beat) : beat_data_i;
+      win_flags_q  <= beat_flags_i & {LANES{flags_q && !header_valid_i}};
+      win_erased_q <= lane_erased & {LANES{!header_valid_i}};
+      win_dims_q   <= header_valid_i ? '1 : dims_q;
+      win_row_q    <= header_valid_i ? '0 : lane_row_q;
+      win_index_q  <= header_valid_i ? '0 : lane_index;
+      win_column_q <= header_valid_i ? '1 : lane_column;
+    end
+    if (beat_valid_i) begin
       win_fix_q    <= list_shifted[WINDOW-1:0];
-      win_erased_q <= lane_erased;
       win_rank_q   <= lane_rank;
       win_values_q <= value_window;
     end
@@ -521,6 +577,7 @@ module tk_egress_pack
   // ---------------------------------------------------------------------------
   logic                  fixed_valid_q;
   logic                  fixed_last_q;
+  logic                  fixed_header_q;
   logic                  fixed_mark_q;
   lane_sym_t [LANES-1:0] fixed_sym_q;
   logic [LANES-1:0]      fixed_keep_q;
@@ -539,11 +596,12 @@ module tk_egress_pack
 
   always_ff @(posedge clk_i) begin
     if (win_valid_q) begin
-      fixed_mark_q  <= win_mark_q;
-      fixed_sym_q   <= fixed_sym;
-      fixed_keep_q  <= keep;
-      fixed_pos_q   <= keep_pos;
-      fixed_count_q <= keep_count;
+      fixed_header_q <= win_header_q;
+      fixed_mark_q   <= win_mark_q;
+      fixed_sym_q    <= fixed_sym;
+      fixed_keep_q   <= keep;
+      fixed_pos_q    <= keep_pos;
+      fixed_count_q  <= keep_count;
     end
   end
 
@@ -565,6 +623,7 @@ module tk_egress_pack
 
   logic                  compact_valid_q;
   logic                  compact_last_q;
+  logic                  compact_header_q;
   logic                  compact_mark_q;
   lane_sym_t [LANES-1:0] compact_sym_q;
   count_t                compact_count_q;
@@ -588,8 +647,9 @@ module tk_egress_pack
 
   always_ff @(posedge clk_i) begin
     if (fixed_valid_q) begin
-      compact_mark_q <= fixed_mark_q;
-      compact_sym_q  <= compacted;
+      compact_header_q <= fixed_header_q;
+      compact_mark_q   <= fixed_mark_q;
+      compact_sym_q    <= compacted;
     end
   end
 
@@ -598,6 +658,8 @@ module tk_egress_pack
   // ---------------------------------------------------------------------------
   // Symbols at or past the fill count are kept at zero in both the carry and
   // the compacted beat, so the merge is an OR and padding comes out as zero.
+  // A header beat keeps all 16 lanes and meets an empty carry, because the
+  // last beat of the frame before it flushed the carry, so it leaves whole.
   lane_sym_t [LANES-1:0]  carry_q;
   pos_t                   carry_count_q;
   lane_sym_t [MERGED-1:0] merge_level[POS_W+1];
@@ -639,8 +701,9 @@ module tk_egress_pack
     second_beat.last = 1'b1;
     first_beat.user  = '0;
     second_beat.user = '0;
-    first_beat.user[LANES]  = compact_mark_q;
-    second_beat.user[LANES] = compact_mark_q;
+    first_beat.user[USER_MARK]   = compact_mark_q;
+    first_beat.user[USER_HEADER] = compact_header_q;
+    second_beat.user[USER_MARK]  = compact_mark_q;
     for (int k = 0; k < LANES; k++) begin
       first_beat.data[k*SYM_W+:SYM_W]  = merged[k].sym;
       first_beat.user[k]               = merged[k].flag;
@@ -685,7 +748,7 @@ module tk_egress_pack
 
   assign out_pop       = dec_out_tvalid_o && dec_out_tready_i;
   assign out_writes    = 2'(write_first) + 2'(write_second);
-  assign credit_take   = beat_valid_i ? (beat_last_i ? 2'd2 : 2'd1) : 2'd0;
+  assign credit_take   = beat_valid_i ? (beat_last_i ? 2'd2 : 2'd1) : 2'(header_valid_i);
   assign credit_return = compact_valid_q ? ((compact_last_q ? 2'd2 : 2'd1) - out_writes) : 2'd0;
   assign beat_ready_o  = (credits_q >= credit_t'(2));
 
@@ -739,7 +802,14 @@ module tk_egress_pack
   `TK_ASSERT(LaneGeometryRegistered_A,
              (lane_row_q == table_row) && (lane_pad_q == table_pad))
   `TK_ASSERT(StartRowsLegal_A,
-             start_valid_i |-> (start_rows_i != '0) && (start_rows_i <= ROWS_W'(MAX_ROWS)))
+             start_valid_i |-> (start_prof_i.rows != '0)
+                               && (start_prof_i.rows <= ROWS_W'(MAX_ROWS)))
+  `TK_ASSERT(HeaderAlone_A, header_valid_i |-> !beat_valid_i && !start_valid_i)
+  `TK_ASSERT(HeaderHasCredit_A, header_valid_i |-> beat_ready_o)
+  `TK_ASSERT(HeaderBeatWhole_A,
+             compact_valid_q && compact_header_q |-> (carry_count_q == '0) && !compact_last_q
+                                                     && (compact_count_q == count_t'(LANES)))
+  `TK_COVER(HeaderBeat_C, write_first && first_beat.user[USER_HEADER])
 
   // A row of a decoded frame has at most N - K_r <= 32 erasures
   for (genvar r = 0; r < MAX_ROWS; r++) begin : gen_row_checks

@@ -15,7 +15,7 @@ module tk_enc_intake
   input  logic                              in_valid_i,
   output logic                              in_ready_o,
   input  logic      [      DATA_W-1:0]      in_data_i,
-  input  logic      [      PROF_W-1:0]      in_user_i,
+  input  logic      [        PROF_W:0]      in_user_i,
   input  logic                              in_last_i,
   input  logic                              derive_idle_i,
   output logic                              derive_valid_o,
@@ -38,6 +38,12 @@ module tk_enc_intake
 
   localparam logic [REF_W-1:0] REF_MAX = '1;
 
+  logic              in_header;
+  logic [PROF_W-1:0] in_profile_id;
+
+  assign in_header     = in_user_i[PROF_W];
+  assign in_profile_id = in_user_i[PROF_W-1:0];
+
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
@@ -51,6 +57,7 @@ module tk_enc_intake
 
   profile_t                                  frame_prof_q;
   logic       [      PROF_W-1:0]             frame_profile_id_q;
+  logic                                      frame_header_q;
   logic                                      frame_committed_q;
   logic                                      frame_bank_q;
   logic                                      admitted_q;
@@ -197,6 +204,7 @@ module tk_enc_intake
   assign beat_end_o = hold_last_q || at_expected;
 
   assign desc_valid_o = desc_go;
+  assign desc_o.header = frame_header_q;
   assign desc_o.prof = frame_prof_q;
   assign desc_o.profile_id = frame_profile_id_q;
   assign desc_o.buffer = frame_buffer;
@@ -268,6 +276,7 @@ module tk_enc_intake
       hold_data_q        <= '0;
       frame_prof_q       <= '0;
       frame_profile_id_q <= '0;
+      frame_header_q     <= 1'b0;
       frame_committed_q  <= 1'b0;
       frame_bank_q       <= 1'b0;
       frame_buffer_q     <= 1'b0;
@@ -277,10 +286,11 @@ module tk_enc_intake
         hold_data_q <= in_data_i;
       end
       if (accept_first) begin
-        frame_prof_q       <= profiles_i[in_user_i];
-        frame_profile_id_q <= in_user_i;
-        frame_committed_q  <= profile_valid_i[in_user_i];
-        frame_bank_q       <= gen_bank_i[in_user_i];
+        frame_prof_q       <= profiles_i[in_profile_id];
+        frame_profile_id_q <= in_profile_id;
+        frame_header_q     <= in_header;
+        frame_committed_q  <= profile_valid_i[in_profile_id];
+        frame_bank_q       <= gen_bank_i[in_profile_id];
       end
       if (admit) begin
         frame_buffer_q <= admit_buffer;

@@ -25,6 +25,7 @@ module tk_enc_lfsr
   output logic                           out_valid_o,
   output logic         [     DATA_W-1:0] out_data_o,
   output logic         [     PROF_W-1:0] out_profile_id_o,
+  output logic                           out_header_o,
   output logic                           out_last_o
 );
 
@@ -80,6 +81,7 @@ module tk_enc_lfsr
   // ---------------------------------------------------------------------------
   // Issue
   // ---------------------------------------------------------------------------
+  logic                             issued_q;
   logic [  LANE_W-1:0]              pointer_q;
   logic                             done_q;
   logic [  INFO_W-1:0]              remaining_q;
@@ -108,7 +110,12 @@ module tk_enc_lfsr
   assign final_info = need_head && (INFO_W'(count) == remaining);
 
   assign available = (!need_head || (window_count_q >= 1)) && (!need_next || (window_count_q >= 2));
-  assign issue = plan_valid_i && available && credit_i && vectors_ready_i[plan_i.buffer];
+
+  // Header beats need no vectors and leave while the frame's vectors are still
+  // derived, but only straight after another beat. An encoder that starts
+  // from idle therefore never sends a header and then waits for the vectors.
+  assign issue = plan_valid_i && available && credit_i
+                 && (vectors_ready_i[plan_i.buffer] || (plan_i.header && issued_q));
 
   // The beat that holds the last information symbol of a frame is popped with
   // it, together with its padding.
@@ -132,12 +139,20 @@ module tk_enc_lfsr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      issued_q <= 1'b0;
+    end else begin
+      issued_q <= issue;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       pointer_q    <= '0;
       done_q       <= 1'b0;
       remaining_q  <= '0;
       frame_open_q <= 1'b0;
       pending_q    <= '0;
-    end else if (issue) begin
+    end else if (issue && !plan_i.header) begin
       pointer_q    <= LANE_W'(reach);
       done_q       <= done_next;
       remaining_q  <= remaining - INFO_W'(count);
@@ -152,6 +167,8 @@ module tk_enc_lfsr
   logic                                              s1_valid_q;
   logic                                              s1_first_q;
   logic                                              s1_last_q;
+  logic                                              s1_header_q;
+  logic                                              s1_header_first_q;
   logic      [  PROF_W-1:0]                          s1_profile_id_q;
   enc_lane_t [   LANES-1:0]                          s1_lanes_q;
   beat_t                                             s1_symbols_q;
@@ -186,6 +203,9 @@ module tk_enc_lfsr
           end
         end
       end
+      if (plan_i.header) begin
+        symbols[k] = plan_i.header_data[k];
+      end
     end
   end
 
@@ -217,6 +237,8 @@ module tk_enc_lfsr
     if (issue) begin
       s1_first_q      <= plan_i.first;
       s1_last_q       <= plan_i.last;
+      s1_header_q       <= plan_i.header;
+      s1_header_first_q <= plan_i.header_first;
       s1_profile_id_q <= plan_i.profile_id;
       s1_lanes_q      <= plan_i.lanes;
       s1_symbols_q    <= symbols;
@@ -270,6 +292,8 @@ module tk_enc_lfsr
 
   logic                   s2_valid_q;
   logic                   s2_last_q;
+  logic                   s2_header_q;
+  logic                   s2_header_first_q;
   logic      [PROF_W-1:0] s2_profile_id_q;
   enc_lane_t [ LANES-1:0] s2_lanes_q;
   beat_t                  s2_symbols_q;
@@ -282,10 +306,18 @@ module tk_enc_lfsr
     end
   end
 
+  // A header beat leaves the state alone
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q && !s1_header_q) begin
+      state_q <= state_d;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (s1_valid_q) begin
-      state_q         <= state_d;
-      s2_last_q       <= s1_last_q;
+      s2_last_q         <= s1_last_q;
+      s2_header_q       <= s1_header_q;
+      s2_header_first_q <= s1_header_first_q;
       s2_profile_id_q <= s1_profile_id_q;
       s2_lanes_q      <= s1_lanes_q;
       s2_symbols_q    <= s1_symbols_q;
@@ -301,7 +333,9 @@ module tk_enc_lfsr
   always_comb begin
     for (int k = 0; k < int'(LANES); k++) begin
       assembled[k] = '0;
-      if (s2_lanes_q[k].valid) begin
+      if (s2_header_q) begin
+        assembled[k] = s2_symbols_q[k];
+      end else if (s2_lanes_q[k].valid) begin
         if (s2_lanes_q[k].info) begin
           assembled[k] = s2_symbols_q[k];
         end else begin
@@ -323,6 +357,7 @@ module tk_enc_lfsr
   assign out_data_o       = DATA_W'(assembled);
   assign out_profile_id_o = s2_profile_id_q;
   assign out_last_o       = s2_last_q;
+  assign out_header_o     = s2_header_first_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -341,12 +376,14 @@ module tk_enc_lfsr
   `TK_ASSERT(RemainingInRange_A, issue |-> INFO_W'(count) <= remaining)
   `TK_ASSERT(EndBeatAtLastInfo_A, issue && final_info |-> done_next)
   `TK_ASSERT(FrameDrained_A, issue && plan_i.last |-> (remaining == INFO_W'(count)) && done_next)
-  `TK_ASSERT(BeatInFrame_A, issue |-> (plan_i.first != frame_open_q))
-  `TK_ASSERT(IssueWithVectors_A, issue |-> vectors_ready_i[plan_i.buffer])
+  `TK_ASSERT(BeatInFrame_A, issue && !plan_i.header |-> (plan_i.first != frame_open_q))
+  `TK_ASSERT(HeaderBetweenFrames_A, issue && plan_i.header |-> !frame_open_q && (count == '0))
+  `TK_ASSERT(IssueWithVectors_A, issue && !plan_i.header |-> vectors_ready_i[plan_i.buffer])
   `TK_ASSERT(LoopSingleShift_A, issue && !plan_i.first |-> both_shifts == '0)
   `TK_ASSERT_KNOWN(OutValidKnown_A, out_valid_o)
   `TK_ASSERT(OutDataKnown_A, out_valid_o |-> !$isunknown({out_data_o, out_last_o}))
   `TK_COVER(TwoPops_C, pops == 2'd2)
   `TK_COVER(ShortFrameZeros_C, issue && done && (count != '0))
+  `TK_COVER(HeaderBeforeVectors_C, issue && plan_i.header && !vectors_ready_i[plan_i.buffer])
 
 endmodule

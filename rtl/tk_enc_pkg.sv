@@ -26,6 +26,7 @@ package tk_enc_pkg;
   // Frame descriptor, intake to planner
   // ---------------------------------------------------------------------------
   typedef struct packed {
+    logic               header;
     profile_t           prof;
     logic [PROF_W-1:0]  profile_id;
     logic               buffer;
@@ -63,6 +64,9 @@ package tk_enc_pkg;
   } enc_role_t;
 
   typedef struct packed {
+    sym_t [LANES-1:0]                 header_data;
+    logic                             header;
+    logic                             header_first;
     enc_lane_t [LANES-1:0]            lanes;
     logic [MAX_ROWS-1:0][COUNT_W-1:0] row_info;
     logic [MAX_ROWS-1:0][COUNT_W-1:0] row_parity;
@@ -73,6 +77,63 @@ package tk_enc_pkg;
     logic                             first;
     logic                             last;
   } enc_plan_t;
+
+  // ---------------------------------------------------------------------------
+  // Header code
+  // ---------------------------------------------------------------------------
+  // The header is one row of length 32 and dimension 8 whose generator is the
+  // product of (x - alpha^j) for j = 8 to 31. Information symbol u_i is the
+  // coefficient of x^(31-i), so its share of the parity is x^(31-i) mod g.
+  localparam int unsigned HDR_FIRST_ROOT = MAX_PARITY - HDR_PARITY;
+
+  typedef sym_t [HDR_INFO-1:0] hdr_info_t;
+  typedef sym_t [HDR_PARITY-1:0] hdr_parity_t;
+  typedef hdr_parity_t [HDR_INFO-1:0] hdr_matrix_t;
+
+  function automatic hdr_matrix_t build_header_matrix();
+    sym_t [HDR_PARITY:0] generator;
+    hdr_parity_t         remainder;
+    hdr_matrix_t         matrix;
+    sym_t                root;
+    sym_t                top;
+
+    // Generator, leading coefficient at index HDR_PARITY
+    generator    = '0;
+    generator[0] = 8'h01;
+    for (int j = HDR_FIRST_ROOT; j < HDR_FIRST_ROOT + HDR_PARITY; j++) begin
+      root = tk_gf_pkg::gf_alpha_pow(8'(j));
+      for (int k = HDR_PARITY; k > 0; k--) begin
+        generator[k] = generator[k-1] ^ tk_gf_pkg::gf_mul(root, generator[k]);
+      end
+      generator[0] = tk_gf_pkg::gf_mul(root, generator[0]);
+    end
+
+    // x^24 mod g first, then one power of x per information symbol
+    remainder = generator[HDR_PARITY-1:0];
+    for (int i = HDR_INFO - 1; i >= 0; i--) begin
+      matrix[i] = remainder;
+      top       = remainder[HDR_PARITY-1];
+      remainder = hdr_parity_t'(remainder << SYM_W);
+      for (int k = 0; k < HDR_PARITY; k++) begin
+        remainder[k] = remainder[k] ^ tk_gf_pkg::gf_mul(top, generator[k]);
+      end
+    end
+    return matrix;
+  endfunction
+
+  localparam hdr_matrix_t HDR_MATRIX = build_header_matrix();
+
+  // Parity coefficients 23 to 0 of a header, a fixed linear map of u
+  function automatic hdr_parity_t header_parity(input hdr_info_t info);
+    hdr_parity_t parity;
+    parity = '0;
+    for (int j = 0; j < HDR_PARITY; j++) begin
+      for (int i = 0; i < HDR_INFO; i++) begin
+        parity[j] = parity[j] ^ tk_gf_pkg::gf_mul(info[i], HDR_MATRIX[i][j]);
+      end
+    end
+    return parity;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Small quotients, built at elaboration

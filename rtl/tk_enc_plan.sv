@@ -17,6 +17,8 @@ module tk_enc_plan
   output enc_plan_t plan_o
 );
 
+  localparam int unsigned HDR_COUNT_W = $clog2(HDR_BEATS + 1);
+
   // ---------------------------------------------------------------------------
   // Cursor: the next beat to plan
   // ---------------------------------------------------------------------------
@@ -26,6 +28,7 @@ module tk_enc_plan
   logic      [     COL_W:0]                 cursor_column_q;
   logic      [   ROW_W-1:0]                 cursor_phase_q;
   logic      [MAX_ROWS-1:0][VEC_SLOT_W-1:0] cursor_base_q;
+  logic      [HDR_COUNT_W-1:0]              cursor_header_q;
 
   logic                                     roles_valid_q;
   enc_role_t [   LANES-1:0]                 roles_q;
@@ -34,6 +37,9 @@ module tk_enc_plan
   logic                                     roles_buffer_q;
   logic                                     roles_first_q;
   logic                                     roles_last_q;
+  logic                                     roles_header_q;
+  logic                                     roles_header_first_q;
+  hdr_info_t                                roles_header_info_q;
 
   logic                                     plan_valid_q;
   enc_plan_t                                plan_q;
@@ -45,17 +51,19 @@ module tk_enc_plan
   logic                                     roles_load;
   logic                                     cursor_step;
   logic                                     cursor_last;
+  logic                                     cursor_in_header;
   logic                                     desc_take;
   logic      [         4:0]                 phase_wrap;
   logic      [  ROWS_W-1:0]                 rows;
 
-  assign plan_load    = !plan_valid_q || plan_ready_i;
-  assign roles_load   = !roles_valid_q || plan_load;
-  assign cursor_step  = cursor_valid_q && roles_load;
-  assign cursor_last  = (cursor_beat_q == cursor_desc_q.beats - 1'b1);
-  assign desc_take    = desc_valid_i && (!cursor_valid_q || (cursor_step && cursor_last));
-  assign rows         = cursor_desc_q.prof.rows;
-  assign phase_wrap   = 5'(cursor_phase_q) + 5'(LANES);
+  assign plan_load        = !plan_valid_q || plan_ready_i;
+  assign roles_load       = !roles_valid_q || plan_load;
+  assign cursor_step      = cursor_valid_q && roles_load;
+  assign cursor_in_header = cursor_desc_q.header && (cursor_header_q != HDR_COUNT_W'(HDR_BEATS));
+  assign cursor_last      = !cursor_in_header && (cursor_beat_q == cursor_desc_q.beats - 1'b1);
+  assign desc_take        = desc_valid_i && (!cursor_valid_q || (cursor_step && cursor_last));
+  assign rows             = cursor_desc_q.prof.rows;
+  assign phase_wrap       = 5'(cursor_phase_q) + 5'(LANES);
 
   assign desc_ready_o = !cursor_valid_q || (cursor_step && cursor_last);
 
@@ -93,6 +101,54 @@ module tk_enc_plan
       roles[k].valid     = (column < (COL_W + 1)'(cursor_desc_q.prof.length));
       roles[k].info      = (column < (COL_W + 1)'(cursor_desc_q.prof.dim[row]));
       roles[k].slot_base = cursor_base_q[row] - 1'b1 - VEC_SLOT_W'(roles[k].index);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: header information symbols
+  // ---------------------------------------------------------------------------
+  // Rows at and past l carry 0, whatever K the committed entry keeps for them.
+  localparam int unsigned HDR_FIELD_W    = 5;
+  localparam int unsigned HDR_FIELD_SYMS = MAX_ROWS * HDR_FIELD_W / SYM_W;
+
+  hdr_info_t header_info;
+
+  always_comb begin
+    logic [MAX_ROWS*HDR_FIELD_W-1:0] fields;
+    fields = '0;
+    for (int r = 0; r < int'(MAX_ROWS); r++) begin
+      if (ROWS_W'(r) < rows) begin
+        fields[r*HDR_FIELD_W+:HDR_FIELD_W] =
+            HDR_FIELD_W'(cursor_desc_q.prof.length - cursor_desc_q.prof.dim[r] - 1'b1);
+      end
+    end
+    header_info    = '0;
+    header_info[0] = SYM_W'(ROW_W'(rows - 1'b1));
+    header_info[1] = cursor_desc_q.prof.length;
+    for (int i = 0; i < int'(HDR_FIELD_SYMS); i++) begin
+      header_info[2+i] = fields[i*SYM_W+:SYM_W];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: header beats
+  // ---------------------------------------------------------------------------
+  // Beat 0 holds u_0 to u_7 and parity coefficients 23 to 16, beat 1 the
+  // coefficients 15 to 0.
+  hdr_parity_t      header_check;
+  sym_t [LANES-1:0] header_data;
+
+  assign header_check = header_parity(roles_header_info_q);
+
+  always_comb begin
+    for (int k = 0; k < int'(LANES); k++) begin
+      if (!roles_header_first_q) begin
+        header_data[k] = header_check[LANES-1-k];
+      end else if (k < int'(HDR_INFO)) begin
+        header_data[k] = roles_header_info_q[k];
+      end else begin
+        header_data[k] = header_check[HDR_PARITY-1-(k-int'(HDR_INFO))];
+      end
     end
   end
 
@@ -140,6 +196,10 @@ module tk_enc_plan
     plan.buffer     = roles_buffer_q;
     plan.first      = roles_first_q;
     plan.last       = roles_last_q;
+
+    plan.header       = roles_header_q;
+    plan.header_first = roles_header_first_q;
+    plan.header_data  = header_data;
   end
 
   // ---------------------------------------------------------------------------
@@ -160,6 +220,10 @@ module tk_enc_plan
       roles_buffer_q     <= 1'b0;
       roles_first_q      <= 1'b0;
       roles_last_q       <= 1'b0;
+      roles_header_q       <= 1'b0;
+      roles_header_first_q <= 1'b0;
+      roles_header_info_q  <= '0;
+      cursor_header_q      <= '0;
       plan_valid_q       <= 1'b0;
       plan_q             <= '0;
     end else begin
@@ -173,12 +237,15 @@ module tk_enc_plan
       if (roles_load) begin
         roles_valid_q <= cursor_valid_q;
         if (cursor_valid_q) begin
-          roles_q            <= roles;
-          roles_info_total_q <= cursor_desc_q.info;
-          roles_profile_id_q <= cursor_desc_q.profile_id;
-          roles_buffer_q     <= cursor_desc_q.buffer;
-          roles_first_q      <= (cursor_beat_q == '0);
-          roles_last_q       <= cursor_last;
+          roles_q              <= cursor_in_header ? '0 : roles;
+          roles_info_total_q   <= cursor_desc_q.info;
+          roles_profile_id_q   <= cursor_desc_q.profile_id;
+          roles_buffer_q       <= cursor_desc_q.buffer;
+          roles_first_q        <= !cursor_in_header && (cursor_beat_q == '0);
+          roles_last_q         <= cursor_last;
+          roles_header_q       <= cursor_in_header;
+          roles_header_first_q <= cursor_in_header && (cursor_header_q == '0);
+          roles_header_info_q  <= header_info;
         end
       end
 
@@ -189,8 +256,11 @@ module tk_enc_plan
         cursor_column_q <= '0;
         cursor_phase_q  <= '0;
         cursor_base_q   <= base;
+        cursor_header_q <= '0;
       end else if (cursor_step) begin
-        if (cursor_last) begin
+        if (cursor_in_header) begin
+          cursor_header_q <= cursor_header_q + 1'b1;
+        end else if (cursor_last) begin
           cursor_valid_q <= 1'b0;
         end else begin
           cursor_beat_q   <= cursor_beat_q + 1'b1;
@@ -222,6 +292,11 @@ module tk_enc_plan
   `TK_ASSERT(FrameFilled_A,
              cursor_valid_q && cursor_last |-> roles[0].valid && !roles[LANES-1].info)
   `TK_ASSERT(FirstBeatFull_A, cursor_valid_q && (cursor_beat_q == '0) |-> roles_info != '0)
+  `TK_ASSERT(HeaderBeatsInRange_A, cursor_header_q <= HDR_COUNT_W'(HDR_BEATS))
+  `TK_ASSERT(HeaderAtFrameStart_A, cursor_valid_q && cursor_in_header |-> (cursor_beat_q == '0))
+  `TK_ASSERT(HeaderPlanEmpty_A,
+             roles_valid_q && roles_header_q |-> (plan.info_count == '0) && !plan.first
+                                                 && !plan.last && (plan.row_parity == '0))
   `TK_ASSERT(InfoCountInRange_A, roles_valid_q |-> plan.info_count <= COUNT_W'(LANES))
 
   for (genvar k = 0; k < int'(LANES); k++) begin : g_lane_check

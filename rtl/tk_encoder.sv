@@ -22,19 +22,19 @@ module tk_encoder
   input  logic                             enc_in_tvalid_i,
   output logic                             enc_in_tready_o,
   input  logic     [      DATA_W-1:0]      enc_in_tdata_i,
-  input  logic     [      PROF_W-1:0]      enc_in_tuser_i,
+  input  logic     [        PROF_W:0]      enc_in_tuser_i,
   input  logic                             enc_in_tlast_i,
   output logic                             enc_out_tvalid_o,
   input  logic                             enc_out_tready_i,
   output logic     [      DATA_W-1:0]      enc_out_tdata_o,
-  output logic     [LANES+PROF_W-1:0]      enc_out_tuser_o,
+  output logic     [  LANES+PROF_W:0]      enc_out_tuser_o,
   output logic                             enc_out_tlast_o,
   output logic                             frame_done_o,
   output logic                             len_err_o
 );
 
   localparam int unsigned OUT_DEPTH = 8;
-  localparam int unsigned OUT_W = DATA_W + PROF_W + 1;
+  localparam int unsigned OUT_W = DATA_W + PROF_W + 2;
   localparam int unsigned CREDIT_W = 4;
 
   // ---------------------------------------------------------------------------
@@ -147,6 +147,7 @@ module tk_encoder
   logic                   out_valid;
   logic      [DATA_W-1:0] out_data;
   logic      [PROF_W-1:0] out_profile_id;
+  logic                   out_header;
   logic                   out_last;
 
   tk_enc_plan u_plan (
@@ -179,6 +180,7 @@ module tk_encoder
     .out_valid_o     (out_valid),
     .out_data_o      (out_data),
     .out_profile_id_o(out_profile_id),
+    .out_header_o    (out_header),
     .out_last_o      (out_last)
   );
 
@@ -218,7 +220,7 @@ module tk_encoder
     .rst_ni     (rst_ni),
     .in_valid_i (out_valid),
     .in_ready_o (queue_in_ready),
-    .in_data_i  ({out_last, out_profile_id, out_data}),
+    .in_data_i  ({out_last, out_header, out_profile_id, out_data}),
     .out_valid_o(enc_out_tvalid_o),
     .out_ready_i(enc_out_tready_i),
     .out_data_o (queue_out),
@@ -226,7 +228,7 @@ module tk_encoder
   );
 
   assign enc_out_tdata_o = queue_out[DATA_W-1:0];
-  assign enc_out_tuser_o = {queue_out[DATA_W+:PROF_W], LANES'(0)};
+  assign enc_out_tuser_o = {queue_out[DATA_W+PROF_W], queue_out[DATA_W+:PROF_W], LANES'(0)};
   // Qualified by valid, because the output FIFO storage has no reset
   assign enc_out_tlast_o = enc_out_tvalid_o && queue_out[OUT_W-1];
   assign frame_done_o    = frame_done_q;
@@ -245,5 +247,7 @@ module tk_encoder
   `TK_ASSERT(OutQueueRoom_A, out_valid |-> queue_in_ready)
   `TK_ASSERT(GenReadKnown_A, gen_rd_valid_o |-> !$isunknown({gen_rd_bank_o, gen_rd_addr_o}))
   `TK_ASSERT(NoBeatWithoutFrame_A, out_valid |-> (outstanding_q != '0))
+  `TK_ASSERT(HeaderNotLast_A,
+             enc_out_tvalid_o && enc_out_tuser_o[LANES+PROF_W] |-> !enc_out_tlast_o)
 
 endmodule

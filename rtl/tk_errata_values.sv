@@ -551,6 +551,9 @@ module tk_errata_values
         outcome_q <= OUT_LONG;
       end else if (frame_sd_q.desc.verdict == ING_PROFILE) begin
         outcome_q <= OUT_PROFILE;
+      end else if (frame_sd_q.desc.verdict == ING_HEADER) begin
+        outcome_q <= OUT_HEADER;
+        cause_q   <= cause_e'(frame_sd_q.desc.hdr_cause);
       end else if (frame_sd_q.overflow) begin
         outcome_q <= OUT_FAILED;
         cause_q   <= CAUSE_OVERFLOW;

@@ -13,7 +13,7 @@ module tk_ingress
   input  logic                           dec_in_tvalid_i,
   output logic                           dec_in_tready_o,
   input  logic        [           127:0] dec_in_tdata_i,
-  input  logic        [            19:0] dec_in_tuser_i,
+  input  logic        [            20:0] dec_in_tuser_i,
   input  logic                           dec_in_tlast_i,
   input  profile_t    [NUM_PROFILES-1:0] profiles_i,
   input  logic        [NUM_PROFILES-1:0] profile_valid_i,
@@ -26,7 +26,10 @@ module tk_ingress
   output logic        [     STORE_W-1:0] wr_pos_o,
   output logic        [      DATA_W-1:0] wr_data_o,
   output logic        [       LANES-1:0] wr_flags_o,
+  output logic                           store_close_o,
+  input  hdr_cfg_t                       hdr_cfg_i,
   input  logic                           start_ready_i,
+  input  logic                           start_pair_ready_i,
   output logic                           beat_valid_o,
   output logic                           beat_first_o,
   output frame_desc_t                    beat_desc_o,
@@ -41,55 +44,18 @@ module tk_ingress
   // ---------------------------------------------------------------------------
   // Constants
   // ---------------------------------------------------------------------------
-  localparam int unsigned TUSER_W = 20;
-  localparam int unsigned FLAGS_LSB = 0;
+  localparam int unsigned TUSER_W     = 21;
+  localparam int unsigned FLAGS_LSB   = 0;
   localparam int unsigned PROFILE_LSB = 16;
-  localparam int unsigned POS_COL_W = COL_W + 1;
-  localparam int unsigned DROP_W = 5;
-  localparam int unsigned END_W = DROP_W + 1;
-  localparam int unsigned ROW_SUM_W = ROW_W + 1;
+  localparam int unsigned HEADER_BIT  = 20;
+  localparam int unsigned FLIGHT_W    = 3;
+  localparam int unsigned LAST_W      = 4;
 
-  // Column is kept one bit wider, and a negative column marks a padding lane
-  typedef struct packed {
-    logic [ROW_W-1:0]     row;
-    logic [POS_COL_W-1:0] col;
-  } pos_t;
-
-  // ---------------------------------------------------------------------------
-  // Lane tables
-  // ---------------------------------------------------------------------------
-  // Row of symbols k and k+16 for every depth with their column drop plus one,
-  // and the stride of 16 symbols. Indices are genvars, so these are constants.
-  // The start column is N minus the table entry, one subtraction after the
-  // profile lookup instead of two.
-  logic [MAX_ROWS-1:0][ LANES-1:0][ ROW_W-1:0] first_row_tab;
-  logic [MAX_ROWS-1:0][ LANES-1:0][ END_W-1:0] first_end_tab;
-  logic [MAX_ROWS-1:0][ LANES-1:0][ ROW_W-1:0] second_row_tab;
-  logic [MAX_ROWS-1:0][ LANES-1:0][ END_W-1:0] second_end_tab;
-  logic [MAX_ROWS-1:0][ ROW_W-1:0]             stride_row_tab;
-  logic [MAX_ROWS-1:0][DROP_W-1:0]             stride_drop_tab;
-
-  for (genvar depth = 1; depth <= MAX_ROWS; depth++) begin : g_depth
-    assign stride_row_tab[depth-1]  = ROW_W'(LANES % depth);
-    assign stride_drop_tab[depth-1] = DROP_W'(LANES / depth);
-
-    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      assign first_row_tab[depth-1][lane]   = ROW_W'(lane % depth);
-      assign first_end_tab[depth-1][lane]   = END_W'(lane / depth + 1);
-      assign second_row_tab[depth-1][lane]  = ROW_W'((lane + LANES) % depth);
-      assign second_end_tab[depth-1][lane]  = END_W'((lane + LANES) / depth + 1);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // State
-  // ---------------------------------------------------------------------------
-  logic started_q;
-  logic in_frame_d, in_frame_q;
-  logic discard_d, discard_q;
-  logic [SEQ_W-1:0] seq_q;
-  pos_t [LANES-1:0] pos_d, pos_q;
-  frame_desc_t desc_d, desc_q;
+  typedef enum logic [1:0] {
+    PHASE_BEAT0 = 2'd0,
+    PHASE_BEAT1 = 2'd1,
+    PHASE_DATA  = 2'd2
+  } phase_e;
 
   // ---------------------------------------------------------------------------
   // Ingress stage
@@ -100,25 +66,38 @@ module tk_ingress
     logic               last;
   } in_beat_t;
 
-  logic     active_q;
-  logic     src_frame_q;
-  logic     stage_valid_q;
-  logic     stage_start_q;
-  in_beat_t stage_q;
-  in_beat_t in_beat;
-  logic     in_fire;
-  logic     in_start;
+  logic                active_q;
+  logic                src_frame_q;
+  logic                stage_valid_q;
+  logic                stage_start_q;
+  logic                started_q;
+  in_beat_t            stage_q;
+  in_beat_t            in_beat;
+  logic                in_fire;
+  logic                in_start;
+  logic                hdr_start_ready;
+  logic [FLIGHT_W-1:0] delay_flight;
+  logic                wait_first_q;
+  logic [FLIGHT_W-1:0] flight;
+  logic                admit;
 
   assign in_beat.data = dec_in_tdata_i;
   assign in_beat.user = dec_in_tuser_i;
   assign in_beat.last = dec_in_tlast_i;
 
-  // The beat outputs are registered, so the syndrome unit sees a start two
-  // clocks after it is accepted here. Starts are refused for two clocks after
-  // another, because start_ready_i does not count those still in flight. Only
-  // frames of one or two beats can meet this bubble.
-  assign dec_in_tready_o = active_q && (src_frame_q || (alloc_valid_i && start_ready_i
-                                                        && !stage_start_q && !started_q));
+  // Frame starts between this stage and the syndrome unit, which its
+  // start_ready_i does not count yet. With none in flight a start needs one
+  // free accumulator set, and with one in flight it needs both. Only the delay
+  // buffer can hold a start for longer than two clocks, so with the buffer
+  // empty this is the rule of one start per two clocks.
+  assign flight = FLIGHT_W'(stage_start_q) + FLIGHT_W'(started_q) + FLIGHT_W'(wait_first_q)
+                  + delay_flight;
+  assign admit  = ((flight == '0) && start_ready_i)
+                  || ((flight == FLIGHT_W'(1)) && (delay_flight != '0) && start_pair_ready_i);
+
+  // The header decoder is asked at every first beat, because the header bit
+  // must not reach tready. It is only low within four clocks of a header.
+  assign dec_in_tready_o = active_q && (src_frame_q || (alloc_valid_i && admit && hdr_start_ready));
   assign in_fire         = dec_in_tvalid_i && dec_in_tready_o;
   assign in_start        = in_fire && !src_frame_q;
 
@@ -144,13 +123,14 @@ module tk_ingress
     end
   end
 
-  // Profile entry of a starting frame
-  // The entry is taken with the accepted beat, a clock ahead of its use, so
-  // the lane positions start from a register. A commit that switches the
-  // entry at the end of this clock is seen by the next frame only.
+  // Profile entry and header configuration of a starting frame
+  // Both are taken with the accepted beat, a clock ahead of their use. A
+  // commit or a HDR_CFG write at the end of this clock is seen by the next
+  // frame only.
   logic     [PROF_W-1:0] in_profile_id;
   profile_t              entry_q;
   logic                  entry_valid_q;
+  hdr_cfg_t              hdr_cfg_q;
 
   assign in_profile_id = dec_in_tuser_i[PROFILE_LSB+:PROF_W];
 
@@ -158,20 +138,26 @@ module tk_ingress
     if (!rst_ni) begin
       entry_q       <= '0;
       entry_valid_q <= 1'b0;
+      hdr_cfg_q     <= '0;
     end else if (in_start) begin
       entry_q       <= profiles_i[in_profile_id];
       entry_valid_q <= profile_valid_i[in_profile_id];
+      hdr_cfg_q     <= hdr_cfg_i;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Handshake
   // ---------------------------------------------------------------------------
-  logic                  fire;
-  logic                  start;
-  logic     [PROF_W-1:0] profile_id;
-  profile_t              entry;
-  logic                  entry_valid;
+  logic                    fire;
+  logic                    start;
+  logic     [  PROF_W-1:0] profile_id;
+  profile_t                entry;
+  logic                    entry_valid;
+  logic                    start_header;
+  logic                    start_decode;
+  logic     [ BEATS_W-1:0] entry_beats;
+  logic     [   LAST_W-1:0] entry_last_lanes;
 
   // The slot and base are taken with the staged beat. No other start can fall
   // in between, so the slot is still free. The base counts the write of the
@@ -180,148 +166,220 @@ module tk_ingress
   assign start        = stage_start_q;
   assign alloc_take_o = start;
 
-  assign profile_id   = stage_q.user[PROFILE_LSB+:PROF_W];
-  assign entry        = entry_q;
-  assign entry_valid  = entry_valid_q;
+  assign profile_id    = stage_q.user[PROFILE_LSB+:PROF_W];
+  assign entry         = entry_q;
+  assign entry_valid   = entry_valid_q;
+  assign start_header  = stage_q.user[HEADER_BIT];
+  assign start_decode  = start_header && hdr_cfg_q.enable;
+  assign entry_beats   = frame_beats(entry.rows, entry.length);
+  assign entry_last_lanes = LAST_W'(entry.rows) * entry.length[LAST_W-1:0];
 
-  // A frame claims the beats it can write. A profile-error frame writes none,
-  // and a long frame stops at the profile's count.
-  assign alloc_beats_o = entry_valid ? frame_beats(entry.rows, entry.length) : '0;
-
-  // ---------------------------------------------------------------------------
-  // Lane positions
-  // ---------------------------------------------------------------------------
-  logic [ ROW_W-1:0] depth_index;
-  logic [ROWS_W-1:0] frame_rows;
-  pos_t [ LANES-1:0] beat_pos;
-  logic [ LANES-1:0] lane_valid;
-  logic              is_last;
-
-  // A new frame takes its depth from the entry, later beats from the descriptor
-  assign frame_rows  = in_frame_q ? desc_q.prof.rows : entry.rows;
-  assign depth_index = ROW_W'(frame_rows - 1'b1);
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_pos
-    logic [ROW_SUM_W-1:0] row_sum;
-    logic                 wrap;
-
-    assign row_sum = ROW_SUM_W'(pos_q[lane].row) + ROW_SUM_W'(stride_row_tab[depth_index]);
-    assign wrap    = (row_sum >= frame_rows);
-
-    always_comb begin
-      if (in_frame_q) begin
-        beat_pos[lane] = pos_q[lane];
-        pos_d[lane].row = wrap ? ROW_W'(row_sum - frame_rows) : ROW_W'(row_sum);
-        pos_d[lane].col = pos_q[lane].col - POS_COL_W'(stride_drop_tab[depth_index]) -
-                          POS_COL_W'(wrap);
-      end else begin
-        beat_pos[lane].row = first_row_tab[depth_index][lane];
-        beat_pos[lane].col = POS_COL_W'(entry.length) - POS_COL_W'(first_end_tab[depth_index][lane]);
-        pos_d[lane].row    = second_row_tab[depth_index][lane];
-        pos_d[lane].col    = POS_COL_W'(entry.length) - POS_COL_W'(second_end_tab[depth_index][lane]);
-      end
+  // A committed frame claims the beats it can write, and a header frame the
+  // most any profile can write. A profile-error frame writes none.
+  always_comb begin
+    if (start_header) begin
+      alloc_beats_o = start_decode ? BEATS_W'(MAX_BEATS) : '0;
+    end else begin
+      alloc_beats_o = entry_valid ? entry_beats : '0;
     end
-
-    assign lane_valid[lane] = !beat_pos[lane].col[POS_COL_W-1];
   end
-
-  // The beat is the last one of the frame when lane 0 of the next beat is past
-  // column 0
-  assign is_last = pos_d[0].col[POS_COL_W-1];
 
   // ---------------------------------------------------------------------------
   // Frame control
   // ---------------------------------------------------------------------------
-  logic     send;
-  logic     close;
-  ingress_e end_verdict;
+  logic                    in_frame_q;
+  logic                    discard_q;
+  logic                    decode_q;
+  logic                    decoded_q;
+  phase_e                  phase_q;
+  logic     [ BEATS_W-1:0] beats_q;
+  logic     [ BEATS_W-1:0] sent_q;
+  logic     [  LAST_W-1:0] last_lanes_q;
+  logic     [SEQ_W-1:0]    seq_q;
+  frame_desc_t             desc_q;
 
-  assign end_verdict = is_last ? ING_OK : ING_SHORT;
+  logic                    in_frame_d;
+  logic                    discard_d;
+  logic                    decode;
+  logic                    decoded_d;
+  phase_e                  phase;
+  phase_e                  phase_d;
+  logic     [ BEATS_W-1:0] beats;
+  logic     [ BEATS_W-1:0] sent;
+  logic     [  LAST_W-1:0] last_lanes;
+  frame_desc_t             desc_d;
+  logic                    is_last;
+  logic                    send;
+  logic                    close;
+  logic                    header_beat;
+  logic                    push;
+  logic                    push_beat;
+  ingress_e                push_verdict;
+
+  assign decode     = start ? start_decode : decode_q;
+  assign phase      = start ? PHASE_BEAT0 : phase_q;
+  assign beats      = start ? entry_beats : beats_q;
+  assign sent       = start ? '0 : sent_q;
+  assign last_lanes = start ? entry_last_lanes : last_lanes_q;
+  assign is_last    = (sent + 1'b1 == beats);
 
   always_comb begin
-    in_frame_d = in_frame_q;
-    discard_d  = discard_q;
-    desc_d     = desc_q;
-    send       = 1'b0;
-    close      = 1'b0;
+    in_frame_d   = in_frame_q;
+    discard_d    = discard_q;
+    decoded_d    = start ? 1'b0 : decoded_q;
+    phase_d      = phase;
+    desc_d       = desc_q;
+    send         = 1'b0;
+    close        = 1'b0;
+    header_beat  = 1'b0;
+    push         = 1'b0;
+    push_beat    = 1'b0;
+    push_verdict = ING_OK;
 
     if (start) begin
-      desc_d.prof       = entry;
+      desc_d.prof       = start_header ? '0 : entry;
       desc_d.profile_id = profile_id;
       desc_d.seq        = seq_q;
       desc_d.slot       = alloc_slot_i;
       desc_d.base       = alloc_base_i;
       desc_d.verdict    = ING_OK;
+      desc_d.header     = start_header;
+      desc_d.hdr_cause  = HDR_CAUSE_NONE;
+      desc_d.hdr_fixed  = '0;
     end
 
     if (fire) begin
-      if (start && !entry_valid) begin
+      close      = stage_q.last;
+      in_frame_d = !stage_q.last;
+      if (start && !(start_header ? start_decode : entry_valid)) begin
         desc_d.verdict = ING_PROFILE;
-        close          = stage_q.last;
-        in_frame_d     = !stage_q.last;
         discard_d      = !stage_q.last;
       end else if (in_frame_q && discard_q) begin
-        close      = stage_q.last;
-        in_frame_d = !stage_q.last;
-        discard_d  = !stage_q.last;
+        discard_d = !stage_q.last;
+      end else if (decode && (phase != PHASE_DATA)) begin
+        // Header beats go to the decoder only. Beat 0 is held back when the
+        // frame ends on it, so the decoder never sees half a header.
+        header_beat = !stage_q.last || (phase == PHASE_BEAT1);
+        decoded_d   = (phase == PHASE_BEAT1);
+        phase_d     = (phase == PHASE_BEAT0) ? PHASE_BEAT1 : PHASE_DATA;
+        if (stage_q.last) begin
+          desc_d.verdict = ING_SHORT;
+        end
+      end else if (decode) begin
+        send = (sent < BEATS_W'(MAX_BEATS));
       end else begin
         send = 1'b1;
         if (stage_q.last) begin
-          desc_d.verdict = end_verdict;
-          close          = 1'b1;
-          in_frame_d     = 1'b0;
+          desc_d.verdict = is_last ? ING_OK : ING_SHORT;
         end else if (is_last) begin
           desc_d.verdict = ING_LONG;
-          in_frame_d     = 1'b1;
           discard_d      = 1'b1;
-        end else begin
-          in_frame_d = 1'b1;
         end
+      end
+    end
+
+    // Towards the delay buffer: every data beat of a header frame, only the
+    // beats and the close of a committed-profile frame
+    if (fire) begin
+      if (decode && (phase != PHASE_DATA)) begin
+        push         = stage_q.last;
+        push_verdict = ING_SHORT;
+      end else if (decode) begin
+        push      = !(in_frame_q && discard_q);
+        push_beat = push;
+      end else begin
+        push         = send || close;
+        push_beat    = send;
+        push_verdict = desc_d.verdict;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      started_q  <= 1'b0;
-      in_frame_q <= 1'b0;
-      discard_q  <= 1'b0;
-      seq_q      <= '0;
-      pos_q      <= '0;
-      desc_q     <= '0;
+      started_q    <= 1'b0;
+      in_frame_q   <= 1'b0;
+      discard_q    <= 1'b0;
+      decode_q     <= 1'b0;
+      decoded_q    <= 1'b0;
+      phase_q      <= PHASE_BEAT0;
+      beats_q      <= '0;
+      sent_q       <= '0;
+      last_lanes_q <= '0;
+      wait_first_q <= 1'b0;
+      seq_q        <= '0;
+      desc_q       <= '0;
     end else begin
-      started_q  <= start;
-      in_frame_q <= in_frame_d;
-      discard_q  <= discard_d;
-      desc_q     <= desc_d;
+      started_q    <= start;
+      in_frame_q   <= in_frame_d;
+      discard_q    <= discard_d;
+      decode_q     <= decode;
+      decoded_q    <= decoded_d;
+      phase_q      <= phase_d;
+      beats_q      <= beats;
+      last_lanes_q <= last_lanes;
+      desc_q       <= desc_d;
+      if (send || start) begin
+        sent_q <= sent + BEATS_W'(send);
+      end
+      if (start || push) begin
+        wait_first_q <= start && !push;
+      end
       if (start) begin
         seq_q <= seq_q + 1'b1;
-      end
-      if (send) begin
-        pos_q <= pos_d;
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Beat outputs
+  // Header decoder
   // ---------------------------------------------------------------------------
-  logic                beat_valid_q;
-  logic                beat_first_q;
-  logic                close_valid_q;
-  logic  [STORE_W-1:0] store_pos_q;
-  logic  [STORE_W-1:0] store_pos;
-  logic  [ DATA_W-1:0] data_q;
-  logic  [  LANES-1:0] flags_q;
-  lane_t [  LANES-1:0] lane_q;
-  logic  [  LANES-1:0] flags;
-  lane_t [  LANES-1:0] lanes;
+  logic                   result_valid;
+  hdr_cause_e             result_cause;
+  profile_t               result_prof;
+  logic [HDR_FIXED_W-1:0] result_fixed;
+
+  tk_hdr_decoder #(
+    .ERASURE_EN(ERASURE_EN)
+  ) u_hdr_decoder (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .start_ready_o (hdr_start_ready),
+    .beat_valid_i  (header_beat),
+    .beat_second_i (phase == PHASE_BEAT1),
+    .beat_data_i   (stage_q.data),
+    .cfg_i         (hdr_cfg_q),
+    .result_valid_o(result_valid),
+    .result_cause_o(result_cause),
+    .result_prof_o (result_prof),
+    .result_fixed_o(result_fixed)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Store writes
+  // ---------------------------------------------------------------------------
+  logic [STORE_W-1:0] store_next_q;
+  logic [STORE_W-1:0] store_pos;
+  logic [  LANES-1:0] pad_mask;
+  logic               wr_valid_q;
+  logic               store_close_q;
+  logic [STORE_W-1:0] wr_pos_q;
+  logic [ DATA_W-1:0] wr_data_q;
+  logic [  LANES-1:0] wr_flags_q;
+  logic [  LANES-1:0] flags;
 
   // Beats of a frame go to consecutive ring positions from its base
-  assign store_pos = start ? alloc_base_i : store_pos_q + 1'b1;
+  assign store_pos = start ? alloc_base_i : store_next_q;
+
+  // Padding lanes of a committed frame's last beat carry no flag. A header
+  // frame's profile is not known yet, and the egress never reads those lanes.
+  logic [LANES-1:0] last_keep;
+
+  assign last_keep = LANES'((LANES + 1)'(1) << last_lanes) - 1'b1;
+  assign pad_mask  = (decode || !is_last || (last_lanes == '0)) ? '1 : last_keep;
 
   if (ERASURE_EN) begin : g_flags
-    assign flags = stage_q.user[FLAGS_LSB+:LANES] & lane_valid;
+    assign flags = stage_q.user[FLAGS_LSB+:LANES];
   end else begin : g_no_flags
     logic unused_flags;
 
@@ -329,84 +387,101 @@ module tk_ingress
     assign flags        = '0;
   end
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_out
-    assign lanes[lane].valid = lane_valid[lane];
-    assign lanes[lane].row   = lane_valid[lane] ? beat_pos[lane].row : '0;
-    assign lanes[lane].col   = lane_valid[lane] ? beat_pos[lane].col[COL_W-1:0] : '0;
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_valid_q  <= 1'b0;
-      beat_first_q  <= 1'b0;
-      close_valid_q <= 1'b0;
-      store_pos_q   <= '0;
-      flags_q       <= '0;
-      lane_q        <= '0;
+      store_next_q  <= '0;
+      wr_valid_q    <= 1'b0;
+      store_close_q <= 1'b0;
+      wr_pos_q      <= '0;
+      wr_flags_q    <= '0;
     end else begin
-      beat_valid_q  <= send;
-      beat_first_q  <= send && start;
-      close_valid_q <= close;
+      wr_valid_q    <= send;
+      store_close_q <= close;
       if (send) begin
-        store_pos_q <= store_pos;
-        flags_q     <= flags;
-        lane_q      <= lanes;
+        store_next_q <= store_pos + 1'b1;
+        wr_pos_q     <= store_pos;
+        wr_flags_q   <= flags & pad_mask;
+      end else if (start) begin
+        store_next_q <= alloc_base_i;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (send) begin
-      data_q <= stage_q.data;
+      wr_data_q <= stage_q.data;
     end
   end
 
-  assign wr_valid_o    = beat_valid_q;
-  assign wr_pos_o      = store_pos_q;
-  assign wr_data_o     = data_q;
-  assign wr_flags_o    = flags_q;
-  assign beat_valid_o  = beat_valid_q;
-  assign beat_first_o  = beat_first_q;
-  assign beat_desc_o   = desc_q;
-  assign beat_data_o   = data_q;
-  assign beat_flags_o  = flags_q;
-  assign beat_lane_o   = lane_q;
-  assign close_valid_o = close_valid_q;
-  assign close_desc_o  = desc_q;
-  assign frame_event_o = close_valid_q;
+  assign wr_valid_o    = wr_valid_q;
+  assign wr_pos_o      = wr_pos_q;
+  assign wr_data_o     = wr_data_q;
+  assign wr_flags_o    = wr_flags_q;
+  assign store_close_o = store_close_q;
+  assign frame_event_o = store_close_q;
+
+  // ---------------------------------------------------------------------------
+  // Delay buffer and lane positions
+  // ---------------------------------------------------------------------------
+  tk_ingress_delay #(
+    .ERASURE_EN(ERASURE_EN),
+    .FLIGHT_W  (FLIGHT_W)
+  ) u_delay (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .push_valid_i  (push),
+    .push_first_i  (start || wait_first_q),
+    .push_beat_i   (push_beat),
+    .push_last_i   (close),
+    .push_verdict_i(push_verdict),
+    .push_data_i   (stage_q.data),
+    .push_flags_i  (flags),
+    .push_desc_i   (desc_d),
+    .push_header_i (decode),
+    .push_decoded_i(decoded_d),
+    .result_valid_i(result_valid),
+    .result_cause_i(result_cause),
+    .result_prof_i (result_prof),
+    .result_fixed_i(result_fixed),
+    .flight_o      (delay_flight),
+    .beat_valid_o  (beat_valid_o),
+    .beat_first_o  (beat_first_o),
+    .beat_desc_o   (beat_desc_o),
+    .beat_data_o   (beat_data_o),
+    .beat_flags_o  (beat_flags_o),
+    .beat_lane_o   (beat_lane_o),
+    .close_valid_o (close_valid_o),
+    .close_desc_o  (close_desc_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  logic [STORE_W-1:0] beat_offset;
+  logic [STORE_W-1:0] write_offset;
 
-  assign beat_offset = wr_pos_o - beat_desc_o.base;
+  assign write_offset = wr_pos_o - desc_q.base;
 
   `TK_ASSERT(ReadyInsideFrame_A, active_q && src_frame_q |-> dec_in_tready_o)
   `TK_ASSERT(StageFrameAgrees_A, fire |-> (start == !in_frame_q))
   `TK_ASSERT(EntryFromAcceptClock_A,
              start |-> (entry_q == $past(profiles_i, 1)[profile_id])
                        && (entry_valid_q == $past(profile_valid_i, 1)[profile_id]))
-  `TK_ASSERT(TakeNeedsSlot_A, alloc_take_o |-> $past(alloc_valid_i))
+  `TK_ASSERT(TakeFindsSlotAndRoom_A, alloc_take_o |-> $past(alloc_valid_i))
   `TK_ASSERT(
       CommittedProfileSane_A,
-      start && entry_valid |-> (entry.rows != '0) && (entry.rows <= ROWS_W'(MAX_ROWS)) && (entry.length >= COL_W'(MIN_LENGTH)))
-  `TK_ASSERT(
-      GoodFrameLength_A,
-      close_valid_o && (close_desc_o.verdict == ING_OK) |-> beat_valid_o && (BEATS_W'(beat_offset) + 1'b1 == frame_beats(
-      close_desc_o.prof.rows, close_desc_o.prof.length)))
-  `TK_ASSERT(BeatInsideFrame_A, beat_valid_o |-> beat_offset < STORE_W'(MAX_BEATS))
-  `TK_ASSERT(BeatInsideClaim_A,
-             beat_valid_o |-> BEATS_W'(beat_offset) < frame_beats(beat_desc_o.prof.rows,
-                                                                  beat_desc_o.prof.length))
-  `TK_ASSERT(BeatAfterBase_A, beat_valid_o && !beat_first_o |-> beat_offset != '0)
-  `TK_ASSERT(FirstBeatAtBase_A, beat_first_o |-> wr_pos_o == beat_desc_o.base)
+      start && !start_header && entry_valid |-> (entry.rows != '0) && (entry.rows <= ROWS_W'(MAX_ROWS)) && (entry.length >= COL_W'(MIN_LENGTH)))
+  `TK_ASSERT(WriteInsideClaim_A, wr_valid_o |-> write_offset < STORE_W'(MAX_BEATS))
+  `TK_ASSERT(OnePushBeforeFirst_A, wait_first_q |-> !start)
+  `TK_ASSERT(HeaderBeatsToDecoder_A, header_beat |-> decode && (phase != PHASE_DATA))
   `TK_ASSERT(ProfileErrorSendsNothing_A, beat_valid_o |-> close_desc_o.verdict != ING_PROFILE)
+  `TK_ASSERT(HeaderErrorSendsNothing_A, beat_valid_o |-> close_desc_o.verdict != ING_HEADER)
   `TK_ASSERT_HANDSHAKE(DecIn_A, dec_in_tvalid_i, dec_in_tready_o, {dec_in_tdata_i, dec_in_tuser_i,
                                                                  dec_in_tlast_i})
   `TK_ASSERT_KNOWN(ReadyKnown_A, dec_in_tready_o)
-  `TK_ASSERT_KNOWN(ControlKnown_A, {alloc_take_o, beat_valid_o, beat_first_o, close_valid_o})
+  `TK_ASSERT_KNOWN(ControlKnown_A, {alloc_take_o, beat_valid_o, beat_first_o, close_valid_o,
+                                    store_close_o})
   `TK_ASSERT_KNOWN(WritePosKnown_A, wr_valid_o ? wr_pos_o : '0)
   `TK_ASSERT_KNOWN(DescKnown_A, close_valid_o || beat_first_o ? close_desc_o : '0)
+  `TK_COVER(HeaderBehindHeader_C, in_start && (delay_flight != '0))
 
 endmodule

@@ -21,6 +21,11 @@ rtl/tk_gen_expand.sv
 rtl/tk_profile_check.sv
 rtl/tk_regs.sv
 rtl/tk_stats.sv
+rtl/tk_hdr_bm.sv
+rtl/tk_hdr_correct.sv
+rtl/tk_hdr_profile.sv
+rtl/tk_hdr_decoder.sv
+rtl/tk_ingress_delay.sv
 rtl/tk_ingress.sv
 rtl/tk_frame_store.sv
 rtl/tk_erasure_capture.sv

@@ -23,12 +23,12 @@ module tk_irs_top
   input  logic         dec_in_tvalid_i,
   output logic         dec_in_tready_o,
   input  logic [127:0] dec_in_tdata_i,
-  input  logic [ 19:0] dec_in_tuser_i,
+  input  logic [ 20:0] dec_in_tuser_i,
   input  logic         dec_in_tlast_i,
   output logic         dec_out_tvalid_o,
   input  logic         dec_out_tready_i,
   output logic [127:0] dec_out_tdata_o,
-  output logic [ 16:0] dec_out_tuser_o,
+  output logic [ 17:0] dec_out_tuser_o,
   output logic         dec_out_tlast_o,
   output logic         sts_tvalid_o,
   input  logic         sts_tready_i,
@@ -47,12 +47,12 @@ module tk_irs_top
   input  logic         enc_in_tvalid_i,
   output logic         enc_in_tready_o,
   input  logic [127:0] enc_in_tdata_i,
-  input  logic [  3:0] enc_in_tuser_i,
+  input  logic [  4:0] enc_in_tuser_i,
   input  logic         enc_in_tlast_i,
   output logic         enc_out_tvalid_o,
   input  logic         enc_out_tready_i,
   output logic [127:0] enc_out_tdata_o,
-  output logic [ 19:0] enc_out_tuser_o,
+  output logic [ 20:0] enc_out_tuser_o,
   output logic         enc_out_tlast_o
 );
 
@@ -73,6 +73,7 @@ module tk_irs_top
   // Registers to ingress
   profile_t    [NUM_PROFILES-1:0] profiles;
   logic        [NUM_PROFILES-1:0] profile_valid;
+  hdr_cfg_t                       hdr_cfg;
 
   // Slot and store space allocation, slot and store release
   logic                           alloc_valid;
@@ -83,6 +84,7 @@ module tk_irs_top
   logic                           slot_release_valid;
   logic        [      SLOT_W-1:0] slot_release;
   logic                           release_valid;
+  logic                           store_close;
 
   // Frame store write
   logic                           store_wr_valid;
@@ -100,6 +102,7 @@ module tk_irs_top
 
   // Ingress to syndrome unit
   logic                           start_ready;
+  logic                           start_pair_ready;
   logic                           beat_valid;
   logic                           beat_first;
   frame_desc_t                    beat_desc;
@@ -217,6 +220,7 @@ module tk_irs_top
     .apb_pslverr_o    (apb_pslverr_o),
     .profiles_o       (profiles),
     .profile_valid_o  (profile_valid),
+    .hdr_cfg_o        (hdr_cfg),
     .event_valid_i    (event_valid),
     .event_i          (event_status),
     .enc_len_err_i    (enc_len_err),
@@ -273,7 +277,10 @@ module tk_irs_top
     .wr_pos_o       (store_wr_pos),
     .wr_data_o      (store_wr_data),
     .wr_flags_o     (store_wr_flags),
+    .store_close_o  (store_close),
+    .hdr_cfg_i      (hdr_cfg),
     .start_ready_i  (start_ready),
+    .start_pair_ready_i(start_pair_ready),
     .beat_valid_o   (beat_valid),
     .beat_first_o   (beat_first),
     .beat_desc_o    (beat_desc),
@@ -295,7 +302,7 @@ module tk_irs_top
     .alloc_base_o        (alloc_base),
     .alloc_take_i        (alloc_take),
     .alloc_beats_i       (alloc_beats),
-    .close_valid_i       (close_valid),
+    .close_valid_i       (store_close),
     .slot_release_valid_i(slot_release_valid),
     .slot_release_i      (slot_release),
     .release_valid_i     (release_valid),
@@ -320,6 +327,7 @@ module tk_irs_top
     .clk_i         (clk_i),
     .rst_ni        (rst_n),
     .start_ready_o (start_ready),
+    .start_pair_ready_o(start_pair_ready),
     .beat_valid_i  (beat_valid),
     .beat_first_i  (beat_first),
     .beat_desc_i   (beat_desc),
@@ -584,6 +592,10 @@ module tk_irs_top
   end
 
   `TK_ASSERT(LiveSlotNotAllocated_A, alloc_take |-> !slot_live_q[alloc_slot], clk_i, rst_n)
+
+  // The ingress admits a start only when the syndrome unit has an accumulator
+  // set for it and for every start still on its way
+  `TK_ASSERT(StartFindsSet_A, beat_valid && beat_first |-> start_ready, clk_i, rst_n)
   `TK_ASSERT(LiveSlotNotWritten_A, ctx_wr_valid |-> !slot_live_q[ctx_wr_slot], clk_i, rst_n)
   `TK_ASSERT(LiveSlotHandedOnce_A, desc_valid && desc_ready |-> !slot_live_q[desc.desc.slot],
              clk_i, rst_n)

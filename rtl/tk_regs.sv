@@ -24,6 +24,7 @@ module tk_regs
   output logic                              apb_pslverr_o,
   output profile_t [      NUM_PROFILES-1:0] profiles_o,
   output logic     [      NUM_PROFILES-1:0] profile_valid_o,
+  output hdr_cfg_t                          hdr_cfg_o,
   input  logic                              event_valid_i,
   input  status_t                           event_i,
   input  logic                              enc_len_err_i,
@@ -55,18 +56,20 @@ module tk_regs
   localparam logic [11:0] ADDR_STAGE_DIM0 = 12'h024;
   localparam logic [11:0] ADDR_STAGE_DIM1 = 12'h028;
   localparam logic [11:0] ADDR_COMMIT     = 12'h02C;
+  localparam logic [11:0] ADDR_HDR_CFG    = 12'h030;
   localparam logic [ 3:0] PROF_PAGE       = 4'h1;
 
   localparam logic [31:0] BLOCK_ID = 32'h5449_5253;
   localparam logic [15:0] VERSION  = 16'h0100;
 
-  localparam int unsigned IRQ_W        = 6;
+  localparam int unsigned IRQ_W        = 7;
   localparam int unsigned IRQ_DEC_FAIL = 0;
   localparam int unsigned IRQ_LEN_ERR  = 1;
   localparam int unsigned IRQ_PROF_ERR = 2;
   localparam int unsigned IRQ_REFUSED  = 3;
   localparam int unsigned IRQ_ENC_LEN  = 4;
   localparam int unsigned IRQ_SATURATE = 5;
+  localparam int unsigned IRQ_HDR_ERR  = 6;
 
   localparam int unsigned CTRL_STATS_CLEAR = 0;
 
@@ -169,6 +172,32 @@ module tk_regs
       stage_q <= stage_d;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Header configuration
+  // ---------------------------------------------------------------------------
+  hdr_cfg_t hdr_cfg_d;
+  hdr_cfg_t hdr_cfg_q;
+
+  always_comb begin
+    hdr_cfg_d = hdr_cfg_q;
+    if (write_fire && (word_addr == ADDR_HDR_CFG)) begin
+      hdr_cfg_d.enable     = apb_pwdata_i[0];
+      hdr_cfg_d.cap        = apb_pwdata_i[21:16];
+      hdr_cfg_d.erasure_en = ERASURE_EN && apb_pwdata_i[24];
+      hdr_cfg_d.policy     = policy_e'(apb_pwdata_i[26:25]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_cfg_q <= '0;
+    end else begin
+      hdr_cfg_q <= hdr_cfg_d;
+    end
+  end
+
+  assign hdr_cfg_o = hdr_cfg_q;
 
   // ---------------------------------------------------------------------------
   // Commit pipeline
@@ -381,6 +410,7 @@ module tk_regs
       irq_set[IRQ_DEC_FAIL] = event_i.outcome == OUT_FAILED;
       irq_set[IRQ_LEN_ERR]  = (event_i.outcome == OUT_SHORT) || (event_i.outcome == OUT_LONG);
       irq_set[IRQ_PROF_ERR] = event_i.outcome == OUT_PROFILE;
+      irq_set[IRQ_HDR_ERR]  = event_i.outcome == OUT_HEADER;
     end
     irq_set[IRQ_REFUSED]  = refuse || commit_collide;
     irq_set[IRQ_ENC_LEN]  = enc_len_err_i;
@@ -436,6 +466,12 @@ module tk_regs
         ADDR_STATUS:     rdata_d = {24'd0, reason_q, 2'b00, refused_q, commit_busy_q};
         ADDR_IRQ_STATUS: rdata_d = 32'(irq_status_q);
         ADDR_IRQ_ENABLE: rdata_d = 32'(irq_enable_q);
+        ADDR_HDR_CFG: begin
+          rdata_d[0]     = hdr_cfg_q.enable;
+          rdata_d[21:16] = hdr_cfg_q.cap;
+          rdata_d[24]    = hdr_cfg_q.erasure_en;
+          rdata_d[26:25] = hdr_cfg_q.policy;
+        end
         ADDR_STAGE_CFG, ADDR_STAGE_DIM0, ADDR_STAGE_DIM1: begin
           rdata_d = profile_word(stage_q, 1'b0, word_addr[3:2]);
         end
@@ -496,6 +532,7 @@ module tk_regs
 
   if (!ERASURE_EN) begin : gen_no_erasure
     `TK_ASSERT(ErasureOff_A, !stage_q.erasure_en)
+    `TK_ASSERT(HeaderErasureOff_A, !hdr_cfg_q.erasure_en)
   end
 
 endmodule

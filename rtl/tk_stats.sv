@@ -36,7 +36,8 @@ module tk_stats
   localparam int unsigned CNT_ERASURES  = 7;
   localparam int unsigned CNT_ENC_FRAME = 8;
   localparam int unsigned CNT_ENC_LEN   = 9;
-  localparam int unsigned CNT_CAUSE     = 10;
+  localparam int unsigned CNT_HEADER    = 10;
+  localparam int unsigned CNT_CAUSE     = 11;
   localparam int unsigned CNT_HIST      = CNT_CAUSE + CAUSES;
   localparam int unsigned NUM_COUNTS    = CNT_HIST + T_BINS;
 
@@ -68,6 +69,7 @@ module tk_stats
       bump[CNT_SHORT]     = event_i.outcome == OUT_SHORT;
       bump[CNT_LONG]      = event_i.outcome == OUT_LONG;
       bump[CNT_PROFILE]   = event_i.outcome == OUT_PROFILE;
+      bump[CNT_HEADER]    = event_i.outcome == OUT_HEADER;
       bump[CNT_SYMBOLS]   = 1'b1;
       bump[CNT_ERASURES]  = 1'b1;
       for (int c = 1; c <= CAUSES; c++) begin
@@ -195,15 +197,17 @@ module tk_stats
   `TK_ASSERT_KNOWN(EventValidKnown_A, {event_valid_i, enc_frame_i, enc_len_err_i, clear_i})
   `TK_ASSERT_KNOWN(SaturatedKnown_A, saturated_o)
   `TK_ASSERT(EventKnown_A, event_valid_i |-> !$isunknown(event_i))
-  `TK_ASSERT(EventOutcome_A, event_valid_i |-> event_i.outcome <= OUT_PROFILE)
+  `TK_ASSERT(EventOutcome_A, event_valid_i |-> event_i.outcome <= OUT_HEADER)
   `TK_ASSERT(EventCause_A,
-             event_valid_i |-> ((event_i.outcome == OUT_FAILED) == (event_i.cause != CAUSE_NONE)))
-  `TK_ASSERT(EventCauseRange_A, event_valid_i |-> event_i.cause <= CAUSE_CONSISTENCY)
+             event_valid_i |-> (((event_i.outcome == OUT_FAILED) || (event_i.outcome == OUT_HEADER))
+                               == (event_i.cause != CAUSE_NONE)))
+  `TK_ASSERT(EventCauseRange_A,
+             event_valid_i && (event_i.outcome != OUT_HEADER) |-> event_i.cause <= CAUSE_CONSISTENCY)
   `TK_ASSERT(
       EventCorrectedT_A,
       event_valid_i && (event_i.outcome == OUT_CORRECTED) |-> event_i.t <= LEN_W'(MAX_PARITY))
   `TK_ASSERT(ClearEmpties_A, clear_i |=> (count_q == '0) && (reach_q == '0))
-  `TK_ASSERT(OneFrameCount_A, $onehot0(bump_q[CNT_PROFILE:CNT_CLEAN]))
+  `TK_ASSERT(OneFrameCount_A, $onehot0({bump_q[CNT_HEADER], bump_q[CNT_PROFILE:CNT_CLEAN]}))
   `TK_ASSERT(OneCauseCount_A, $onehot0(bump_q[CNT_HIST-1:CNT_CAUSE]))
   `TK_ASSERT(OneHistCount_A, $onehot0(bump_q[CNT_HIST+T_BINS-1:CNT_HIST]))
   `TK_ASSERT(CauseWhenFailed_A, |bump_q[CNT_HIST-1:CNT_CAUSE] |-> bump_q[CNT_FAILED])

@@ -13,6 +13,7 @@ module tk_syndrome
   input logic rst_ni,
 
   output logic start_ready_o,
+  output logic start_pair_ready_o,
 
   input logic                     beat_valid_i,
   input logic                     beat_first_i,
@@ -265,6 +266,15 @@ module tk_syndrome
   // be the one whose last row is being drained in this clock.
   assign start_ready_o = (inflight_q < (QUEUE_W + 1)'(QUEUE_DEPTH))
                          && (set_free_q[next_set_q] || (set_release && (drain.set == next_set_q)));
+
+  // Two starts in a row, for an ingress that has one start still on its way
+  logic [SETS-1:0] set_open;
+
+  for (genvar s = 0; s < SETS; s++) begin : g_set_open
+    assign set_open[s] = set_free_q[s] || (set_release && (drain.set == SET_W'(s)));
+  end
+
+  assign start_pair_ready_o = (inflight_q < (QUEUE_W + 1)'(QUEUE_DEPTH - 1)) && (&set_open);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

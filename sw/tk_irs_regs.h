@@ -17,6 +17,7 @@
 #define TK_IRS_STAGE_DIM0               0x024u
 #define TK_IRS_STAGE_DIM1               0x028u
 #define TK_IRS_COMMIT                   0x02Cu
+#define TK_IRS_HDR_CFG                  0x030u
 
 #define TK_IRS_PROFILES                 16u
 #define TK_IRS_PROF_BASE                0x100u
@@ -38,6 +39,7 @@
 #define TK_IRS_ERASURES                 0x21Cu
 #define TK_IRS_ENC_FRAMES               0x220u
 #define TK_IRS_ENC_LEN_ERR              0x224u
+#define TK_IRS_FRAMES_HEADER            0x228u
 #define TK_IRS_FAIL_CAUSE_FIRST         1u
 #define TK_IRS_FAIL_CAUSE_LAST          11u
 #define TK_IRS_FAIL_CAUSE(c)            (0x240u + 0x4u * (unsigned)(c))
@@ -104,7 +106,9 @@
 #define TK_IRS_IRQ_ENC_LEN_ERR_MASK     0x00000010u
 #define TK_IRS_IRQ_SATURATED_SHIFT      5u
 #define TK_IRS_IRQ_SATURATED_MASK       0x00000020u
-#define TK_IRS_IRQ_ALL_MASK             0x0000003Fu
+#define TK_IRS_IRQ_HDR_ERR_SHIFT        6u
+#define TK_IRS_IRQ_HDR_ERR_MASK         0x00000040u
+#define TK_IRS_IRQ_ALL_MASK             0x0000007Fu
 
 /* -----------------------------------------------------------------------------
  * STAGE_CFG and PROF_CFG
@@ -126,6 +130,18 @@
 #define TK_IRS_POLICY_MARKED            1u
 #define TK_IRS_POLICY_DROP              2u
 
+/* -----------------------------------------------------------------------------
+ * HDR_CFG
+ * ----------------------------------------------------------------------------- */
+#define TK_IRS_HDR_ENABLE_SHIFT         0u
+#define TK_IRS_HDR_ENABLE_MASK          0x00000001u
+#define TK_IRS_HDR_CAP_SHIFT            16u
+#define TK_IRS_HDR_CAP_MASK             0x003F0000u
+#define TK_IRS_HDR_ERASURE_EN_SHIFT     24u
+#define TK_IRS_HDR_ERASURE_EN_MASK      0x01000000u
+#define TK_IRS_HDR_POLICY_SHIFT         25u
+#define TK_IRS_HDR_POLICY_MASK          0x06000000u
+
 /* K of row r: DIM register r / 4, byte r % 4 */
 #define TK_IRS_DIM_ROWS_PER_REG         4u
 #define TK_IRS_STAGE_DIM(r)             (TK_IRS_STAGE_DIM0 + 0x4u * ((unsigned)(r) / 4u))
@@ -142,6 +158,8 @@
 #define TK_IRS_STS_PROFILE_MASK         0x00000000000F0000ull
 #define TK_IRS_STS_OUTCOME_SHIFT        20u
 #define TK_IRS_STS_OUTCOME_MASK         0x0000000000700000ull
+#define TK_IRS_STS_HEADER_SHIFT         23u
+#define TK_IRS_STS_HEADER_MASK          0x0000000000800000ull
 #define TK_IRS_STS_CAUSE_SHIFT          24u
 #define TK_IRS_STS_CAUSE_MASK           0x000000000F000000ull
 #define TK_IRS_STS_T_SHIFT              28u
@@ -150,7 +168,9 @@
 #define TK_IRS_STS_ERASURES_MASK        0x00001FF000000000ull
 #define TK_IRS_STS_CORRECTED_SHIFT      48u
 #define TK_IRS_STS_CORRECTED_MASK       0x01FF000000000000ull
-#define TK_IRS_STS_RESERVED_MASK        0xFE00E00C00800000ull
+#define TK_IRS_STS_HDR_FIXED_SHIFT      57u
+#define TK_IRS_STS_HDR_FIXED_MASK       0x1E00000000000000ull
+#define TK_IRS_STS_RESERVED_MASK        0xE000E00C00000000ull
 
 #define TK_IRS_STS_FIELD(rec, name) \
   ((unsigned)(((rec) & TK_IRS_STS_##name##_MASK) >> TK_IRS_STS_##name##_SHIFT))
@@ -162,6 +182,7 @@
 #define TK_IRS_OUTCOME_SHORT            3u
 #define TK_IRS_OUTCOME_LONG             4u
 #define TK_IRS_OUTCOME_PROFILE          5u
+#define TK_IRS_OUTCOME_HEADER           6u
 
 /* Failure causes */
 #define TK_IRS_CAUSE_NONE               0u
@@ -177,6 +198,13 @@
 #define TK_IRS_CAUSE_AMBIGUOUS          10u
 #define TK_IRS_CAUSE_CONSISTENT         11u
 
+/* Header check causes, outcome header only */
+#define TK_IRS_HDR_CAUSE_LENGTH         2u
+#define TK_IRS_HDR_CAUSE_DIM            3u
+#define TK_IRS_HDR_CAUSE_POLICY         7u
+#define TK_IRS_HDR_CAUSE_HEADER         12u
+#define TK_IRS_HDR_CAUSE_SPARE          13u
+
 /* T of a frame that failed on capacity */
 #define TK_IRS_T_CAPACITY               33u
 
@@ -186,12 +214,20 @@
 #define TK_IRS_DEC_IN_ERASE_MASK        0x0FFFFu
 #define TK_IRS_DEC_IN_PROFILE_SHIFT     16u
 #define TK_IRS_DEC_IN_PROFILE_MASK      0xF0000u
+#define TK_IRS_DEC_IN_HEADER_SHIFT      20u
+#define TK_IRS_DEC_IN_HEADER_MASK       0x100000u
 #define TK_IRS_DEC_OUT_ERASE_MASK       0x0FFFFu
 #define TK_IRS_DEC_OUT_MARK_SHIFT       16u
 #define TK_IRS_DEC_OUT_MARK_MASK        0x10000u
+#define TK_IRS_DEC_OUT_HEADER_SHIFT     17u
+#define TK_IRS_DEC_OUT_HEADER_MASK      0x20000u
 #define TK_IRS_ENC_IN_PROFILE_MASK      0x0000Fu
+#define TK_IRS_ENC_IN_HEADER_SHIFT      4u
+#define TK_IRS_ENC_IN_HEADER_MASK       0x00010u
 #define TK_IRS_ENC_OUT_ERASE_MASK       0x0FFFFu
 #define TK_IRS_ENC_OUT_PROFILE_SHIFT    16u
 #define TK_IRS_ENC_OUT_PROFILE_MASK     0xF0000u
+#define TK_IRS_ENC_OUT_HEADER_SHIFT     20u
+#define TK_IRS_ENC_OUT_HEADER_MASK      0x100000u
 
 #endif /* TK_IRS_REGS_H */

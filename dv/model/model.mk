@@ -33,8 +33,20 @@ MODEL_ERA_L4C    := --seed 24 --count 30 --rows 4 --length 255 --dims 223 --erro
 MODEL_ERA_L3     := --seed 25 --count 40 --rows 3 --length 37 --dims 21 25 29 --errors 3 --erasures 4 2 1 \
                     --decode
 
+# Header frames: the profile in a header with symbol errors up to the radius
+MODEL_HDR_L8     := --seed 61 --count 20 --rows 8 --length 255 --dims 223 --errors 26 --header \
+                    --header-errors 12
+MODEL_HDR_L3     := --seed 62 --count 30 --rows 3 --length 45 --dims 30 25 40 --errors 3 --header \
+                    --header-errors 7
+MODEL_HDR_L1     := --seed 63 --count 30 --rows 1 --length 32 --dims 16 --errors 8 --header
+
 MODEL_SETS       := L4 L1 L8 L3 BEYOND
 MODEL_ERA_SETS   := L1 L4 L2 L4C L3
+MODEL_HDR_SETS   := L8 L3 L1
+
+# Header decodes by galois past the radius, where it fails or miscorrects
+MODEL_HDR_ERRORS := 13 16
+MODEL_HDR_FILES  := $(foreach e,$(MODEL_HDR_ERRORS),$(MODEL_BUILD)/hdr_galois_$(e).txt)
 
 .PHONY: test-model model-lib model-test-bin
 TEST_TARGETS += test-model
@@ -60,6 +72,7 @@ $(MODEL_BUILD)/sets.txt: $(MODEL_DIR)/model.mk
 	@rm -f $@
 	@$(foreach set,$(MODEL_SETS),echo '$(MODEL_SET_$(set)) --out $(MODEL_BUILD)/frames_$(set).txt' >> $@;)
 	@$(foreach set,$(MODEL_ERA_SETS),echo '$(MODEL_ERA_$(set)) --out $(MODEL_BUILD)/erasures_$(set).txt' >> $@;)
+	@$(foreach set,$(MODEL_HDR_SETS),echo '$(MODEL_HDR_$(set)) --out $(MODEL_BUILD)/headers_$(set).txt' >> $@;)
 	@echo '--check $(MODEL_BUILD)/encoded.txt' >> $@
 
 test-model: $(MODEL_BUILD)/sets.txt
@@ -70,6 +83,13 @@ test-model: $(MODEL_BUILD)/sets.txt
 	  || { echo "TEST model: FAIL encoded frames"; exit 1; }; \
 	  $(MODEL_GEN) --batch $(MODEL_BUILD)/sets.txt \
 	  || { echo "TEST model: FAIL frame generator"; exit 1; }; \
+	  for errors in $(MODEL_HDR_ERRORS); do \
+	    python3 dv/gen/tk_header.py --seed $$errors --count 60 --errors $$errors \
+	      > $(MODEL_BUILD)/hdr_galois_$$errors.txt \
+	    || { echo "TEST model: FAIL header generator"; exit 1; }; \
+	  done; \
 	  $(MODEL_TEST) $(foreach set,L4 L1 L8 L3,$(MODEL_BUILD)/frames_$(set).txt) \
 	    $(foreach set,$(MODEL_ERA_SETS),$(MODEL_BUILD)/erasures_$(set).txt) \
+	    $(foreach set,$(MODEL_HDR_SETS),--header-frames=$(MODEL_BUILD)/headers_$(set).txt) \
+	    $(foreach file,$(MODEL_HDR_FILES),--headers=$(file)) \
 	    --beyond=$(MODEL_BUILD)/frames_BEYOND.txt'

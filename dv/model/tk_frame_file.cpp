@@ -85,6 +85,10 @@ std::vector<FileFrame> read_frame_file(const std::string& path) {
           ss >> hex;
           cur->dec.at(r) = parse_hex(hex, cur->length);
         }
+      } else if (key == "hdr" || key == "hdrrx") {
+        std::string hex;
+        ss >> hex;
+        (key == "hdr" ? cur->hdr : cur->hdr_rx) = parse_hex(hex, 32);
       } else if (key == "end") {
         for (int r = 0; r < cur->rows; r++) {
           if (cur->cw[r].empty() || cur->rx[r].empty()) throw std::runtime_error("missing row");

@@ -21,6 +21,8 @@ struct FileFrame {
   std::vector<std::vector<uint8_t>> dec;
   bool has_erasures = false;             // era lines present
   std::vector<std::vector<int>> erased;  // [row] flagged columns, descending
+  std::vector<uint8_t> hdr;              // header sent, stream order (hdr line)
+  std::vector<uint8_t> hdr_rx;           // header received (hdrrx line)
 };
 
 // Writes frames in the same text format (cw, rx, err, era, end lines)

@@ -110,6 +110,8 @@ uint64_t pack_status(const Status& s) {
   v |= static_cast<uint64_t>(s.t & 0x3f) << 28;
   v |= static_cast<uint64_t>(s.erasures & 0x1ff) << 36;
   v |= static_cast<uint64_t>(s.corrected & 0x1ff) << 48;
+  v |= static_cast<uint64_t>(s.header & 1) << 23;
+  v |= static_cast<uint64_t>(s.hdr_fixed & 0xf) << 57;
   return v;
 }
 
@@ -122,6 +124,8 @@ Status unpack_status(uint64_t v) {
   s.t = static_cast<int>((v >> 28) & 0x3f);
   s.erasures = static_cast<int>((v >> 36) & 0x1ff);
   s.corrected = static_cast<int>((v >> 48) & 0x1ff);
+  s.header = static_cast<int>((v >> 23) & 1);
+  s.hdr_fixed = static_cast<int>((v >> 57) & 0xf);
   return s;
 }
 
@@ -685,6 +689,140 @@ std::vector<uint8_t> info_stream(const Profile& prof, const Rows& rows) {
 }
 
 // =============================================================================
+// Header frames
+// =============================================================================
+uint32_t hdr_cfg_word(const HdrCfg& cfg) {
+  uint32_t word = 0;
+  word |= static_cast<uint32_t>(cfg.enable & 1);
+  word |= static_cast<uint32_t>(cfg.cap & 0x3f) << 16;
+  word |= static_cast<uint32_t>(cfg.erasure_en & 1) << 24;
+  word |= static_cast<uint32_t>(cfg.policy & 3) << 25;
+  return word;
+}
+
+HdrCfg hdr_cfg_of(uint32_t word) {
+  HdrCfg cfg;
+  cfg.enable = static_cast<int>(word & 1);
+  cfg.cap = static_cast<int>((word >> 16) & 0x3f);
+  cfg.erasure_en = static_cast<int>((word >> 24) & 1);
+  cfg.policy = static_cast<int>((word >> 25) & 3);
+  return cfg;
+}
+
+HeaderInfo header_info(int rows, int length, const std::array<int, kMaxRows>& fields,
+                       int spare_low, int spare_top) {
+  uint64_t packed = 0;
+  for (int r = 0; r < kMaxRows; r++) packed |= static_cast<uint64_t>(fields[r] & 0x1f) << (5 * r);
+  HeaderInfo info{};
+  info[0] = static_cast<uint8_t>(((spare_low & 0x1f) << 3) | ((rows - 1) & 7));
+  info[1] = static_cast<uint8_t>(length);
+  for (int i = 0; i < 5; i++) info[2 + i] = static_cast<uint8_t>(packed >> (8 * i));
+  info[7] = static_cast<uint8_t>(spare_top);
+  return info;
+}
+
+HeaderInfo header_info(const Profile& prof) {
+  std::array<int, kMaxRows> fields{};
+  for (int r = 0; r < prof.rows && r < kMaxRows; r++) fields[r] = prof.length - prof.dim[r] - 1;
+  return header_info(prof.rows, prof.length, fields);
+}
+
+HeaderWord header_encode(const HeaderInfo& info) {
+  const std::vector<uint8_t> row =
+      encode(std::vector<uint8_t>(info.begin(), info.end()), kHdrLength, kHdrInfo);
+  HeaderWord word{};
+  for (int s = 0; s < kHdrLength; s++) word[s] = row[kHdrLength - 1 - s];
+  return word;
+}
+
+int applied_cap(int cfg_cap, const Profile& prof) {
+  int sum = 0;
+  int smallest = kMaxParity;
+  for (int r = 0; r < prof.rows; r++) {
+    sum += prof.length - prof.dim[r];
+    smallest = std::min(smallest, prof.length - prof.dim[r]);
+  }
+  return std::min({cfg_cap, sum / (prof.rows + 1), smallest});
+}
+
+HeaderResult header_decode(const HeaderWord& received, const HdrCfg& cfg, bool erasure_build) {
+  HeaderResult out;
+  out.word = received;
+
+  // Bounded-distance decode of one row, errors only
+  std::vector<uint8_t> row(kHdrLength);
+  for (int s = 0; s < kHdrLength; s++) row[kHdrLength - 1 - s] = received[s];
+  const std::vector<uint8_t> syn = syndromes(row, kHdrInfo);
+  bool clean = true;
+  for (uint8_t v : syn) clean = clean && v == 0;
+  if (!clean) {
+    const SynthResult synth = synthesize({syn});
+    const int L = synth.L;
+    std::vector<int> roots;
+    if (!synth.capacity && L <= kHdrT && static_cast<int>(synth.lambda.size()) > L &&
+        synth.lambda[L] != 0) {
+      for (int c = kHdrLength - 1; c >= 0; c--) {
+        if (poly_eval(synth.lambda, gf_alpha_pow(-c)) == 0) roots.push_back(c);
+      }
+    }
+    if (L == 0 || L > kHdrT || static_cast<int>(roots.size()) != L) {
+      out.cause = kCauseHeader;
+      return out;
+    }
+    const std::vector<uint8_t> values = error_values(syn, kHdrInfo, synth.lambda, roots);
+    for (size_t i = 0; i < roots.size(); i++) row[roots[i]] ^= values[i];
+    for (int s = 0; s < kHdrLength; s++) out.word[s] = row[kHdrLength - 1 - s];
+    out.fixed = L;
+  }
+
+  // Fields and checks
+  const HeaderWord& w = out.word;
+  uint64_t packed = 0;
+  for (int i = 0; i < 5; i++) packed |= static_cast<uint64_t>(w[2 + i]) << (8 * i);
+  if ((w[0] >> 3) != 0 || w[7] != 0) {
+    out.cause = kCauseSpare;
+    return out;
+  }
+  Profile prof;
+  prof.rows = (w[0] & 7) + 1;
+  prof.length = w[1];
+  if (prof.length < kMinLength) {
+    out.cause = kCauseHdrLength;
+    return out;
+  }
+  for (int r = 0; r < prof.rows; r++) {
+    prof.dim[r] = prof.length - static_cast<int>((packed >> (5 * r)) & 0x1f) - 1;
+    if (prof.dim[r] <= 0) {
+      out.cause = kCauseHdrDim;
+      return out;
+    }
+  }
+  if (cfg.policy == 3) {
+    out.cause = kCauseHdrPolicy;
+    return out;
+  }
+  prof.cap = applied_cap(cfg.cap, prof);
+  prof.erasure_en = erasure_build ? cfg.erasure_en : 0;
+  prof.policy = cfg.policy;
+  out.prof = prof;
+  return out;
+}
+
+std::array<uint8_t, 16> header_beat_data(const Profile& prof) {
+  uint32_t words[3] = {0, 0, 0};
+  words[0] = static_cast<uint32_t>(prof.rows & 0xf) | static_cast<uint32_t>(prof.length & 0xff) << 8 |
+             static_cast<uint32_t>(prof.cap & 0x3f) << 16 |
+             static_cast<uint32_t>(prof.erasure_en & 1) << 24 |
+             static_cast<uint32_t>(prof.policy & 3) << 25 | 0x80000000u;
+  for (int r = 0; r < prof.rows && r < kMaxRows; r++) {
+    words[1 + r / 4] |= static_cast<uint32_t>(prof.dim[r] & 0xff) << (8 * (r % 4));
+  }
+  std::array<uint8_t, 16> data{};
+  for (int k = 0; k < 12; k++) data[k] = static_cast<uint8_t>(words[k / 4] >> (8 * (k % 4)));
+  return data;
+}
+
+// =============================================================================
 // Decoder model
 // =============================================================================
 Model::Model(unsigned field_poly, Build build) : build_(build) {
@@ -695,6 +833,7 @@ Model::Model(unsigned field_poly, Build build) : build_(build) {
 void Model::reset() {
   profiles_.fill(Profile{});
   valid_.fill(false);
+  hdr_cfg_ = HdrCfg{};
   seq_ = 0;
   enc_frames_ = 0;
   enc_len_err_ = 0;
@@ -715,6 +854,11 @@ bool Model::committed(int id) const { return id >= 0 && id < kProfiles && valid_
 
 const Profile& Model::profile(int id) const { return profiles_.at(id); }
 
+void Model::set_hdr_cfg(const HdrCfg& cfg) {
+  hdr_cfg_ = cfg;
+  if (!build_.erasure) hdr_cfg_.erasure_en = 0;
+}
+
 FrameOut Model::frame(const std::vector<InBeat>& beats) {
   FrameOut out;
   Status st;
@@ -732,6 +876,7 @@ FrameOut Model::frame(const std::vector<InBeat>& beats) {
 
   // Ingress verdict
   st.profile = beats.empty() ? 0 : (beats[0].profile & 0xf);
+  if (!beats.empty() && beats[0].header) return header_frame(beats, count, st);
   if (!committed(st.profile)) {
     st.outcome = kOutProfile;
     out.status = pack_status(st);
@@ -744,6 +889,73 @@ FrameOut Model::frame(const std::vector<InBeat>& beats) {
     out.status = pack_status(st);
     return out;
   }
+  out.has_profile = true;
+  out.prof = prof;
+  decode_data(prof, beats, &st, &out);
+  return out;
+}
+
+FrameOut Model::header_frame(const std::vector<InBeat>& beats, int count, Status st) {
+  FrameOut out;
+  out.lambda.assign(1, 1);
+  st.header = 1;
+  const HdrCfg cfg = hdr_cfg_;
+  if (!cfg.enable) {
+    st.outcome = kOutProfile;
+    out.status = pack_status(st);
+    return out;
+  }
+  if (count < kHdrBeats) {
+    st.outcome = kOutShort;
+    out.status = pack_status(st);
+    return out;
+  }
+
+  // Header. With tlast on beat 1 the whole header is in and corrected, so
+  // the short record still counts the symbols it changed.
+  HeaderWord received{};
+  for (int s = 0; s < kHdrLength; s++) received[s] = beats[s / kLanes].data[s % kLanes];
+  const HeaderResult hdr = header_decode(received, cfg, build_.erasure);
+  st.hdr_fixed = hdr.fixed;
+  if (count == kHdrBeats) {
+    st.outcome = kOutShort;
+    out.status = pack_status(st);
+    return out;
+  }
+  if (hdr.cause != kCauseNone) {
+    st.outcome = kOutHeader;
+    st.cause = hdr.cause;
+    out.status = pack_status(st);
+    return out;
+  }
+  const Profile& prof = hdr.prof;
+  const int expected = frame_beats(prof.rows, prof.length);
+  const int data_count = count - kHdrBeats;
+  out.has_profile = true;
+  out.prof = prof;
+  if (data_count != expected) {
+    st.outcome = data_count < expected ? kOutShort : kOutLong;
+    out.status = pack_status(st);
+    return out;
+  }
+
+  // Data beats as a committed-profile frame, then the profile beat ahead
+  const std::vector<InBeat> data(beats.begin() + kHdrBeats, beats.begin() + count);
+  decode_data(prof, data, &st, &out);
+  if (!out.beats.empty()) {
+    OutBeat head;
+    head.data = header_beat_data(prof);
+    head.mark = out.beats.front().mark;
+    head.header = true;
+    out.beats.insert(out.beats.begin(), head);
+  }
+  return out;
+}
+
+void Model::decode_data(const Profile& prof, const std::vector<InBeat>& beats, Status* status,
+                        FrameOut* result) const {
+  Status& st = *status;
+  FrameOut& out = *result;
 
   // Decode
   std::vector<std::vector<uint8_t>> rows;
@@ -789,7 +1001,7 @@ FrameOut Model::frame(const std::vector<InBeat>& beats) {
     }
   }
   const bool failed = dec.outcome == kOutFailed;
-  if (failed && prof.policy == kPolicyDrop) return out;
+  if (failed && prof.policy == kPolicyDrop) return;
 
   // Information symbols in stream order
   std::vector<uint8_t> info;
@@ -810,7 +1022,6 @@ FrameOut Model::frame(const std::vector<InBeat>& beats) {
   }
   for (OutBeat& beat : out.beats) beat.mark = failed && prof.policy == kPolicyMarked;
   if (!out.beats.empty()) out.beats.back().last = true;
-  return out;
 }
 
 EncOut Model::encode_frame(const std::vector<InBeat>& beats) {
@@ -849,6 +1060,14 @@ EncOut Model::encode_frame(const std::vector<InBeat>& beats) {
     if (beat < count) info[i] = beats[beat].data[i % kLanes];
   }
   out.beats = to_beats(encode_rows(prof, info), id);
+  if (beats[0].header) {
+    const HeaderWord word = header_encode(header_info(prof));
+    std::vector<InBeat> head(kHdrBeats);
+    for (int s = 0; s < kHdrLength; s++) head[s / kLanes].data[s % kLanes] = word[s];
+    for (InBeat& beat : head) beat.profile = static_cast<uint8_t>(id);
+    head[0].header = true;
+    out.beats.insert(out.beats.begin(), head.begin(), head.end());
+  }
   out.output = true;
   enc_frames_++;
   return out;

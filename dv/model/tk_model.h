@@ -27,7 +27,8 @@ enum Outcome {
   kOutFailed    = 2,
   kOutShort     = 3,
   kOutLong      = 4,
-  kOutProfile   = 5
+  kOutProfile   = 5,
+  kOutHeader    = 6
 };
 
 enum Cause {
@@ -42,8 +43,15 @@ enum Cause {
   kCauseZero       = 8,
   kCauseOverflow   = 9,
   kCauseAmbiguous  = 10,
-  kCauseConsistent = 11
+  kCauseConsistent = 11,
+  kCauseHeader     = 12,
+  kCauseSpare      = 13
 };
+
+// Header checks that share the code of a commit rule (Interface 9.3)
+constexpr int kCauseHdrLength = 2;
+constexpr int kCauseHdrDim    = 3;
+constexpr int kCauseHdrPolicy = 7;
 
 enum Policy {
   kPolicyRaw    = 0,
@@ -87,6 +95,8 @@ struct Status {
   int t = 0;
   int erasures = 0;
   int corrected = 0;
+  int header = 0;
+  int hdr_fixed = 0;
 };
 
 uint64_t pack_status(const Status&);
@@ -99,6 +109,7 @@ struct InBeat {
   std::array<uint8_t, 16> data{};
   uint16_t flags = 0;
   uint8_t profile = 0;
+  bool header = false;
   bool last = false;
 };
 
@@ -106,13 +117,18 @@ struct OutBeat {
   std::array<uint8_t, 16> data{};
   uint16_t flags = 0;
   bool mark = false;
+  bool header = false;
   bool last = false;
 };
 
 // Decoder result. seqs, erased and erasure_values are those of the
-// decision (empty for frames that are not decoded).
+// decision (empty for frames that are not decoded). prof is the profile the
+// data beats were checked against, the committed entry or the one a header
+// gave, and has_profile is set when the frame had one.
 struct FrameOut {
   uint64_t status = 0;
+  bool has_profile = false;
+  Profile prof;
   std::vector<OutBeat> beats;
   std::vector<uint8_t> lambda;
   int L = 0;
@@ -270,7 +286,8 @@ Rows encode_rows(const Profile& prof, const std::vector<uint8_t>& info_stream);
 std::vector<uint8_t> info_stream(const Profile& prof, const Rows& rows);
 
 // One encoder frame. beats holds the ingress beats up to and including
-// the one with last (beats after it are ignored). length_error is set for a
+// the one with last (beats after it are ignored). With header on the first
+// beat the output starts with the two header beats of the profile. length_error is set for a
 // short or long frame and for an uncommitted profile, the frames counted in
 // ENC_LEN_ERR. output is set for the frames counted in ENC_FRAMES.
 struct EncOut {
@@ -281,6 +298,56 @@ struct EncOut {
   bool profile_error = false;
   bool length_error = false;
 };
+
+// -----------------------------------------------------------------------------
+// Header frames
+// -----------------------------------------------------------------------------
+constexpr int kHdrLength = 32;
+constexpr int kHdrInfo   = 8;
+constexpr int kHdrParity = kHdrLength - kHdrInfo;
+constexpr int kHdrT      = kHdrParity / 2;
+constexpr int kHdrBeats  = 2;
+
+using HeaderWord = std::array<uint8_t, kHdrLength>;
+using HeaderInfo = std::array<uint8_t, kHdrInfo>;
+
+// HDR_CFG
+struct HdrCfg {
+  int enable = 0, cap = 0, erasure_en = 0, policy = 0;
+};
+
+uint32_t hdr_cfg_word(const HdrCfg&);
+HdrCfg hdr_cfg_of(uint32_t word);
+
+// Information symbols from l, N and the field N - K_r - 1 of every row
+HeaderInfo header_info(int rows, int length, const std::array<int, kMaxRows>& fields,
+                       int spare_low = 0, int spare_top = 0);
+
+// The header of a profile, fields of rows at and past l and spare bits 0
+HeaderInfo header_info(const Profile& prof);
+
+// Codeword in stream order: symbol s is coefficient 31 - s, beat s / 16
+HeaderWord header_encode(const HeaderInfo& info);
+
+// cause is 0 or the first failing check of Interface 9.3. fixed is L of a
+// correctable header (also when a later check fails) and 0 for cause 12.
+// word is the corrected header. prof is the applied profile when cause is 0.
+struct HeaderResult {
+  int        cause = kCauseNone;
+  int        fixed = 0;
+  HeaderWord word{};
+  Profile    prof;
+};
+
+HeaderResult header_decode(const HeaderWord& received, const HdrCfg& cfg,
+                           bool erasure_build = true);
+
+// min(CAP, floor(S / (l + 1)), min over r < l of N - K_r)
+int applied_cap(int cfg_cap, const Profile& prof);
+
+// Egress header beat of a frame's applied profile: PROF_CFG, PROF_DIM0 and
+// PROF_DIM1 layouts in bits 95:0
+std::array<uint8_t, 16> header_beat_data(const Profile& prof);
 
 // -----------------------------------------------------------------------------
 // Decoder model
@@ -301,6 +368,9 @@ class Model {
   bool committed(int id) const;
   const Profile& profile(int id) const;
   const Build& build() const { return build_; }
+  // HDR_CFG as a frame starting now captures it
+  void set_hdr_cfg(const HdrCfg& cfg);
+  const HdrCfg& hdr_cfg() const { return hdr_cfg_; }
   FrameOut frame(const std::vector<InBeat>& beats);
   EncOut encode_frame(const std::vector<InBeat>& beats);
   int next_seq() const { return seq_; }
@@ -311,9 +381,14 @@ class Model {
   Build build_;
   std::array<Profile, kProfiles> profiles_{};
   std::array<bool, kProfiles> valid_{};
+  HdrCfg hdr_cfg_;
   int seq_ = 0;
   uint32_t enc_frames_ = 0;
   uint32_t enc_len_err_ = 0;
+
+  FrameOut header_frame(const std::vector<InBeat>& beats, int count, Status st);
+  void decode_data(const Profile& prof, const std::vector<InBeat>& beats, Status* st,
+                   FrameOut* out) const;
 };
 
 }  // namespace tkm

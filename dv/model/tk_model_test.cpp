@@ -4,6 +4,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <cstdlib>
+#include <cstring>
 #include <exception>
 #include <random>
 #include <string>
@@ -1325,6 +1326,431 @@ void test_generated(const std::string& path) {
   }
 }
 
+// =============================================================================
+// Header frames
+// =============================================================================
+tkm::HeaderWord header_with_errors(const tkm::HeaderWord& word, int count) {
+  tkm::HeaderWord out = word;
+  for (int s : distinct_columns(count, 0, tkm::kHdrLength - 1)) out[s] ^= nonzero_symbol();
+  return out;
+}
+
+tkm::Profile random_header_profile() {
+  tkm::Profile p;
+  p.rows = uniform(1, 8);
+  p.length = uniform(32, 255);
+  for (int r = 0; r < p.rows; r++) p.dim[r] = p.length - uniform(1, std::min(32, p.length - 1));
+  return p;
+}
+
+// Header beats, then the data beats of rx under the header's profile
+std::vector<tkm::InBeat> header_beats(const tkm::HeaderWord& word, const Rows& rx, int tag) {
+  std::vector<tkm::InBeat> beats(tkm::kHdrBeats);
+  for (int s = 0; s < tkm::kHdrLength; s++) beats[s / tkm::kLanes].data[s % tkm::kLanes] = word[s];
+  beats[0].profile = static_cast<uint8_t>(tag);
+  beats[0].header = true;
+  beats[1].profile = static_cast<uint8_t>(any_symbol() & 0xf);
+  beats[1].flags = 0xffff;
+  for (tkm::InBeat beat : tkm::to_beats(rx, any_symbol() & 0xf)) {
+    beat.header = any_symbol() & 1;
+    beats.push_back(beat);
+  }
+  return beats;
+}
+
+void test_header_code() {
+  // Encoding and correction up to 12 errors
+  for (int i = 0; i < 400; i++) {
+    const tkm::Profile p = random_header_profile();
+    const tkm::HeaderInfo info = tkm::header_info(p);
+    const tkm::HeaderWord word = tkm::header_encode(info);
+    std::vector<uint8_t> row(tkm::kHdrLength);
+    for (int s = 0; s < tkm::kHdrLength; s++) row[tkm::kHdrLength - 1 - s] = word[s];
+    for (uint8_t v : tkm::syndromes(row, tkm::kHdrInfo)) CHECK(v == 0, "header word has syndromes");
+    for (int k = 0; k < tkm::kHdrInfo; k++) CHECK(word[k] == info[k], "header information first");
+
+    const int errors = i % (tkm::kHdrT + 1);
+    tkm::HdrCfg cfg;
+    cfg.enable = 1;
+    cfg.cap = uniform(0, 63);
+    cfg.policy = uniform(0, 2);
+    cfg.erasure_en = uniform(0, 1);
+    const tkm::HeaderResult res = tkm::header_decode(header_with_errors(word, errors), cfg);
+    const std::string tag = "header " + std::to_string(i) + " with " + std::to_string(errors) +
+                            " errors";
+    CHECK(res.cause == tkm::kCauseNone, tag + ": cause " + std::to_string(res.cause));
+    CHECK(res.fixed == errors, tag + ": fixed " + std::to_string(res.fixed));
+    CHECK(res.word == word, tag + ": corrected word");
+    CHECK(res.prof.rows == p.rows && res.prof.length == p.length, tag + ": l or N");
+    bool dims = true;
+    for (int r = 0; r < 8; r++) dims = dims && res.prof.dim[r] == (r < p.rows ? p.dim[r] : 0);
+    CHECK(dims, tag + ": K_r");
+    CHECK(res.prof.policy == cfg.policy && res.prof.erasure_en == cfg.erasure_en, tag + ": cfg");
+
+    // The applied cap passes the commit rules 5 and 6
+    tkm::Profile applied = res.prof;
+    CHECK(tkm::validate(applied) == 0, tag + ": applied profile refused");
+    int sum = 0;
+    int smallest = 32;
+    for (int r = 0; r < p.rows; r++) {
+      sum += p.length - p.dim[r];
+      smallest = std::min(smallest, p.length - p.dim[r]);
+    }
+    CHECK(applied.cap == std::min({cfg.cap, sum / (p.rows + 1), smallest}), tag + ": cap");
+  }
+
+  // One error in an information symbol
+  {
+    const tkm::HeaderWord word = tkm::header_encode(tkm::header_info(random_header_profile()));
+    tkm::HeaderWord other = word;
+    other[1] ^= 0x5a;
+    const tkm::HeaderResult res = tkm::header_decode(other, tkm::HdrCfg{1, 0, 0, 0});
+    CHECK(res.fixed == 1 && res.word == word, "one error in u_1");
+  }
+
+  // Checks in the order of the specification
+  struct Rule {
+    std::string name;
+    int rows, length;
+    std::array<int, 8> fields;
+    int spare_low, spare_top, policy, cause;
+  };
+  const std::vector<Rule> rules = {
+      {"spare low", 2, 100, {3, 4}, 1, 0, 0, tkm::kCauseSpare},
+      {"spare top", 2, 100, {3, 4}, 0, 0x80, 0, tkm::kCauseSpare},
+      {"spare before length", 1, 20, {3}, 0x10, 0, 3, tkm::kCauseSpare},
+      {"length", 1, 31, {3}, 0, 0, 0, tkm::kCauseHdrLength},
+      {"length zero", 8, 0, {0}, 0, 0, 0, tkm::kCauseHdrLength},
+      {"length before policy", 1, 5, {3}, 0, 0, 3, tkm::kCauseHdrLength},
+      {"dim row 0", 1, 32, {31}, 0, 0, 0, tkm::kCauseHdrDim},
+      {"dim row 7", 8, 32, {1, 2, 3, 4, 5, 6, 7, 31}, 0, 0, 0, tkm::kCauseHdrDim},
+      {"dim before policy", 3, 32, {0, 31, 0}, 0, 0, 3, tkm::kCauseHdrDim},
+      {"dim past l unchecked", 3, 32, {0, 30, 0, 31, 31, 31, 31, 31}, 0, 0, 0, tkm::kCauseNone},
+      {"policy", 4, 200, {31, 31, 31, 31}, 0, 0, 3, tkm::kCauseHdrPolicy},
+      {"longest", 8, 255, {31, 31, 31, 31, 31, 31, 31, 31}, 0, 0, 2, tkm::kCauseNone},
+      {"shortest", 1, 32, {30}, 0, 0, 1, tkm::kCauseNone},
+  };
+  for (const Rule& rule : rules) {
+    const tkm::HeaderWord word = tkm::header_encode(
+        tkm::header_info(rule.rows, rule.length, rule.fields, rule.spare_low, rule.spare_top));
+    for (int errors : {0, 7, 12}) {
+      tkm::HdrCfg cfg{1, 63, 1, rule.policy};
+      const tkm::HeaderResult res = tkm::header_decode(header_with_errors(word, errors), cfg);
+      CHECK(res.cause == rule.cause, "rule " + rule.name + ": cause " + std::to_string(res.cause));
+      CHECK(res.fixed == errors, "rule " + rule.name + ": fixed");
+    }
+  }
+
+  // The egress header beat in the register layouts
+  tkm::Profile p;
+  p.rows = 3;
+  p.length = 200;
+  p.dim[0] = 180;
+  p.dim[1] = 190;
+  p.dim[2] = 199;
+  p.cap = 7;
+  p.erasure_en = 1;
+  p.policy = 2;
+  const std::array<uint8_t, 16> beat = tkm::header_beat_data(p);
+  const std::array<uint8_t, 16> want = {0x03, 0xc8, 0x07, 0x85, 180, 190, 199, 0,
+                                        0,    0,    0,    0,    0,   0,   0,   0};
+  CHECK(beat == want, "egress header beat layout");
+  CHECK(tkm::hdr_cfg_word(tkm::hdr_cfg_of(0x07ff0001u)) == 0x073f0001u, "HDR_CFG fields");
+}
+
+// Header frames through the model against the same frame under a committed
+// profile equal to the applied one
+void test_header_frames() {
+  tkm::Model m;
+  tkm::Model ref;
+  for (int i = 0; i < 300; i++) {
+    const tkm::Profile p = random_header_profile();
+    tkm::HdrCfg cfg;
+    cfg.enable = 1;
+    cfg.cap = uniform(0, 40);
+    cfg.erasure_en = uniform(0, 1);
+    cfg.policy = uniform(0, 2);
+    m.set_hdr_cfg(cfg);
+    const int header_errors = uniform(0, 12);
+    const tkm::HeaderWord word =
+        header_with_errors(tkm::header_encode(tkm::header_info(p)), header_errors);
+    tkm::Profile applied = p;
+    applied.cap = tkm::applied_cap(cfg.cap, p);
+    applied.erasure_en = cfg.erasure_en;
+    applied.policy = cfg.policy;
+    CHECK(ref.commit(5, applied) == 0, "header profile refused as a commit");
+
+    FrameCase fc = make_frame(applied);
+    const int t = uniform(0, applied.cap + 2);
+    add_errors(fc, distinct_columns(t, 0, p.length - 1), all_rows(p.rows));
+    Rows flags(p.rows, std::vector<uint8_t>(p.length, 0));
+    for (int e = uniform(0, 6); e > 0; e--) flags[uniform(0, p.rows - 1)][uniform(0, p.length - 1)] = 1;
+
+    const int tag = uniform(0, 15);
+    std::vector<tkm::InBeat> beats = header_beats(word, fc.rx, tag);
+    const std::vector<tkm::InBeat> plain = tkm::to_beats(fc.rx, 5, &flags);
+    for (size_t b = 0; b < plain.size(); b++) beats[b + 2].flags = plain[b].flags;
+    const tkm::FrameOut got = m.frame(beats);
+    const tkm::FrameOut want = ref.frame(plain);
+    const tkm::Status gs = tkm::unpack_status(got.status);
+    const tkm::Status ws = tkm::unpack_status(want.status);
+    const std::string label = "header frame " + std::to_string(i);
+    CHECK(gs.header == 1 && gs.hdr_fixed == header_errors && gs.profile == tag, label + ": fields");
+    CHECK(gs.outcome == ws.outcome && gs.cause == ws.cause && gs.t == ws.t &&
+              gs.erasures == ws.erasures && gs.corrected == ws.corrected,
+          label + ": status differs from the committed frame");
+    CHECK(got.has_profile && got.prof.cap == applied.cap, label + ": applied profile");
+    if (want.beats.empty()) {
+      CHECK(got.beats.empty(), label + ": data of a dropped frame");
+      continue;
+    }
+    CHECK(got.beats.size() == want.beats.size() + 1, label + ": beat count");
+    if (got.beats.size() != want.beats.size() + 1) continue;
+    const tkm::OutBeat& head = got.beats[0];
+    CHECK(head.header && !head.last && head.flags == 0 && head.mark == want.beats[0].mark &&
+              head.data == tkm::header_beat_data(applied),
+          label + ": header beat");
+    for (size_t b = 0; b < want.beats.size(); b++) {
+      const tkm::OutBeat& a = got.beats[b + 1];
+      const tkm::OutBeat& w = want.beats[b];
+      CHECK(!a.header && a.data == w.data && a.flags == w.flags && a.mark == w.mark &&
+                a.last == w.last,
+            label + ": data beat " + std::to_string(b));
+    }
+  }
+
+  // Outcomes in the order of Interface 9.4
+  tkm::Profile p;
+  p.rows = 2;
+  p.length = 64;
+  p.dim[0] = 48;
+  p.dim[1] = 50;
+  const tkm::HeaderWord good = tkm::header_encode(tkm::header_info(p));
+  const tkm::HeaderWord bad = tkm::header_encode(tkm::header_info(2, 64, {15, 13}, 0, 1));
+  const tkm::HeaderWord good_4 = header_with_errors(good, 4);
+  tkm::HeaderWord good_13 = good;
+  for (int s = 0; s < 13; s++) good_13[s] ^= 0x80;
+  FrameCase fc = make_frame(p);
+  auto run = [&](const tkm::HeaderWord& word, int keep, const tkm::HdrCfg& cfg) {
+    m.set_hdr_cfg(cfg);
+    std::vector<tkm::InBeat> beats = header_beats(word, fc.rx, 9);
+    if (keep > 0) {
+      beats.resize(keep);
+      for (auto& b : beats) b.last = false;
+      beats.back().last = true;
+    } else {
+      beats.back().last = false;
+      for (int extra = -keep; extra > 0; extra--) beats.push_back(beats[2]);
+      beats.back().last = true;
+    }
+    return m.frame(beats);
+  };
+  const tkm::HdrCfg on{1, 10, 0, 0};
+  const tkm::HdrCfg off{0, 10, 0, 0};
+  const tkm::HdrCfg bad_policy{1, 10, 0, 3};
+  const int full = 2 + tkm::frame_beats(2, 64);
+  struct Case {
+    std::string name;
+    const tkm::HeaderWord* word;
+    int keep;
+    tkm::HdrCfg cfg;
+    int outcome, cause, fixed;
+  };
+  const std::vector<Case> cases = {
+      {"disabled", &good, full, off, tkm::kOutProfile, 0, 0},
+      {"disabled and short", &good, 1, off, tkm::kOutProfile, 0, 0},
+      {"tlast on beat 0", &good, 1, on, tkm::kOutShort, 0, 0},
+      {"tlast on beat 1", &bad, 2, bad_policy, tkm::kOutShort, 0, 0},
+      {"tlast on beat 1 of a corrected header", &good_4, 2, on, tkm::kOutShort, 0, 4},
+      {"tlast on beat 1 of a failed header", &good_13, 2, on, tkm::kOutShort, 0, 0},
+      {"spare", &bad, full, on, tkm::kOutHeader, tkm::kCauseSpare, 0},
+      {"spare and short", &bad, 3, on, tkm::kOutHeader, tkm::kCauseSpare, 0},
+      {"policy and long", &good, -3, bad_policy, tkm::kOutHeader, tkm::kCauseHdrPolicy, 0},
+      {"short data", &good, full - 1, on, tkm::kOutShort, 0, 0},
+      {"long data", &good, -1, on, tkm::kOutLong, 0, 0},
+      {"good", &good, full, on, tkm::kOutClean, 0, 0},
+  };
+  for (const Case& c : cases) {
+    const tkm::FrameOut out = run(*c.word, c.keep, c.cfg);
+    const tkm::Status st = tkm::unpack_status(out.status);
+    CHECK(st.outcome == c.outcome && st.cause == c.cause && st.hdr_fixed == c.fixed &&
+              st.header == 1 && st.t == 0 && st.erasures == 0 && st.corrected == 0,
+          "header outcome " + c.name + ": outcome " + std::to_string(st.outcome) + " cause " +
+              std::to_string(st.cause));
+    const size_t beats = st.outcome == tkm::kOutClean ? 1 + 7 : 0;
+    CHECK(out.beats.size() == beats, "header outcome " + c.name + ": data beats");
+  }
+
+  // Past the radius the decode fails or lands on another codeword 12 away
+  for (int i = 0; i < 50; i++) {
+    const tkm::HeaderResult res =
+        tkm::header_decode(header_with_errors(good, uniform(13, 32)), on);
+    CHECK((res.cause == tkm::kCauseHeader && res.fixed == 0) || res.fixed == tkm::kHdrT,
+          "header past the radius: cause " + std::to_string(res.cause) + " fixed " +
+              std::to_string(res.fixed));
+  }
+
+  // HDR_CFG is taken from the model when the frame starts, and reset clears it
+  m.reset();
+  CHECK(m.hdr_cfg().enable == 0, "HDR_CFG after reset");
+  tkm::Model no_erasures(0x11d, tkm::Build{false, true});
+  no_erasures.set_hdr_cfg(tkm::HdrCfg{1, 5, 1, 0});
+  CHECK(no_erasures.hdr_cfg().erasure_en == 0, "ERASURE_EN without erasures");
+}
+
+// Encoder headers: two header beats, then the frame, every beat tagged
+void test_header_encoder() {
+  tkm::Model m;
+  for (int i = 0; i < 100; i++) {
+    const int id = i % 16;
+    tkm::Profile p = random_header_profile();
+    for (int r = p.rows; r < 8; r++) p.dim[r] = uniform(0, 255);
+    int sum = 0;
+    int max_dim = 0;
+    for (int r = 0; r < p.rows; r++) {
+      sum += p.length - p.dim[r];
+      max_dim = std::max(max_dim, p.dim[r]);
+    }
+    p.cap = std::min(sum / (p.rows + 1), p.length - max_dim);
+    p.policy = uniform(0, 2);
+    CHECK(m.commit(id, p) == 0, "encoder profile refused");
+    int info_count = 0;
+    for (int r = 0; r < p.rows; r++) info_count += p.dim[r];
+    std::vector<uint8_t> info(info_count);
+    for (auto& v : info) v = any_symbol();
+    std::vector<tkm::InBeat> in = info_beats(info, id);
+    const tkm::EncOut plain = m.encode_frame(in);
+    in[0].header = true;
+    const tkm::EncOut headed = m.encode_frame(in);
+    const std::string label = "encoder header " + std::to_string(i);
+    CHECK(headed.output && headed.beats.size() == plain.beats.size() + 2, label + ": beats");
+    if (headed.beats.size() != plain.beats.size() + 2) continue;
+    tkm::HeaderWord word{};
+    for (int s = 0; s < tkm::kHdrLength; s++) word[s] = headed.beats[s / 16].data[s % 16];
+    tkm::Profile bare = p;
+    for (int r = p.rows; r < 8; r++) bare.dim[r] = 0;
+    CHECK(word == tkm::header_encode(tkm::header_info(bare)), label + ": header symbols");
+    for (size_t b = 0; b < headed.beats.size(); b++) {
+      const tkm::InBeat& beat = headed.beats[b];
+      CHECK(beat.header == (b == 0) && beat.profile == id && beat.flags == 0 &&
+                beat.last == (b + 1 == headed.beats.size()),
+            label + ": sideband of beat " + std::to_string(b));
+      if (b >= 2) CHECK(beat.data == plain.beats[b - 2].data, label + ": data beat");
+    }
+
+    // Looped into the decoder as a header frame, it is clean under its profile
+    m.set_hdr_cfg(tkm::HdrCfg{1, 63, 0, 0});
+    const tkm::FrameOut out = m.frame(headed.beats);
+    const tkm::Status st = tkm::unpack_status(out.status);
+    CHECK(st.outcome == tkm::kOutClean && st.header == 1 && st.profile == id, label + ": loopback");
+  }
+}
+
+// Header decodes against galois: lines "hdr <sent> <received> <errors> <decoded or fail>"
+void test_header_galois(const std::string& path) {
+  FILE* in = std::fopen(path.c_str(), "r");
+  if (!in) {
+    fail("cannot open " + path);
+    return;
+  }
+  char sent[80];
+  char received[80];
+  char verdict[80];
+  int errors = 0;
+  int count = 0;
+  int failed = 0;
+  int miscorrected = 0;
+  auto parse = [](const char* text, tkm::HeaderWord* word) {
+    if (std::strlen(text) != 2 * tkm::kHdrLength) return false;
+    for (int s = 0; s < tkm::kHdrLength; s++) {
+      char byte[3] = {text[2 * s], text[2 * s + 1], 0};
+      (*word)[s] = static_cast<uint8_t>(std::strtoul(byte, nullptr, 16));
+    }
+    return true;
+  };
+  while (std::fscanf(in, " hdr %79s %79s %d %79s", sent, received, &errors, verdict) == 4) {
+    tkm::HeaderWord tx{};
+    tkm::HeaderWord rx{};
+    tkm::HeaderWord decoded{};
+    const bool galois_failed = std::strcmp(verdict, "fail") == 0;
+    if (!parse(sent, &tx) || !parse(received, &rx) || (!galois_failed && !parse(verdict, &decoded))) {
+      fail(path + ": bad line " + std::to_string(count + 1));
+      break;
+    }
+    count++;
+    const tkm::HeaderResult res = tkm::header_decode(rx, tkm::HdrCfg{1, 63, 0, 0});
+    const std::string label = path + " line " + std::to_string(count);
+    CHECK(tkm::header_encode([&] {
+            tkm::HeaderInfo info{};
+            for (int k = 0; k < tkm::kHdrInfo; k++) info[k] = tx[k];
+            return info;
+          }()) == tx,
+          label + ": model encoder differs from galois");
+    if (galois_failed) {
+      failed++;
+      CHECK(res.cause == tkm::kCauseHeader && res.fixed == 0, label + ": galois fails, model " +
+                                                                  std::to_string(res.cause));
+    } else {
+      miscorrected += decoded != tx;
+      CHECK(res.cause != tkm::kCauseHeader && res.word == decoded, label + ": decode differs");
+    }
+  }
+  std::fclose(in);
+  CHECK(count > 0, path + ": no headers");
+  std::printf("%s: %d headers, %d failed and %d miscorrected by galois, model agrees\n",
+              path.c_str(), count, failed, miscorrected);
+}
+
+// Generated frames with hdr and hdrrx lines
+void test_generated_headers(const std::string& path) {
+  std::vector<tkm::FileFrame> frames;
+  try {
+    frames = tkm::read_frame_file(path);
+  } catch (const std::exception& e) {
+    fail(e.what());
+    return;
+  }
+  CHECK(!frames.empty(), path + ": no frames");
+  tkm::Model m;
+  m.set_hdr_cfg(tkm::HdrCfg{1, 63, 0, 0});
+  int decoded = 0;
+  for (const auto& f : frames) {
+    const std::string tag = path + " frame " + std::to_string(f.index);
+    if (f.hdr.size() != 32 || f.hdr_rx.size() != 32) {
+      fail(tag + ": no header lines");
+      continue;
+    }
+    tkm::HeaderWord tx{};
+    tkm::HeaderWord rx{};
+    int errors = 0;
+    for (int s = 0; s < 32; s++) {
+      tx[s] = f.hdr[s];
+      rx[s] = f.hdr_rx[s];
+      errors += tx[s] != rx[s];
+    }
+    tkm::Profile p = file_profile(f);
+    CHECK(tkm::header_encode(tkm::header_info(p)) == tx, tag + ": header differs from tk_header.py");
+    const tkm::FrameOut out = m.frame(header_beats(rx, f.rx, 3));
+    const tkm::Status st = tkm::unpack_status(out.status);
+    if (errors > tkm::kHdrT) continue;
+    CHECK(st.hdr_fixed == errors, tag + ": HDR_FIXED");
+    CHECK(out.has_profile && out.prof.cap == p.cap, tag + ": applied cap");
+    if (static_cast<int>(f.err.size()) <= p.cap && st.outcome == tkm::kOutCorrected) decoded++;
+    if (static_cast<int>(f.err.size()) <= p.cap) {
+      std::vector<uint8_t> info;
+      for (int c = f.length - 1; c >= 0; c--) {
+        for (int r = 0; r < f.rows; r++) {
+          if (c >= f.length - f.dims[r]) info.push_back(f.cw[r][c]);
+        }
+      }
+      tkm::FrameOut data = out;
+      if (!data.beats.empty()) data.beats.erase(data.beats.begin());
+      CHECK(unpack_info(data, info.size()) == info, tag + ": header frame data");
+    }
+  }
+  std::printf("%s: %zu header frames, %d corrected\n", path.c_str(), frames.size(), decoded);
+}
+
 // Frames encoded by the model at random profiles, for the galois check
 int write_encoded(const std::string& path) {
   tkm::Model m;
@@ -1380,8 +1806,15 @@ int main(int argc, char** argv) {
     test_erasure_random();
     test_erasure_zero();
     test_encoder();
+    test_header_code();
+    test_header_frames();
+    test_header_encoder();
     for (const auto& f : files) {
-      if (f.rfind("--beyond=", 0) == 0) {
+      if (f.rfind("--headers=", 0) == 0) {
+        test_header_galois(f.substr(10));
+      } else if (f.rfind("--header-frames=", 0) == 0) {
+        test_generated_headers(f.substr(16));
+      } else if (f.rfind("--beyond=", 0) == 0) {
         // Frames whose syndromes point beyond N must fail with that cause
         const std::string path = f.substr(9);
         std::vector<tkm::FileFrame> frames;

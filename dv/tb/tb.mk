@@ -20,6 +20,7 @@ TB_TEST_ARGS ?=
 
 TB_CXX_SRCS  := $(TB_ROOT)/dv/tb/tb_tests.cpp \
                 $(TB_ROOT)/dv/tb/tb_tests_enc.cpp \
+                $(TB_ROOT)/dv/tb/tb_tests_hdr.cpp \
                 $(TB_ROOT)/dv/tb/tb_env.cpp \
                 $(TB_ROOT)/dv/tb/tb_frames.cpp \
                 $(TB_ROOT)/dv/tb/tb_dut_verilator.cpp \
@@ -83,6 +84,11 @@ TB_PLUSARGS   = +verilator+rand+reset+2 +verilator+seed+$(1)
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
+# Header frames (Interface Section 9)
+TB_HDR_TESTS := hdr_random hdr_correct hdr_rules hdr_short hdr_bad_then_good hdr_cfg_live \
+                hdr_disabled hdr_cap hdr_switch hdr_slots hdr_reset hdr_galois hdr_backpressure \
+                enc_header
+
 TB_TESTS     := regs_reset regs_rw regs_commit irq clean below_tg galois galois_hetero \
                 galois_erasures beyond_root beyond_tg reorder contention above_cap proportional \
                 ambiguous consistent bad_frames bad_back_to_back policy backpressure \
@@ -91,7 +97,8 @@ TB_TESTS     := regs_reset regs_rw regs_commit irq clean below_tg galois galois_
                  random_s3 outcomes store_wrap slot_pressure deep_then_shallow ring_full egress_held \
                 enc_codeword enc_loopback enc_rate enc_backpressure enc_length enc_reset \
                 regs_fields regs_refuse regs_staging commit_live stats_model stats_clear \
-                irq_all build_options enc_selfcheck commit_at_end commit_at_start parity_one
+                irq_all build_options enc_selfcheck commit_at_end commit_at_start parity_one \
+                $(TB_HDR_TESTS)
 
 # Frame sets from the generator, kept in dv/tests/cases because the generator
 # takes about half a minute per set. tb-cases-refresh writes them again.
@@ -103,15 +110,18 @@ TB_SPACE     := $(TB_EMPTY) $(TB_EMPTY)
 TB_COMMA     := ,
 TB_HETERO    := h1 h2 h3 h4 h5 h6
 TB_ERASED    := e1 e2 e3 e4
+TB_HEADER    := hg1 hg2 hg3 hg4
 TB_GALOIS_FILES := $(foreach set,$(TB_GALOIS),$(TB_CASE_DIR)/tb_galois_$(set).txt)
 TB_BEYOND_FILES := $(foreach set,$(TB_BEYOND),$(TB_CASE_DIR)/tb_beyond_$(set).txt)
 TB_HETERO_FILES := $(foreach set,$(TB_HETERO),$(TB_CASE_DIR)/tb_hetero_$(set).txt)
 TB_ERASED_FILES := $(foreach set,$(TB_ERASED),$(TB_CASE_DIR)/tb_erased_$(set).txt)
+TB_HEADER_FILES := $(foreach set,$(TB_HEADER),$(TB_CASE_DIR)/tb_header_$(set).txt)
 TB_GEN_LIST      = --gen $(subst $(TB_SPACE),$(TB_COMMA),$(strip $(1)))
 TB_GALOIS_ARG    = $(call TB_GEN_LIST,$(TB_GALOIS_FILES))
 TB_BEYOND_ARG    = $(call TB_GEN_LIST,$(TB_BEYOND_FILES))
 TB_HETERO_ARG    = $(call TB_GEN_LIST,$(TB_HETERO_FILES))
 TB_ERASED_ARG    = $(call TB_GEN_LIST,$(TB_ERASED_FILES))
+TB_HEADER_ARG    = $(call TB_GEN_LIST,$(TB_HEADER_FILES))
 
 # Errors at most t_g in the galois sets, B columns beyond N in the others
 TB_GEN_g1 := --seed 21 --count 8 --rows 1 --length 255 --dims 223 --errors 16
@@ -145,6 +155,16 @@ TB_GEN_e3 := --seed 53 --count 8 --rows 8 --length 255 --dims 223 --errors 8 --e
 TB_GEN_e4 := --seed 54 --count 8 --rows 5 --length 181 --dims 149 150 160 155 170 --errors 1 \
              --erasures 8
 
+# Header frames, the received header with symbol errors up to the radius
+TB_GEN_hg1 := --seed 61 --count 8 --rows 8 --length 255 --dims 223 --errors 12 --header \
+              --header-errors 12
+TB_GEN_hg2 := --seed 62 --count 8 --rows 3 --length 45 --dims 30 --errors 7 --header \
+              --header-errors 9
+TB_GEN_hg3 := --seed 63 --count 8 --rows 1 --length 32 --dims 16 --errors 8 --header \
+              --header-errors 12
+TB_GEN_hg4 := --seed 64 --count 8 --rows 5 --length 181 --dims 149 150 160 155 170 --errors 1 \
+              --header --header-errors 6
+
 .PHONY: test-top tb-build tb-cases-refresh measure-latency measure-rate measure-decode \
         measure-decode-full tb-clean TB_FORCE
 
@@ -168,10 +188,14 @@ $(TB_CASE_DIR)/tb_hetero_%.txt:
 $(TB_CASE_DIR)/tb_erased_%.txt:
 	$(TB_PYTHON) $(TB_ROOT)/dv/gen/tk_gen.py $(TB_GEN_$*) --decode --out $@
 
+$(TB_CASE_DIR)/tb_header_%.txt:
+	$(TB_PYTHON) $(TB_ROOT)/dv/gen/tk_gen.py $(TB_GEN_$*) --decode --out $@
+
 tb-cases-refresh:
-	rm -f $(TB_GALOIS_FILES) $(TB_BEYOND_FILES) $(TB_HETERO_FILES) $(TB_ERASED_FILES)
+	rm -f $(TB_GALOIS_FILES) $(TB_BEYOND_FILES) $(TB_HETERO_FILES) $(TB_ERASED_FILES) \
+	  $(TB_HEADER_FILES)
 	$(MAKE) -f $(TB_ROOT)/dv/tb/tb.mk $(TB_GALOIS_FILES) $(TB_BEYOND_FILES) $(TB_HETERO_FILES) \
-	  $(TB_ERASED_FILES)
+	  $(TB_ERASED_FILES) $(TB_HEADER_FILES)
 
 TB_FORCE:
 
@@ -181,6 +205,7 @@ TB_ARGS_galois          = $(TB_GALOIS_ARG)
 TB_ARGS_galois_hetero   = $(TB_HETERO_ARG)
 TB_ARGS_galois_erasures = $(TB_ERASED_ARG)
 TB_ARGS_beyond_root     = $(TB_BEYOND_ARG)
+TB_ARGS_hdr_galois      = $(TB_HEADER_ARG)
 TB_ARGS_build_options   = --build enc1_era1
 
 $(TB_LOGS)/random_s%.log: $(TB_BIN) TB_FORCE
@@ -215,8 +240,8 @@ $(foreach seed,1 2 3,$(eval $(call TB_TEST_RULE,random_s$(seed),random,$(seed)))
 # One binary per source list, shared by its runs. Each run is a target
 # test-top-<build>-<test>.
 TB_OPTION_BUILDS  := enc0_era1 enc1_era0 enc0_era0
-TB_OPTION_TESTS   := build_options commit_live random store_wrap
-TB_OPTION_TESTS_enc1_era0 := enc_loopback enc_length
+TB_OPTION_TESTS   := build_options commit_live random store_wrap hdr_random
+TB_OPTION_TESTS_enc1_era0 := enc_loopback enc_length enc_header
 TB_OPTION_BIN      = $(TB_BUILD)/obj_$(1)/tb_top
 TB_OPTION_VFLAGS   = $(subst --Mdir $(TB_OBJ),--Mdir $(TB_BUILD)/obj_$(1),$(subst \
                      -f $(TB_FILELIST),-f $(TB_ROOT)/rtl/tk_irs_$(1).f,$(TB_VFLAGS)))
@@ -352,3 +377,38 @@ $(foreach r,$(TB_RATES),test-measure-rate-$(r)): test-measure-rate-%: $(TB_BIN)
 test-measure-decode: $(TB_CI_SHARDS)
 	@$(RUN_TEST) $@ 60 sh -c 'sh $(TB_ROOT)/dv/tb/decode_summary.sh $^ \
 	  && echo "TEST $@: PASS" || echo "TEST $@: FAIL decode targets missed or shards failed"'
+
+# -----------------------------------------------------------------------------
+# Header frame measurements
+# -----------------------------------------------------------------------------
+# 2,000 header frames at l = 8 and l = 1, RS(255,223), 28 column errors and
+# header symbols in error at 28/255. make test runs l = 8 with 500 frames,
+# measure-hdr-rate the full count. The period runs give every frame its own
+# random code, or random K at a fixed l and N, and check the formula of
+# doc/architecture.rst (section 9.3).
+TB_HDR_RATE_l8      := --rows 8 --t 28 --count 500 --latency-max 1000
+TB_HDR_RATE_l1      := --rows 1 --t 28 --count 2000 --latency-max 1000
+TB_HDR_RATE_l8_full := --rows 8 --t 28 --count 2000 --latency-max 1000
+TB_HDR_RATES        := l8 l1
+TB_HDR_PERIOD_random := --count 400
+TB_HDR_PERIOD_l1_n32 := --fixed-code --rows 1 --length 32 --count 400
+TB_HDR_PERIOD_l1_n64 := --fixed-code --rows 1 --length 64 --count 400
+TB_HDR_PERIODS      := random l1_n32 l1_n64
+TB_HDR_MEASURES     := $(foreach r,$(TB_HDR_RATES),test-measure-hdr-rate-$(r)) \
+                       $(foreach p,$(TB_HDR_PERIODS),test-measure-hdr-period-$(p))
+TEST_TARGETS += $(TB_HDR_MEASURES)
+.PHONY: $(TB_HDR_MEASURES) measure-hdr-rate
+
+$(foreach r,$(TB_HDR_RATES),test-measure-hdr-rate-$(r)): test-measure-hdr-rate-%: $(TB_BIN)
+	@$(RUN_TEST) $@ $(TB_TIMEOUT) $(TB_BIN) --test measure_hdr_rate --name $@ $(TB_HDR_RATE_$*) \
+	  --seed 1 $(call TB_PLUSARGS,1)
+
+$(foreach p,$(TB_HDR_PERIODS),test-measure-hdr-period-$(p)): test-measure-hdr-period-%: $(TB_BIN)
+	@$(RUN_TEST) $@ $(TB_TIMEOUT) $(TB_BIN) --test measure_hdr_period --name $@ \
+	  $(TB_HDR_PERIOD_$*) --seed 1 $(call TB_PLUSARGS,1)
+
+measure-hdr-rate: $(TB_BIN)
+	@$(TB_RUN) measure_hdr_rate_l8 $(TB_TIMEOUT) $(TB_LOGS)/measure_hdr_rate_l8.log $(TB_BIN) \
+	  --test measure_hdr_rate --name measure_hdr_rate_l8 $(TB_HDR_RATE_l8_full) --seed 1 $(call TB_PLUSARGS,1)
+	@$(TB_RUN) measure_hdr_rate_l1 $(TB_TIMEOUT) $(TB_LOGS)/measure_hdr_rate_l1.log $(TB_BIN) \
+	  --test measure_hdr_rate --name measure_hdr_rate_l1 $(TB_HDR_RATE_l1) --seed 1 $(call TB_PLUSARGS,1)

@@ -7,7 +7,7 @@
 #include <cstdlib>
 #include <sstream>
 
-#include "tk_irs_regs.h"
+#include "tb_regs.h"
 
 namespace tb {
 
@@ -29,11 +29,12 @@ bool ReadyGen::next(Rng& rng) {
 
 std::string status_text(uint64_t record) {
   const tkm::Status st = tkm::unpack_status(record);
-  char text[160];
+  char text[200];
   std::snprintf(text, sizeof text,
-                "seq %d profile %d outcome %d cause %d t %d erasures %d corrected %d (0x%016llx)",
+                "seq %d profile %d outcome %d cause %d t %d erasures %d corrected %d header %d "
+                "hdr_fixed %d (0x%016llx)",
                 st.seq, st.profile, st.outcome, st.cause, st.t, st.erasures, st.corrected,
-                static_cast<unsigned long long>(record));
+                st.header, st.hdr_fixed, static_cast<unsigned long long>(record));
   return text;
 }
 
@@ -47,8 +48,8 @@ std::string beat_text(const tkm::OutBeat& beat) {
     text += byte;
   }
   char tail[64];
-  std::snprintf(tail, sizeof tail, " flags %04x mark %d last %d", beat.flags, beat.mark ? 1 : 0,
-                beat.last ? 1 : 0);
+  std::snprintf(tail, sizeof tail, " flags %04x mark %d header %d last %d", beat.flags,
+                beat.mark ? 1 : 0, beat.header ? 1 : 0, beat.last ? 1 : 0);
   return text + tail;
 }
 
@@ -195,6 +196,7 @@ void Env::flush() {
   enc_in.clear();
   tb_seq_ = 0;
   sts_ever_low_ = false;
+  hdr_cfg_due_ = false;
   for (bool& flag : committed_) flag = false;
   model_ = tkm::Model(field_poly, tkm::Build{erasure_built, encoder_built});
   tally = Tally{};
@@ -234,7 +236,8 @@ void Env::drive_inputs() {
       in_.dec_in_tdata = beat.data;
       in_.dec_in_tuser = uint32_t(beat.flags) |
                          ((uint32_t(beat.profile) << TK_IRS_DEC_IN_PROFILE_SHIFT) &
-                          TK_IRS_DEC_IN_PROFILE_MASK);
+                          TK_IRS_DEC_IN_PROFILE_MASK) |
+                         (beat.header ? TK_IRS_DEC_IN_HEADER_MASK : 0u);
       in_.dec_in_tlast = beat.last;
     }
   }
@@ -324,6 +327,10 @@ void Env::observe() {
     if (out_.apb_pready) {
       if (out_.apb_pslverr) fail("apb_pslverr_o high at " + hex32(op.addr));
       if (!op.write) apb_last_read_ = out_.apb_prdata;
+      if (op.write && op.addr == TK_IRS_HDR_CFG) {
+        hdr_cfg_due_ = true;
+        hdr_cfg_next_ = op.data;
+      }
       apb_ops_.pop_front();
       apb_phase_ = 0;
       ++apb_done_count_;
@@ -349,9 +356,11 @@ void Env::observe() {
     beat.data = out_.dec_out_tdata;
     beat.flags = uint16_t(out_.dec_out_tuser & TK_IRS_DEC_OUT_ERASE_MASK);
     beat.mark = (out_.dec_out_tuser & TK_IRS_DEC_OUT_MARK_MASK) != 0;
+    beat.header = (out_.dec_out_tuser & TK_IRS_DEC_OUT_HEADER_MASK) != 0;
     beat.last = out_.dec_out_tlast;
-    if (out_.dec_out_tuser & ~(TK_IRS_DEC_OUT_ERASE_MASK | TK_IRS_DEC_OUT_MARK_MASK)) {
-      fail("dec_out_tuser_o has bits above MARK");
+    if (out_.dec_out_tuser &
+        ~(TK_IRS_DEC_OUT_ERASE_MASK | TK_IRS_DEC_OUT_MARK_MASK | TK_IRS_DEC_OUT_HEADER_MASK)) {
+      fail("dec_out_tuser_o has bits above HEADER");
     }
     data_seen(beat);
   }
@@ -383,6 +392,12 @@ void Env::observe() {
   }
 
   check_locate();
+
+  // A frame whose first beat goes in with the HDR_CFG write keeps the old value
+  if (hdr_cfg_due_) {
+    model_.set_hdr_cfg(tkm::hdr_cfg_of(hdr_cfg_next_));
+    hdr_cfg_due_ = false;
+  }
 
   // Encoder streams
   if (in_.enc_in_tvalid && out_.enc_in_tready) {
@@ -420,9 +435,14 @@ void Env::frame_started(Frame& frame) {
   auto pending = std::make_shared<Pending>();
   pending->frame = frame;
   pending->seq = tb_seq_++;
-  pending->committed = committed_[frame.profile];
-  if (pending->committed) pending->prof = model_.profile(frame.profile);
   pending->expected = model_.frame(frame.beats);
+  if (frame.header) {
+    pending->committed = pending->expected.has_profile;
+    pending->prof = pending->expected.prof;
+  } else {
+    pending->committed = committed_[frame.profile];
+    if (pending->committed) pending->prof = model_.profile(frame.profile);
+  }
   pending->first_in_cycle = cycles;
   if (trace_) {
     std::printf("[%llu] frame seq %u profile %d kind %d beats %zu expected %s\n",
@@ -459,7 +479,7 @@ void Env::data_seen(const tkm::OutBeat& beat) {
   }
   const tkm::OutBeat& want = pending->expected.beats[index];
   if (beat.data != want.data || beat.flags != want.flags || beat.mark != want.mark ||
-      beat.last != want.last) {
+      beat.header != want.header || beat.last != want.last) {
     fail("data mismatch on seq " + std::to_string(pending->seq) + " beat " +
          std::to_string(index) + " of " + std::to_string(pending->expected.beats.size()) +
          "\n  expected " + beat_text(want) + "\n  seen     " + beat_text(beat) +
@@ -502,12 +522,48 @@ void Env::complete(Pending& pending) {
   if (st.seq != pending.seq) fail("SEQ " + std::to_string(st.seq) + " on " + where);
   if (st.profile != frame.profile) fail("PROFILE field wrong on " + where);
   if (pending.status & TK_IRS_STS_RESERVED_MASK) fail("reserved status bits set on " + where);
+  if (st.header != (frame.header ? 1 : 0)) fail("HEADER field wrong on " + where);
+  if (!frame.header && st.hdr_fixed != 0) fail("HDR_FIXED set on a committed-profile frame, " + where);
+
+  // The profile beat of a header frame, then data beats only
+  std::vector<tkm::OutBeat> data = pending.beats;
+  if (frame.header && !data.empty()) {
+    const tkm::OutBeat& head = data.front();
+    if (!head.header || head.last || head.flags != 0) fail("header beat wrong on " + where);
+    data.erase(data.begin());
+  }
+  for (const auto& beat : data) {
+    if (beat.header) fail("HEADER set on a data beat of " + where);
+  }
+
   int want_outcome = -1;
-  if (!pending.committed) {
+  if (frame.header) {
+    if (!pending.committed) {
+      if (!data.empty()) fail("data beats for a header frame without a profile, " + where);
+      if (on_frame_done) on_frame_done(pending);
+      return;
+    }
+    // Inside the header's radius the header gives the sent profile
+    const tkm::Profile& got = pending.prof;
+    bool same = got.rows == frame.prof.rows && got.length == frame.prof.length;
+    for (int r = 0; r < frame.prof.rows; ++r) same = same && got.dim[r] == frame.prof.dim[r];
+    if (frame.hdr_errors <= tkm::kHdrT && frame.beats.size() > size_t(tkm::kHdrBeats)) {
+      if (!same) fail("header decoded to another profile, " + where);
+      if (st.hdr_fixed != frame.hdr_errors) {
+        fail("HDR_FIXED " + std::to_string(st.hdr_fixed) + " for " +
+             std::to_string(frame.hdr_errors) + " header errors, " + where);
+      }
+    }
+    if (!same) {
+      if (on_frame_done) on_frame_done(pending);
+      return;
+    }
+  } else if (!pending.committed) {
     want_outcome = tkm::kOutProfile;
-  } else if (frame.kind == Kind::kShort) {
+  }
+  if (pending.committed && frame.kind == Kind::kShort) {
     want_outcome = tkm::kOutShort;
-  } else if (frame.kind == Kind::kLong) {
+  } else if (pending.committed && frame.kind == Kind::kLong) {
     want_outcome = tkm::kOutLong;
   }
   if (want_outcome >= 0 && st.outcome != want_outcome) {
@@ -535,8 +591,8 @@ void Env::complete(Pending& pending) {
   }
 
   if (success) {
-    const Rows info = unpack_info(prof, pending.beats);
-    for (const auto& beat : pending.beats) {
+    const Rows info = unpack_info(prof, data);
+    for (const auto& beat : data) {
       if (beat.flags || beat.mark) fail("flags or MARK on a decoded frame, " + where);
     }
 
@@ -583,10 +639,10 @@ void Env::complete(Pending& pending) {
       ++tally.with_truth;
       ++tally.declared_failed;
     }
-    if (prof.policy == tkm::kPolicyDrop && !pending.beats.empty()) {
+    if (prof.policy == tkm::kPolicyDrop && !data.empty()) {
       fail("failed frame under drop policy sent data, " + where);
     }
-    for (const auto& beat : pending.beats) {
+    for (const auto& beat : data) {
       if (beat.mark != (prof.policy == tkm::kPolicyMarked)) fail("MARK wrong on " + where);
     }
 
@@ -601,10 +657,10 @@ void Env::complete(Pending& pending) {
           flags[r].push_back(frame.flags[r][c]);
         }
       }
-      if (unpack_info(prof, pending.beats) != received) {
+      if (unpack_info(prof, data) != received) {
         fail("forwarded failed frame differs from the received information, " + where);
       }
-      if (erasures_on && unpack_info_flags(prof, pending.beats) != flags) {
+      if (erasures_on && unpack_info_flags(prof, data) != flags) {
         fail("ERASE bits of a forwarded failed frame differ from the received flags, " + where);
       }
     }
@@ -614,7 +670,7 @@ void Env::complete(Pending& pending) {
 
   // Inside the radius of every row, errors counted twice and erasures once
   if (frame.truth && errata.within) {
-    if (!success || unpack_info(prof, pending.beats) != frame.info) {
+    if (!success || unpack_info(prof, data) != frame.info) {
       fail(std::to_string(errata.columns) + " error columns and " +
            std::to_string(errata.flags_taken) + " erasures inside the radius, not decoded, " +
            where + ": " + status_text(pending.status));
@@ -627,7 +683,7 @@ void Env::complete(Pending& pending) {
     }
   }
   if (frame.must_fail && st.outcome != tkm::kOutFailed) fail("frame declared success, " + where);
-  if (frame.must_decode && (!success || unpack_info(prof, pending.beats) != frame.info)) {
+  if (frame.must_decode && (!success || unpack_info(prof, data) != frame.info)) {
     fail("frame that must decode was not decoded, " + where + ": " + status_text(pending.status));
   }
   if (frame.want_cause >= 0 && (st.outcome != tkm::kOutFailed || st.cause != frame.want_cause)) {
@@ -654,7 +710,8 @@ void Env::check_locate() {
   if (!pending) fail(where + " has no open frame");
   if (!pending->committed) fail(where + " belongs to a frame without a profile");
   const tkm::Profile& prof = pending->prof;
-  if (int(pending->frame.beats.size()) < tkm::frame_beats(prof.rows, prof.length)) {
+  const std::vector<tkm::InBeat> beats = data_beats(pending->frame);
+  if (int(beats.size()) < tkm::frame_beats(prof.rows, prof.length)) {
     fail(where + " belongs to a short frame");
   }
 
@@ -702,7 +759,7 @@ void Env::check_locate() {
 
   Rows rows;
   Rows flags;
-  tkm::from_beats(pending->frame.beats, prof.rows, prof.length, &rows, &flags);
+  tkm::from_beats(beats, prof.rows, prof.length, &rows, &flags);
   for (int r = 0; r < prof.rows; ++r) {
     if (!erasures_on) flags[r].assign(prof.length, 0);
     const Rows sequence = {modified_syndromes(rows[r], prof.dim[r], flags[r])};
@@ -765,6 +822,10 @@ int Env::commit(int id, const tkm::Profile& prof) {
   return 0;
 }
 
+void Env::write_hdr_cfg(const tkm::HdrCfg& cfg) {
+  write(TK_IRS_HDR_CFG, tkm::hdr_cfg_word(cfg));
+}
+
 void Env::model_commit(int id, const tkm::Profile& prof) {
   tkm::Profile taken = prof;
   if (!erasure_built) taken.erasure_en = 0;
@@ -785,6 +846,7 @@ void Env::check_stats() {
       {TK_IRS_FRAMES_SHORT, tally.outcome[3], "FRAMES_SHORT"},
       {TK_IRS_FRAMES_LONG, tally.outcome[4], "FRAMES_LONG"},
       {TK_IRS_FRAMES_PROFILE, tally.outcome[5], "FRAMES_PROFILE"},
+      {TK_IRS_FRAMES_HEADER, tally.outcome[6], "FRAMES_HEADER"},
       {TK_IRS_SYMBOLS_CORRECTED, tally.symbols_corrected, "SYMBOLS_CORRECTED"},
       {TK_IRS_ERASURES, tally.erasures, "ERASURES"},
   };

@@ -53,6 +53,8 @@ class ReadyGen {
 // -----------------------------------------------------------------------------
 // Scoreboard records
 // -----------------------------------------------------------------------------
+// committed is set when the frame has a profile for its data beats, its
+// committed entry or the profile its header gave, and prof holds it.
 struct Pending {
   Frame                      frame;
   tkm::FrameOut              expected;
@@ -143,6 +145,9 @@ class Env {
   int      last_waits() const { return apb_wait_; }
   uint64_t apb_wait_cycles = 0;
   int      commit(int id, const tkm::Profile& prof);
+  // HDR_CFG write, taken by the model for frames that start after its access
+  void     write_hdr_cfg(const tkm::HdrCfg& cfg);
+  const tkm::HdrCfg& hdr_cfg() const { return model_.hdr_cfg(); }
   // Entry given to the model alone, for a test that drives COMMIT itself and
   // knows the clock of the switch
   void     model_commit(int id, const tkm::Profile& prof);
@@ -212,6 +217,8 @@ class Env {
   uint32_t          apb_last_read_ = 0;
   uint64_t          apb_done_count_ = 0;
   bool              commit_may_wait_ = false;
+  bool              hdr_cfg_due_ = false;
+  uint32_t          hdr_cfg_next_ = 0;
 
   void drive_inputs();
   void observe();

@@ -8,7 +8,7 @@
 #include <fstream>
 #include <sstream>
 
-#include "tk_irs_regs.h"
+#include "tb_regs.h"
 
 namespace tb {
 
@@ -242,10 +242,47 @@ void build_beats(Rng& rng, Frame& frame) {
   }
   frame.beats.front().profile = uint8_t(frame.profile);
   frame.beats.back().last = true;
+  if (!frame.header) return;
+
+  // Header beats ahead, HEADER sampled on the first beat only
+  std::vector<tkm::InBeat> head(tkm::kHdrBeats);
+  for (auto& beat : head) {
+    beat.flags = uint16_t(uniform(rng, 0, 0xffff));
+    beat.profile = uint8_t(uniform(rng, 0, 15));
+  }
+  for (int s = 0; s < tkm::kHdrLength; ++s) head[s / 16].data[s % 16] = frame.hdr_rx[s];
+  head[0].profile = uint8_t(frame.profile);
+  head[0].header = true;
+  for (auto& beat : frame.beats) beat.header = chance(rng, 0.5);
+  frame.beats.insert(frame.beats.begin(), head.begin(), head.end());
+}
+
+tkm::HeaderWord header_word(Rng& rng, const tkm::HeaderInfo& info, int errors) {
+  tkm::HeaderWord word = tkm::header_encode(info);
+  std::vector<int> positions(tkm::kHdrLength);
+  for (int s = 0; s < tkm::kHdrLength; ++s) positions[s] = s;
+  std::shuffle(positions.begin(), positions.end(), rng);
+  for (int i = 0; i < errors && i < tkm::kHdrLength; ++i) {
+    word[positions[i]] ^= uint8_t(uniform(rng, 1, 255));
+  }
+  return word;
+}
+
+void set_header(Rng& rng, Frame& frame, int errors) {
+  frame.header = true;
+  frame.hdr_errors = errors;
+  frame.hdr_rx = header_word(rng, tkm::header_info(frame.prof), errors);
+}
+
+std::vector<tkm::InBeat> data_beats(const Frame& frame) {
+  if (!frame.header) return frame.beats;
+  if (frame.beats.size() <= size_t(tkm::kHdrBeats)) return {};
+  return std::vector<tkm::InBeat>(frame.beats.begin() + tkm::kHdrBeats, frame.beats.end());
 }
 
 void make_short(Rng& rng, Frame& frame) {
-  const int keep = uniform(rng, 1, int(frame.beats.size()) - 1);
+  const int first = frame.header ? tkm::kHdrBeats + 1 : 1;
+  const int keep = uniform(rng, first, int(frame.beats.size()) - 1);
   frame.beats.resize(keep);
   frame.beats.back().last = true;
   frame.kind = Kind::kShort;
@@ -402,6 +439,25 @@ std::vector<Frame> read_generator_file(const std::string& path, std::string* err
         if (!parse_hex(hex, frame.prof.length, &frame.galois_cw[r])) return bad("bad decode");
         frame.galois_ok[r] = true;
       }
+    } else if (key == "hdr") {
+      std::string hex;
+      words >> hex;
+      Row sent;
+      if (!parse_hex(hex, tkm::kHdrLength, &sent)) return bad("bad header");
+      const tkm::HeaderWord model = tkm::header_encode(tkm::header_info(frame.prof));
+      if (!std::equal(sent.begin(), sent.end(), model.begin())) {
+        return bad("header differs from the model's encoding");
+      }
+    } else if (key == "hdrrx") {
+      std::string hex;
+      words >> hex;
+      Row received;
+      if (!parse_hex(hex, tkm::kHdrLength, &received)) return bad("bad received header");
+      frame.header = true;
+      std::copy(received.begin(), received.end(), frame.hdr_rx.begin());
+      const tkm::HeaderWord sent = tkm::header_encode(tkm::header_info(frame.prof));
+      frame.hdr_errors = 0;
+      for (int s = 0; s < tkm::kHdrLength; ++s) frame.hdr_errors += sent[s] != frame.hdr_rx[s];
     } else if (key == "end") {
       frame.info.assign(frame.prof.rows, Row());
       for (int r = 0; r < frame.prof.rows; ++r) {

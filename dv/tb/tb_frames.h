@@ -59,6 +59,12 @@ struct Frame {
   Rows         galois_cw;
   std::string  name;
   std::vector<tkm::InBeat> beats;
+
+  // Header frame: the received header, its symbol errors, and frame.prof is
+  // the profile the header describes
+  bool            header = false;
+  tkm::HeaderWord hdr_rx{};
+  int             hdr_errors = 0;
 };
 
 using Rng = std::mt19937_64;
@@ -108,9 +114,22 @@ Rows unpack_info_flags(const tkm::Profile& prof, const std::vector<tkm::OutBeat>
 // Sequences the locator must generate, the modified syndromes of Forney
 std::vector<uint8_t> modified_syndromes(const Row& row, int dim, const Row& flags);
 
-// Stream beats of frame.rx with random padding, profile on the first beat only
+// Stream beats of frame.rx with random padding, profile on the first beat
+// only. A header frame gets its two header beats first, with HEADER on the
+// first of them and random flags and HEADER bits on the others.
 void build_beats(Rng& rng, Frame& frame);
 
+// Makes frame a header frame of its profile with errors in as many random
+// header symbols. frame.profile becomes the tag of the status record.
+void set_header(Rng& rng, Frame& frame, int errors);
+
+// Received header with errors at random symbols
+tkm::HeaderWord header_word(Rng& rng, const tkm::HeaderInfo& info, int errors);
+
+// The beats after the header of a header frame, all beats of other frames
+std::vector<tkm::InBeat> data_beats(const Frame& frame);
+
+// A header frame is cut inside its data beats
 void make_short(Rng& rng, Frame& frame);
 void make_long(Rng& rng, Frame& frame);
 Frame noise_frame(Rng& rng, int profile, int beats);

@@ -16,7 +16,8 @@
 #include "tb_env.h"
 #include "tb_frames.h"
 #include "tb_tests_enc.h"
-#include "tk_irs_regs.h"
+#include "tb_tests_hdr.h"
+#include "tb_regs.h"
 
 namespace tb {
 namespace {
@@ -34,6 +35,7 @@ struct Options {
   int         length = 255;
   int         t_min = -1;
   bool        formula = false;
+  bool        fixed_code = false;
   int         erasures = 0;
   int         latency_max = 0;
   std::string depths;
@@ -97,11 +99,11 @@ Frame error_frame(Rng& rng, int profile, const tkm::Profile& prof, int t) {
 void print_tally(const Env& env, const std::string& name) {
   const Tally& tally = env.tally;
   std::printf("%s: frames %llu clean %llu corrected %llu failed %llu short %llu long %llu "
-              "profile %llu\n",
+              "profile %llu header %llu\n",
               name.c_str(), (unsigned long long)tally.frames, (unsigned long long)tally.outcome[0],
               (unsigned long long)tally.outcome[1], (unsigned long long)tally.outcome[2],
               (unsigned long long)tally.outcome[3], (unsigned long long)tally.outcome[4],
-              (unsigned long long)tally.outcome[5]);
+              (unsigned long long)tally.outcome[5], (unsigned long long)tally.outcome[6]);
 }
 
 // Frames from the generator, committed as profile 1 with cap t_max
@@ -144,7 +146,7 @@ void send_generated(Env& env, const std::vector<std::string>& files, int policy,
 void test_regs_reset(Env& env, const Options&) {
   expect_read(env, TK_IRS_ID, TK_IRS_ID_VALUE, "ID");
   const uint32_t build = env.read(TK_IRS_BUILD);
-  require(env, (build >> TK_IRS_BUILD_VERSION_SHIFT) == TK_IRS_VERSION_VALUE, "BUILD.VERSION");
+  require(env, (build >> TK_IRS_BUILD_VERSION_SHIFT) == TB_VERSION_VALUE, "BUILD.VERSION");
   require(env, env.engines >= 1, "BUILD.ENGINES is 0");
   require(env, (build & 0x0000000Cu) == 0, "BUILD reserved bits set");
   std::printf("regs_reset: BUILD %s, engines %d, encoder %d, erasures %d, field 0x%03x\n",
@@ -153,7 +155,7 @@ void test_regs_reset(Env& env, const Options&) {
 
   const uint32_t zero_regs[] = {TK_IRS_CTRL,       TK_IRS_STATUS,     TK_IRS_IRQ_STATUS,
                                 TK_IRS_IRQ_ENABLE, TK_IRS_STAGE_CFG,  TK_IRS_STAGE_DIM0,
-                                TK_IRS_STAGE_DIM1, TK_IRS_COMMIT};
+                                TK_IRS_STAGE_DIM1, TK_IRS_COMMIT,     TK_IRS_HDR_CFG};
   for (uint32_t addr : zero_regs) expect_read(env, addr, 0, "register " + hex32(addr));
   for (int p = 0; p < 16; ++p) {
     expect_read(env, TK_IRS_PROF_CFG(p), 0, "PROF_CFG");
@@ -164,7 +166,7 @@ void test_regs_reset(Env& env, const Options&) {
   for (uint32_t addr = TK_IRS_STATS_BASE; addr <= TK_IRS_STATS_END; addr += 4) {
     expect_read(env, addr, 0, "statistics " + hex32(addr));
   }
-  const uint32_t unmapped[] = {0x018, 0x01C, 0x030, 0x0FC, 0x400, 0x800, 0xFFC};
+  const uint32_t unmapped[] = {0x018, 0x01C, 0x034, 0x0FC, 0x400, 0x800, 0xFFC};
   for (uint32_t addr : unmapped) expect_read(env, addr, 0, "unmapped " + hex32(addr));
   require(env, !env.pins_out().irq, "irq_o high after reset");
 
@@ -174,13 +176,13 @@ void test_regs_reset(Env& env, const Options&) {
   env.write(TK_IRS_STATUS, 0xFFFFFFFFu);
   env.write(TK_IRS_PROF_CFG(2), 0x80001F01u);
   env.write(TK_IRS_FRAMES_CLEAN, 5);
-  env.write(0x030, 0xFFFFFFFFu);
+  env.write(0x034, 0xFFFFFFFFu);
   expect_read(env, TK_IRS_ID, TK_IRS_ID_VALUE, "ID after write");
   expect_read(env, TK_IRS_BUILD, build, "BUILD after write");
   expect_read(env, TK_IRS_STATUS, 0, "STATUS after write");
   expect_read(env, TK_IRS_PROF_CFG(2), 0, "PROF_CFG after write");
   expect_read(env, TK_IRS_FRAMES_CLEAN, 0, "FRAMES_CLEAN after write");
-  expect_read(env, 0x030, 0, "unmapped after write");
+  expect_read(env, 0x034, 0, "unmapped after write");
 }
 
 void test_regs_rw(Env& env, const Options&) {
@@ -1811,11 +1813,18 @@ struct StallLoad {
 // slot rule: a frame starts once the slot of the frame SLOTS places ahead is
 // free, and its verdict is taken in order, behind the egress of the frame two
 // places ahead.
+// A header frame (architecture specification, section 9.3) adds its two
+// header beats to the ingress, the header decoder's term of 4 clocks, and
+// the delay of HDR_LATENCY + 2 clocks to its decode and to its store time.
+constexpr double kHdrLatency = 19.0;
+constexpr double kHdrGap     = 4.0;
+
 struct PeriodTerms {
   double beats = 0.0;
   double engine = 0.0;
   double slot = 0.0;
   double store = 0.0;
+  double header = 0.0;
 
   // Slot rule state, in clocks from the first beat of the sequence
   std::deque<double> takes;
@@ -1824,18 +1833,21 @@ struct PeriodTerms {
   double egress_end[2] = {0.0, 0.0};
   int frames = 0;
 
-  void add(const tkm::Profile& prof, int engines) {
+  void add(const tkm::Profile& prof, int engines, bool with_header = false) {
     const double frame_beats = std::ceil(prof.rows * prof.length / 16.0);
+    const double in_beats = frame_beats + (with_header ? 2.0 : 0.0);
+    const double delay = with_header ? kHdrLatency + 2.0 : 0.0;
     double steps = 0.0;
     double info = 0.0;
     for (int r = 0; r < prof.rows; ++r) {
       steps += prof.length - prof.dim[r];
       info += prof.dim[r];
     }
-    beats += frame_beats;
+    beats += in_beats;
     engine += (2.0 * steps + prof.rows + 9.0) / (2.0 * engines);
-    store += frame_beats * (2.0 * frame_beats + 2.0 * steps + 60.0) /
+    store += frame_beats * (2.0 * frame_beats + 2.0 * steps + 60.0 + delay) /
              (kStoreBeats - kStoreKept + frame_beats);
+    header += with_header ? kHdrGap : 0.0;
 
     // Slot rule
     if (frames > 0) start += last_beats;
@@ -1843,18 +1855,18 @@ struct PeriodTerms {
       start = std::max(start, takes.front() + kSlotReuse);
       takes.pop_front();
     }
-    double take = start + frame_beats + 2.0 * steps + 8.0 * prof.rows + 40.0;
+    double take = start + in_beats + delay + 2.0 * steps + 8.0 * prof.rows + 40.0;
     if (frames > 0) take = std::max(take, takes.back() + 1.0);
     if (frames > 1) take = std::max(take, egress_end[1]);
     const double egress_start = frames > 0 ? std::max(take, egress_end[0]) : take;
     egress_end[1] = egress_end[0];
     egress_end[0] = egress_start + std::ceil(info / 16.0);
     takes.push_back(take);
-    last_beats = frame_beats;
-    slot = start + frame_beats;
+    last_beats = in_beats;
+    slot = start + in_beats;
     ++frames;
   }
-  double bound() const { return std::max(std::max(engine, slot), store); }
+  double bound() const { return std::max({engine, slot, store, header}); }
   double period(int count) const { return std::max(beats, bound()) / count; }
 };
 
@@ -2068,6 +2080,108 @@ void measure_depths(Env& env, const Options& options) {
     std::printf("DEPTHS: sequence bound by the engines, slots or store, stalls not required to be "
                 "0\n");
   }
+}
+
+// -----------------------------------------------------------------------------
+// Header frame measurements
+// -----------------------------------------------------------------------------
+// Header frames at N = 255 and K = 223 with t column errors and every header
+// symbol in error at the rate t / 255, egress always ready
+void measure_hdr_rate(Env& env, const Options& options) {
+  const int rows = options.rows;
+  const int length = options.length;
+  const int t = options.t >= 0 ? options.t : 28;
+  const int dim = length - 32;
+  const tkm::Profile code = make_profile(rows, length, {dim}, -1, 0);
+  env.write_hdr_cfg(tkm::HdrCfg{1, 63, 0, 0});
+  const int frames = options.count > 0 ? options.count : 40;
+  const double rate = double(t) / 255.0;
+  int header_errors = 0;
+  int worst_header = 0;
+  for (int i = 0; i < frames; ++i) {
+    int errors = 0;
+    for (int s = 0; s < tkm::kHdrLength; ++s) errors += chance(env.rng, rate) ? 1 : 0;
+    header_errors += errors;
+    worst_header = std::max(worst_header, errors);
+    Frame frame = clean_frame(env.rng, i & 15, code);
+    if (t > 0) add_column_errors(env.rng, frame, t, all_rows(rows), false);
+    set_header(env.rng, frame, errors);
+    build_beats(env.rng, frame);
+    env.send(frame);
+  }
+  StallCounter counter;
+  std::vector<uint64_t> first_in;
+  std::vector<uint64_t> last_out;
+  env.sample_hook = [&](const PinsOut& out) { counter.sample(env, out); };
+  env.on_frame_done = [&](const Pending& pending) {
+    first_in.push_back(pending.first_in_cycle);
+    last_out.push_back(pending.last_out_cycle);
+  };
+  env.drain(50000000);
+  env.sample_hook = nullptr;
+  env.on_frame_done = nullptr;
+  const uint64_t span = counter.span();
+  std::printf("HDR_RATE l %d N %d K %d t %d: %d header frames, header symbol error rate %d/255 "
+              "(%d errors, at most %d in one header), %llu beats in %llu cycles, %.3f beats per "
+              "cycle, %llu stall cycles, %d engines\n",
+              rows, length, dim, t, frames, t, header_errors, worst_header,
+              (unsigned long long)counter.beats, (unsigned long long)span,
+              span ? double(counter.beats) / double(span) : 0.0,
+              (unsigned long long)counter.stalls, env.engines);
+  print_tally(env, "HDR_RATE");
+  report_latency(env, "header l " + std::to_string(rows) + " N " + std::to_string(length),
+                 options.latency_max);
+  report_store_slack(first_in, last_out, frame_beats(code));
+  require(env, counter.stalls == 0, "ingress stalled " + std::to_string(counter.stalls) + " cycles");
+}
+
+// Header frames of a random code each, errors up to the applied cap, against
+// the frame period of the architecture specification, section 9.3. With
+// --fixed-code, --rows and --length give l and N, and K stays random.
+void measure_hdr_period(Env& env, const Options& options) {
+  env.write_hdr_cfg(tkm::HdrCfg{1, 63, 0, 0});
+  const int frames = options.count > 0 ? options.count : 400;
+  const bool fixed = options.fixed_code;
+  PeriodTerms terms;
+  for (int i = 0; i < frames; ++i) {
+    const int rows = fixed ? options.rows : uniform(env.rng, 1, 8);
+    const int length = fixed ? options.length : uniform(env.rng, 32, 255);
+    std::vector<int> dims(static_cast<size_t>(rows));
+    for (int& d : dims) d = length - uniform(env.rng, 1, std::min(32, length - 1));
+    const tkm::Profile code = make_profile(rows, length, dims, -1, 0);
+    const int cap = tkm::applied_cap(63, code);
+    Frame frame = clean_frame(env.rng, i & 15, code);
+    const int t = uniform(env.rng, 0, cap);
+    if (t > 0) add_column_errors(env.rng, frame, t, all_rows(rows), false);
+    set_header(env.rng, frame, uniform(env.rng, 0, tkm::kHdrT));
+    build_beats(env.rng, frame);
+    terms.add(code, env.engines, true);
+    env.send(frame);
+  }
+  StallCounter counter;
+  env.sample_hook = [&](const PinsOut& out) { counter.sample(env, out); };
+  env.drain(50000000);
+  env.sample_hook = nullptr;
+  const double period = double(counter.span()) / frames;
+  const double expected = terms.period(frames);
+  std::printf("HDR_PERIOD %s: %d header frames, %llu beats in %llu cycles, %llu stall "
+              "cycles, %.2f cycles per frame, formula %.2f (beats %.0f, engines %.0f, slots %.0f, "
+              "store %.0f, header decoder %.0f)\n",
+              fixed ? ("l " + std::to_string(options.rows) + " N " + std::to_string(options.length) +
+                       " random K").c_str()
+                    : "random codes",
+              frames, (unsigned long long)counter.beats, (unsigned long long)counter.span(),
+              (unsigned long long)counter.stalls, period, expected, terms.beats, terms.engine,
+              terms.slot, terms.store, terms.header);
+  print_tally(env, "HDR_PERIOD");
+  report_latency(env, fixed ? "header l " + std::to_string(options.rows) + " N " +
+                                  std::to_string(options.length)
+                            : std::string("header random codes"),
+                 0);
+  require(env, env.tally.outcome[tkm::kOutFailed] == 0, "a frame within the cap failed");
+  require(env, period <= 1.1 * expected && period >= 0.9 * expected,
+          "frame period " + std::to_string(period) + " outside 10 % of " +
+              std::to_string(expected));
 }
 
 void measure_decode(Env& env, const Options& options) {
@@ -2393,6 +2507,8 @@ const std::map<std::string, TestFn>& registry() {
       {"measure_rate", measure_rate},
       {"measure_depths", measure_depths},
       {"measure_decode", measure_decode},
+      {"measure_hdr_rate", measure_hdr_rate},
+      {"measure_hdr_period", measure_hdr_period},
   };
   return tests;
 }
@@ -2419,6 +2535,8 @@ int main(int argc, char** argv) {
       options.length = std::atoi(value().c_str());
     } else if (arg == "--formula") {
       options.formula = true;
+    } else if (arg == "--fixed-code") {
+      options.fixed_code = true;
     } else if (arg == "--erasures") {
       options.erasures = std::atoi(value().c_str());
     } else if (arg == "--latency-max") {
@@ -2455,6 +2573,7 @@ int main(int argc, char** argv) {
   if (!options.name.empty()) name = options.name;
 
   if (tb::encoder_test_known(options.test)) return tb::run_encoder_test(argc, argv);
+  if (tb::header_test_known(options.test)) return tb::run_header_test(argc, argv);
   const auto& tests = tb::registry();
   const auto found = tests.find(options.test);
   if (found == tests.end()) {

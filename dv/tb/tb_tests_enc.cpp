@@ -14,7 +14,7 @@
 
 #include "tb_env.h"
 #include "tb_frames.h"
-#include "tk_irs_regs.h"
+#include "tb_regs.h"
 
 namespace tb {
 namespace {
@@ -231,6 +231,20 @@ EncFrame enc_frame(Rng& rng, int id, const tkm::Profile& prof, bool random_pad) 
   return frame;
 }
 
+// HEADER on the first input beat, two header beats ahead of the output
+void enc_add_header(EncFrame& frame) {
+  frame.in.front().user |= TK_IRS_ENC_IN_HEADER_MASK;
+  tkm::Profile bare = frame.prof;
+  for (int r = bare.rows; r < tkm::kMaxRows; ++r) bare.dim[r] = 0;
+  const tkm::HeaderWord word = tkm::header_encode(tkm::header_info(bare));
+  std::vector<EncBeat> head(tkm::kHdrBeats);
+  for (int s = 0; s < tkm::kHdrLength; ++s) head[size_t(s / kLanes)].data[s % kLanes] = word[s];
+  for (EncBeat& beat : head) beat.user = uint32_t(frame.profile) << TK_IRS_ENC_OUT_PROFILE_SHIFT;
+  head[0].user |= TK_IRS_ENC_OUT_HEADER_MASK;
+  frame.out.insert(frame.out.begin(), head.begin(), head.end());
+  frame.what += " with header";
+}
+
 // tlast after keep beats, the rest of the information is 0
 void enc_make_short(EncFrame& frame, int keep) {
   frame.in.resize(size_t(keep));
@@ -274,6 +288,7 @@ class EncBoard {
         tkm::InBeat copy;
         copy.data = beat.data;
         copy.profile = uint8_t(beat.user & TK_IRS_ENC_IN_PROFILE_MASK);
+        copy.header = (beat.user & TK_IRS_ENC_IN_HEADER_MASK) != 0;
         copy.last = beat.last;
         beats.push_back(copy);
       }
@@ -283,7 +298,9 @@ class EncBoard {
         same = reference.beats.size() == frame.out.size();
         for (size_t b = 0; same && b < frame.out.size(); ++b) {
           same = reference.beats[b].data == frame.out[b].data &&
-                 reference.beats[b].last == frame.out[b].last && reference.beats[b].flags == 0;
+                 reference.beats[b].last == frame.out[b].last && reference.beats[b].flags == 0 &&
+                 reference.beats[b].header ==
+                     ((frame.out[b].user & TK_IRS_ENC_OUT_HEADER_MASK) != 0);
         }
       }
       if (!same) env.fail("the model encoder disagrees with the expected frame, " + frame.what);
@@ -326,11 +343,22 @@ class EncBoard {
     beats_.push_back(beat);
     if (!beat.last) return;
 
-    // Every row a codeword of its own code, independent of the model encoder
+    // Every row a codeword of its own code, independent of the model
+    // encoder, and a header a codeword of the header code
+    const bool header = (frame.out.front().user & TK_IRS_ENC_OUT_HEADER_MASK) != 0;
+    const size_t skip = header ? size_t(tkm::kHdrBeats) : 0;
+    if (header) {
+      tkm::HeaderWord word{};
+      for (int s = 0; s < tkm::kHdrLength; ++s) word[s] = beats_[size_t(s / kLanes)].data[s % kLanes];
+      const tkm::HeaderResult decoded = tkm::header_decode(word, tkm::HdrCfg{1, 63, 0, 0});
+      if (decoded.fixed != 0 || decoded.cause != tkm::kCauseNone) {
+        env.fail("encoder header is not a valid header codeword, " + frame.what);
+      }
+    }
     std::vector<tkm::InBeat> in;
-    for (const EncBeat& seen : beats_) {
+    for (size_t b = skip; b < beats_.size(); ++b) {
       tkm::InBeat copy;
-      copy.data = seen.data;
+      copy.data = beats_[b].data;
       in.push_back(copy);
     }
     Rows rows;
@@ -820,6 +848,125 @@ void test_enc_rate(Env& env, const EncOptions& options) {
   }
 }
 
+// HEADER on every frame, all 16 profiles in turn at full rate, then every
+// output frame looped into the decoder as a header frame
+void test_enc_header(Env& env, const EncOptions& options) {
+  if (skip_without_encoder(env, options)) return;
+  EncBoard board;
+  board.keep_completed = true;
+  tkm::Model model(env.field_poly, tkm::Build{env.erasure_built, true});
+  board.model = &model;
+  Traffic traffic;
+  traffic.attach(env, board);
+  env.enc_out_ready.hold(true);
+
+  std::vector<tkm::Profile> cycle = {
+      mixed_profile(env.rng, 8, 255, 0),  make_profile(1, 255, {254}, -1, 0),
+      mixed_profile(env.rng, 5, 255, 0),  make_profile(2, 255, {254}, -1, 0),
+      mixed_profile(env.rng, 5, 255, 0),  make_profile(1, 255, {223}, -1, 0),
+      mixed_profile(env.rng, 3, 255, 0),  mixed_profile(env.rng, 7, 255, 0),
+      make_profile(1, 255, {240}, -1, 0), mixed_profile(env.rng, 6, 255, 0),
+      mixed_profile(env.rng, 4, 255, 0),  make_profile(1, 255, {250}, -1, 0),
+      mixed_profile(env.rng, 7, 255, 0),  mixed_profile(env.rng, 2, 255, 0),
+      mixed_profile(env.rng, 3, 255, 0),  mixed_profile(env.rng, 6, 255, 0),
+  };
+  for (int p = 0; p < 16; ++p) {
+    commit_ok(env, p, cycle[size_t(p)]);
+    tkm::Profile taken = cycle[size_t(p)];
+    if (!env.erasure_built) taken.erasure_en = 0;
+    model.commit(p, taken);
+  }
+
+  const int rounds = options.count > 0 ? options.count : 3;
+  std::deque<EncFrame> sent;
+  traffic.out_beats = 0;
+  for (int i = 0; i < 16 * rounds; ++i) {
+    EncFrame frame = enc_frame(env.rng, i % 16, cycle[size_t(i % 16)], true);
+    enc_add_header(frame);
+    sent.push_back(frame);
+    push(env, board, frame);
+  }
+  enc_drain(env, board);
+  const uint64_t span = traffic.out_last - traffic.out_first + 1;
+  const uint64_t bubbles = span - traffic.out_beats;
+  std::string where;
+  for (size_t i = 0; i < traffic.out_gaps.size() && i < 4; ++i) {
+    where += (where.empty() ? ", " : " ") + std::to_string(traffic.out_gaps[i].second) +
+             " before output beat " + std::to_string(traffic.out_gaps[i].first);
+  }
+  std::printf("ENC_HEADER 16 profiles in turn with HEADER, N 255: %d frames, %llu output beats in "
+              "%llu cycles, %llu empty cycles%s\n",
+              16 * rounds, (unsigned long long)traffic.out_beats, (unsigned long long)span,
+              (unsigned long long)bubbles, where.c_str());
+  traffic.detach(env);
+  require(env, bubbles == 0, std::to_string(bubbles) + " empty output cycles" + where);
+
+  // Loop into the decoder
+  env.write_hdr_cfg(tkm::HdrCfg{1, 63, 0, 0});
+  uint64_t clean = 0;
+  env.on_frame_done = [&](const Pending& pending) {
+    const tkm::Status st = tkm::unpack_status(pending.status);
+    if (st.outcome != tkm::kOutClean || st.header != 1) {
+      env.fail("looped header frame " + pending.frame.name + " ends " + status_text(pending.status));
+    }
+    ++clean;
+  };
+  while (!board.completed.empty()) {
+    const EncFrame& source = sent.front();
+    Frame frame = clean_frame(env.rng, source.profile, source.prof);
+    frame.info = source.info;
+    for (int r = 0; r < source.prof.rows; ++r) {
+      frame.cw[size_t(r)] = tkm::encode(source.info[size_t(r)], source.prof.length, source.prof.dim[r]);
+    }
+    frame.rx = frame.cw;
+    frame.name = source.what;
+    frame.header = true;
+    for (const EncBeat& beat : board.completed.front()) {
+      tkm::InBeat in;
+      in.data = beat.data;
+      in.flags = uint16_t(beat.user & TK_IRS_DEC_IN_ERASE_MASK);
+      in.profile = uint8_t((beat.user & TK_IRS_DEC_IN_PROFILE_MASK) >> TK_IRS_DEC_IN_PROFILE_SHIFT);
+      in.header = (beat.user & TK_IRS_DEC_IN_HEADER_MASK) != 0;
+      in.last = beat.last;
+      frame.beats.push_back(in);
+    }
+    for (int s = 0; s < tkm::kHdrLength; ++s) {
+      frame.hdr_rx[size_t(s)] = frame.beats[size_t(s / kLanes)].data[s % kLanes];
+    }
+    env.send(frame);
+    board.completed.pop_front();
+    sent.pop_front();
+  }
+  env.drain();
+  env.on_frame_done = nullptr;
+  require(env, clean == uint64_t(16 * rounds), "looped header frames clean: " + std::to_string(clean));
+  std::printf("enc_header: %llu looped header frames clean\n", (unsigned long long)clean);
+
+  // Wrong lengths with HEADER: completed or cut, the header still ahead
+  board.keep_completed = false;
+  traffic.attach(env, board);
+  int wrong = 0;
+  for (int p = 0; p < 16; p += 3) {
+    EncFrame frame = enc_frame(env.rng, p, cycle[size_t(p)], true);
+    if (frame.in.size() > 1) {
+      enc_make_short(frame, uniform(env.rng, 1, int(frame.in.size()) - 1));
+    } else {
+      enc_make_long(env.rng, frame, uniform(env.rng, 1, 3));
+    }
+    enc_add_header(frame);
+    push(env, board, frame);
+    frame = enc_frame(env.rng, p, cycle[size_t(p)], true);
+    enc_make_long(env.rng, frame, uniform(env.rng, 1, 3));
+    enc_add_header(frame);
+    push(env, board, frame);
+    wrong += 2;
+  }
+  enc_drain(env, board);
+  traffic.detach(env);
+  expect_enc_counters(env, uint64_t(16 * rounds + wrong), uint64_t(wrong),
+                      "after header frames of the wrong length");
+}
+
 void test_enc_backpressure(Env& env, const EncOptions& options) {
   if (skip_without_encoder(env, options)) return;
   EncBoard board;
@@ -1004,7 +1151,7 @@ struct RegSpec {
 };
 
 uint32_t expected_build(const Env& env, const EncOptions& options) {
-  uint32_t build = TK_IRS_VERSION_VALUE << TK_IRS_BUILD_VERSION_SHIFT;
+  uint32_t build = TB_VERSION_VALUE << TK_IRS_BUILD_VERSION_SHIFT;
   if (options.encoder_expected()) build |= TK_IRS_BUILD_ENCODER_EN_MASK;
   if (options.erasure_expected()) build |= TK_IRS_BUILD_ERASURE_EN_MASK;
   build |= env.build & (TK_IRS_BUILD_ENGINES_MASK | TK_IRS_BUILD_FIELD_POLY_MASK);
@@ -1015,6 +1162,9 @@ std::vector<RegSpec> register_map(const Env& env, const EncOptions& options) {
   uint32_t cfg_mask = TK_IRS_CFG_ROWS_MASK | TK_IRS_CFG_LENGTH_MASK | TK_IRS_CFG_CAP_MASK |
                       TK_IRS_CFG_POLICY_MASK;
   if (options.erasure_expected()) cfg_mask |= TK_IRS_CFG_ERASURE_EN_MASK;
+  uint32_t hdr_mask = TK_IRS_HDR_ENABLE_MASK | TK_IRS_HDR_CAP_MASK |
+                      TK_IRS_HDR_POLICY_MASK;
+  if (options.erasure_expected()) hdr_mask |= TK_IRS_HDR_ERASURE_EN_MASK;
   std::vector<RegSpec> map = {
       {TK_IRS_ID, "ID", Access::kRo, TK_IRS_ID_VALUE, 0},
       {TK_IRS_BUILD, "BUILD", Access::kRo, expected_build(env, options), 0},
@@ -1026,6 +1176,7 @@ std::vector<RegSpec> register_map(const Env& env, const EncOptions& options) {
       {TK_IRS_STAGE_DIM0, "STAGE_DIM0", Access::kRw, 0, 0xFFFFFFFFu},
       {TK_IRS_STAGE_DIM1, "STAGE_DIM1", Access::kRw, 0, 0xFFFFFFFFu},
       {TK_IRS_COMMIT, "COMMIT", Access::kWo, 0, 0},
+      {TK_IRS_HDR_CFG, "HDR_CFG", Access::kRw, 0, hdr_mask},
   };
   for (unsigned p = 0; p < TK_IRS_PROFILES; ++p) {
     const std::string index = "(" + std::to_string(p) + ")";
@@ -1041,7 +1192,7 @@ std::vector<RegSpec> register_map(const Env& env, const EncOptions& options) {
 
 std::vector<uint32_t> unmapped_words() {
   std::vector<uint32_t> list = {0x018, 0x01C};
-  for (uint32_t addr = 0x030; addr < TK_IRS_PROF_BASE; addr += 4) list.push_back(addr);
+  for (uint32_t addr = 0x034; addr < TK_IRS_PROF_BASE; addr += 4) list.push_back(addr);
   for (unsigned p = 0; p < TK_IRS_PROFILES; ++p) list.push_back(TK_IRS_PROF_CFG(p) + 0xC);
   for (uint32_t addr = 0x400; addr < 0x1000; addr += 0x44) list.push_back(addr & ~3u);
   list.push_back(0xFFC);
@@ -1803,6 +1954,7 @@ const std::map<std::string, EncTestFn>& enc_registry() {
       {"enc_codeword", test_enc_codeword},
       {"enc_loopback", test_enc_loopback},
       {"enc_rate", test_enc_rate},
+      {"enc_header", test_enc_header},
       {"enc_backpressure", test_enc_backpressure},
       {"enc_reset", test_enc_reset},
       {"enc_length", test_enc_length},

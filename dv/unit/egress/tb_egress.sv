@@ -59,6 +59,7 @@ module tb_egress;
   logic               out_ready;
   logic [DATA_W-1:0]  out_data;
   logic [LANES:0]     out_user;
+  logic               out_header;
   logic               out_last;
   logic               sts_valid;
   logic               sts_ready;
@@ -87,7 +88,7 @@ module tb_egress;
     .dec_out_tvalid_o    (out_valid),
     .dec_out_tready_i    (out_ready),
     .dec_out_tdata_o     (out_data),
-    .dec_out_tuser_o     (out_user),
+    .dec_out_tuser_o     ({out_header, out_user}),
     .dec_out_tlast_o     (out_last),
     .sts_tvalid_o        (sts_valid),
     .sts_tready_i        (sts_ready),

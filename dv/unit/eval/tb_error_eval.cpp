@@ -42,10 +42,11 @@ constexpr int kProfDim     = 21;
 constexpr int kDescSlot      = 0;
 constexpr int kDescBase      = kDescSlot + kSlotW;
 constexpr int kDescVerdict   = kDescBase + kStoreW;
-constexpr int kDescSeq       = kDescVerdict + 2;
+constexpr int kDescSeq       = kDescVerdict + 3;
 constexpr int kDescProfileId = kDescSeq + 16;
 constexpr int kDescProf      = kDescProfileId + 4;
-constexpr int kDescW         = kDescProf + kProfW;
+// header flag, hdr_fixed and hdr_cause above the profile, left 0 here
+constexpr int kDescW         = kDescProf + kProfW + 1 + 4 + 4;
 
 // syn_desc_t
 constexpr int kSdFast     = kDescW;

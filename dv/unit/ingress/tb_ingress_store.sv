@@ -37,7 +37,7 @@ module tb_ingress_store
   logic                           dec_in_tvalid;
   logic                           dec_in_tready;
   logic        [           127:0] dec_in_tdata;
-  logic        [            19:0] dec_in_tuser;
+  logic        [            20:0] dec_in_tuser;
   logic                           dec_in_tlast;
   profile_t    [NUM_PROFILES-1:0] profiles;
   logic        [NUM_PROFILES-1:0] profile_valid;
@@ -51,6 +51,7 @@ module tb_ingress_store
   logic        [      DATA_W-1:0] wr_data;
   logic        [       LANES-1:0] wr_flags;
   logic                           start_ready;
+  logic                           store_close;
   logic                           beat_valid;
   logic                           beat_first;
   frame_desc_t                    beat_desc;
@@ -91,7 +92,10 @@ module tb_ingress_store
     .wr_pos_o       (wr_pos),
     .wr_data_o      (wr_data),
     .wr_flags_o     (wr_flags),
+    .store_close_o  (store_close),
+    .hdr_cfg_i      ('0),
     .start_ready_i  (start_ready),
+    .start_pair_ready_i(start_ready),
     .beat_valid_o   (beat_valid),
     .beat_first_o   (beat_first),
     .beat_desc_o    (beat_desc),
@@ -113,7 +117,7 @@ module tb_ingress_store
     .alloc_base_o        (alloc_base),
     .alloc_take_i        (alloc_take),
     .alloc_beats_i       (alloc_beats),
-    .close_valid_i       (close_valid),
+    .close_valid_i       (store_close),
     .slot_release_valid_i(slot_release_valid),
     .slot_release_i      (slot_release),
     .release_valid_i     (release_valid),
@@ -348,7 +352,7 @@ module tb_ingress_store
       end else if ((drv_frame < FRAMES) && ($urandom_range(99) >= f_gap[drv_frame])) begin
         dec_in_tvalid <= 1'b1;
         dec_in_tdata  <= f_data[key(drv_frame, drv_beat)];
-        dec_in_tuser  <= {4'(f_profile[drv_frame]), f_flags[key(drv_frame, drv_beat)]};
+        dec_in_tuser  <= {1'b0, 4'(f_profile[drv_frame]), f_flags[key(drv_frame, drv_beat)]};
         dec_in_tlast  <= (drv_beat + 1 == f_tx[drv_frame]);
       end else begin
         dec_in_tvalid <= 1'b0;

@@ -22,21 +22,23 @@ constexpr uint32_t kSymbols    = 0x218;
 constexpr uint32_t kErasures   = 0x21C;
 constexpr uint32_t kEncFrames  = 0x220;
 constexpr uint32_t kEncLenErr  = 0x224;
+constexpr uint32_t kHeader     = 0x228;
 constexpr uint32_t kFailCause  = 0x240;
 constexpr uint32_t kHistT      = 0x280;
 constexpr uint32_t kCountMax   = 0xFFFFFFFFu;
 constexpr int      kCauses     = 11;
-constexpr int      kNumCounts  = 10 + kCauses + 33;
+constexpr int      kNumCounts  = 11 + kCauses + 33;
 
 constexpr int kOutCorrected = 1;
 constexpr int kOutFailed    = 2;
 constexpr int kOutProfile   = 5;
+constexpr int kOutHeader    = 6;
 
 // Counter offset of the design's counter index, used only to preset counters
 uint32_t counter_offset(int index) {
-  if (index < 10) return kPageBase + 4u * index;
-  if (index < 10 + kCauses) return kFailCause + 4u * (index - 9);
-  return kHistT + 4u * (index - 10 - kCauses);
+  if (index < 11) return kPageBase + 4u * index;
+  if (index < 11 + kCauses) return kFailCause + 4u * (index - 10);
+  return kHistT + 4u * (index - 11 - kCauses);
 }
 
 struct Event {
@@ -84,7 +86,7 @@ struct Model {
 
   void apply(const Event &e) {
     if (e.valid) {
-      add(kPageBase + 4u * e.outcome, 1);
+      add(e.outcome == kOutHeader ? kHeader : kPageBase + 4u * e.outcome, 1);
       add(kSymbols, e.corrected);
       add(kErasures, e.erasures);
       if (e.outcome == kOutFailed && e.cause >= 1 && e.cause <= kCauses) {
@@ -197,8 +199,11 @@ class Bench {
   Event random_event(double event_rate, double enc_rate) {
     Event e;
     e.valid = chance(event_rate);
-    e.outcome = pick(0, kOutProfile);
-    if (e.outcome == kOutFailed) {
+    e.outcome = pick(0, kOutHeader);
+    if (e.outcome == kOutHeader) {
+      static const int kHeaderCauses[] = {2, 3, 7, 12, 13};
+      e.cause = kHeaderCauses[pick(0, 4)];
+    } else if (e.outcome == kOutFailed) {
       e.cause = pick(1, kCauses);
       e.t = pick(0, 33);
     } else if (e.outcome == kOutCorrected) {

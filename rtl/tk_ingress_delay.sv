@@ -1,0 +1,465 @@
+// =============================================================================
+// tk_ingress_delay.sv : syndrome-path delay buffer and lane positions
+// =============================================================================
+`include "tk_assert.svh"
+
+module tk_ingress_delay
+  import tk_pkg::*;
+#(
+  parameter bit          ERASURE_EN = 1,
+  parameter int unsigned FLIGHT_W   = 3
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  input logic                     push_valid_i,
+  input logic                     push_first_i,
+  input logic                     push_beat_i,
+  input logic                     push_last_i,
+  input ingress_e                 push_verdict_i,
+  input logic        [DATA_W-1:0] push_data_i,
+  input logic        [ LANES-1:0] push_flags_i,
+  input frame_desc_t              push_desc_i,
+  input logic                     push_header_i,
+  input logic                     push_decoded_i,
+
+  input logic                         result_valid_i,
+  input hdr_cause_e                   result_cause_i,
+  input profile_t                     result_prof_i,
+  input logic       [HDR_FIXED_W-1:0] result_fixed_i,
+
+  output logic [FLIGHT_W-1:0] flight_o,
+
+  output logic                     beat_valid_o,
+  output logic                     beat_first_o,
+  output frame_desc_t              beat_desc_o,
+  output logic        [DATA_W-1:0] beat_data_o,
+  output logic        [ LANES-1:0] beat_flags_o,
+  output lane_t       [ LANES-1:0] beat_lane_o,
+  output logic                     close_valid_o,
+  output frame_desc_t              close_desc_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  // A beat waits at most from the clock after header beat 1 until the result
+  // is readable, HDR_LATENCY + 1 clocks, so the buffer never holds more than
+  // HDR_LATENCY + 2 beats. Four spare entries sit on top of that.
+  localparam int unsigned DEPTH       = HDR_LATENCY + 5;
+  localparam int unsigned PTR_W       = $clog2(DEPTH);
+  localparam int unsigned COUNT_W     = $clog2(DEPTH + 1);
+  localparam int unsigned FRAME_DEPTH = 4;
+  localparam int unsigned FRAME_PTR_W = 2;
+  localparam int unsigned POS_COL_W   = COL_W + 1;
+  localparam int unsigned DROP_W      = 5;
+  localparam int unsigned END_W       = DROP_W + 1;
+  localparam int unsigned ROW_SUM_W   = ROW_W + 1;
+
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [LANES-1:0]  flags;
+    ingress_e          verdict;
+    logic              last;
+    logic              beat;
+    logic              first;
+  } entry_t;
+
+  typedef struct packed {
+    logic        decoded;
+    logic        header;
+    frame_desc_t desc;
+  } frame_t;
+
+  typedef struct packed {
+    logic [BEATS_W-1:0]     beats;
+    logic [HDR_FIXED_W-1:0] fixed;
+    profile_t               prof;
+    hdr_cause_e             cause;
+  } result_t;
+
+  typedef struct packed {
+    logic [ROW_W-1:0]     row;
+    logic [POS_COL_W-1:0] col;
+  } pos_t;
+
+  // ---------------------------------------------------------------------------
+  // Lane tables
+  // ---------------------------------------------------------------------------
+  logic [MAX_ROWS-1:0][ LANES-1:0][ ROW_W-1:0] first_row_tab;
+  logic [MAX_ROWS-1:0][ LANES-1:0][ END_W-1:0] first_end_tab;
+  logic [MAX_ROWS-1:0][ LANES-1:0][ ROW_W-1:0] second_row_tab;
+  logic [MAX_ROWS-1:0][ LANES-1:0][ END_W-1:0] second_end_tab;
+  logic [MAX_ROWS-1:0][ ROW_W-1:0]             stride_row_tab;
+  logic [MAX_ROWS-1:0][DROP_W-1:0]             stride_drop_tab;
+
+  for (genvar depth = 1; depth <= MAX_ROWS; depth++) begin : g_depth
+    assign stride_row_tab[depth-1]  = ROW_W'(LANES % depth);
+    assign stride_drop_tab[depth-1] = DROP_W'(LANES / depth);
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      assign first_row_tab[depth-1][lane]  = ROW_W'(lane % depth);
+      assign first_end_tab[depth-1][lane]  = END_W'(lane / depth + 1);
+      assign second_row_tab[depth-1][lane] = ROW_W'((lane + LANES) % depth);
+      assign second_end_tab[depth-1][lane] = END_W'((lane + LANES) / depth + 1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Header results
+  // ---------------------------------------------------------------------------
+  result_t result_in;
+  result_t result;
+  logic    result_ready;
+  logic    result_pop;
+  logic    result_in_ready;
+  logic [$clog2(FRAME_DEPTH + 1)-1:0] result_count;
+
+  assign result_in.beats = frame_beats(result_prof_i.rows, result_prof_i.length);
+  assign result_in.fixed = result_fixed_i;
+  assign result_in.prof  = result_prof_i;
+  assign result_in.cause = result_cause_i;
+
+  tk_fifo #(
+    .WIDTH($bits(result_t)),
+    .DEPTH(FRAME_DEPTH)
+  ) u_result_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (result_valid_i),
+    .in_ready_o (result_in_ready),
+    .in_data_i  (result_in),
+    .out_valid_o(result_ready),
+    .out_ready_i(result_pop),
+    .out_data_o (result),
+    .count_o    (result_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Beat and frame buffers
+  // ---------------------------------------------------------------------------
+  // Both fall through when empty, so a committed-profile frame behind an empty
+  // buffer reaches the syndrome unit in the clock it would without it.
+  entry_t                   entry_in;
+  entry_t                   entry_mem_q   [DEPTH];
+  logic   [      PTR_W-1:0] entry_wr_q;
+  logic   [      PTR_W-1:0] entry_rd_q;
+  logic   [    COUNT_W-1:0] entry_count_q;
+  frame_t                   frame_in;
+  frame_t                   frame_mem_q   [FRAME_DEPTH];
+  logic   [FRAME_PTR_W-1:0] frame_wr_q;
+  logic   [FRAME_PTR_W-1:0] frame_rd_q;
+  logic   [FRAME_PTR_W:0]   frame_count_q;
+
+  logic   head_valid;
+  entry_t head;
+  frame_t head_frame;
+  logic   head_ready;
+  logic   pop;
+  logic   bypass;
+  logic   entry_write;
+  logic   frame_write;
+  logic   frame_pop;
+
+  assign entry_in.data    = push_data_i;
+  assign entry_in.flags   = push_flags_i;
+  assign entry_in.verdict = push_verdict_i;
+  assign entry_in.last    = push_last_i;
+  assign entry_in.beat    = push_beat_i;
+  assign entry_in.first   = push_first_i;
+  assign frame_in.decoded = push_decoded_i;
+  assign frame_in.header  = push_header_i;
+  assign frame_in.desc    = push_desc_i;
+
+  assign head_valid = (entry_count_q != '0) || push_valid_i;
+  assign head       = (entry_count_q != '0) ? entry_mem_q[entry_rd_q] : entry_in;
+  assign head_frame = (frame_count_q != '0) ? frame_mem_q[frame_rd_q] : frame_in;
+
+  // The first beat of a decoded header waits for its result
+  assign head_ready  = !(head.first && head_frame.decoded) || result_ready;
+  assign pop         = head_valid && head_ready;
+  assign bypass      = pop && (entry_count_q == '0);
+  assign entry_write = push_valid_i && !bypass;
+  assign frame_pop   = pop && head.first;
+  assign frame_write = push_valid_i && push_first_i && !(bypass && (frame_count_q == '0));
+  assign result_pop  = frame_pop && head_frame.decoded;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_wr_q    <= '0;
+      entry_rd_q    <= '0;
+      entry_count_q <= '0;
+      frame_wr_q    <= '0;
+      frame_rd_q    <= '0;
+      frame_count_q <= '0;
+    end else begin
+      if (entry_write) begin
+        entry_wr_q <= (entry_wr_q == PTR_W'(DEPTH - 1)) ? '0 : entry_wr_q + 1'b1;
+      end
+      if (pop && !bypass) begin
+        entry_rd_q <= (entry_rd_q == PTR_W'(DEPTH - 1)) ? '0 : entry_rd_q + 1'b1;
+      end
+      entry_count_q <= entry_count_q + COUNT_W'(entry_write) - COUNT_W'(pop && !bypass);
+      if (frame_write) begin
+        frame_wr_q <= frame_wr_q + 1'b1;
+      end
+      if (frame_pop && (frame_count_q != '0)) begin
+        frame_rd_q <= frame_rd_q + 1'b1;
+      end
+      frame_count_q <= frame_count_q + (FRAME_PTR_W + 1)'(frame_write)
+                       - (FRAME_PTR_W + 1)'(frame_pop && (frame_count_q != '0));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (entry_write) begin
+      entry_mem_q[entry_wr_q] <= entry_in;
+    end
+    if (frame_write) begin
+      frame_mem_q[frame_wr_q] <= frame_in;
+    end
+  end
+
+  // Frames whose start waits here, counted until the syndrome unit has seen it
+  logic [FLIGHT_W-1:0] waiting_q;
+  logic                popped_first_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q      <= '0;
+      popped_first_q <= 1'b0;
+    end else begin
+      waiting_q      <= waiting_q + FLIGHT_W'(push_valid_i && push_first_i && !bypass)
+                        - FLIGHT_W'(frame_pop && !bypass);
+      popped_first_q <= frame_pop && !bypass;
+    end
+  end
+
+  assign flight_o = waiting_q + FLIGHT_W'(popped_first_q);
+
+  // ---------------------------------------------------------------------------
+  // Frame control
+  // ---------------------------------------------------------------------------
+  logic                   header_q;
+  hdr_cause_e             cause_q;
+  logic     [BEATS_W-1:0] beats_q;
+  logic     [BEATS_W-1:0] count_q;
+  logic                   discard_q;
+  frame_desc_t            desc_q;
+  pos_t     [  LANES-1:0] pos_q;
+
+  logic                   frame_header;
+  hdr_cause_e             frame_cause;
+  logic     [BEATS_W-1:0] frame_total;
+  logic     [BEATS_W-1:0] frame_count;
+  logic                   frame_discard;
+  logic     [ ROWS_W-1:0] frame_rows;
+  logic     [  COL_W-1:0] frame_length;
+  logic                   send;
+  logic                   close;
+  logic                   expected_last;
+  logic                   discard_d;
+  frame_desc_t            desc_d;
+
+  always_comb begin
+    if (head.first) begin
+      frame_header     = head_frame.header;
+      frame_cause      = head_frame.decoded ? result.cause : HDR_CAUSE_NONE;
+      frame_total = result.beats;
+      frame_count      = '0;
+      frame_discard    = 1'b0;
+      frame_rows       = head_frame.header ? result.prof.rows : head_frame.desc.prof.rows;
+      frame_length     = head_frame.header ? result.prof.length : head_frame.desc.prof.length;
+    end else begin
+      frame_header     = header_q;
+      frame_cause      = cause_q;
+      frame_total = beats_q;
+      frame_count      = count_q;
+      frame_discard    = discard_q;
+      frame_rows       = desc_q.prof.rows;
+      frame_length     = desc_q.prof.length;
+    end
+  end
+
+  assign expected_last = (frame_count + 1'b1 == frame_total);
+
+  always_comb begin
+    desc_d    = desc_q;
+    discard_d = frame_discard;
+    send      = 1'b0;
+    close     = 1'b0;
+
+    if (pop && head.first) begin
+      desc_d = head_frame.desc;
+      if (head_frame.decoded) begin
+        desc_d.prof      = result.prof;
+        desc_d.hdr_cause = result.cause;
+        desc_d.hdr_fixed = result.fixed;
+      end
+    end
+
+    if (pop) begin
+      close = head.last;
+      if (!frame_header) begin
+        send = head.beat;
+        if (head.last) begin
+          desc_d.verdict = head.verdict;
+        end
+      end else if (head.verdict != ING_OK) begin
+        desc_d.verdict = head.verdict;
+      end else if (frame_cause != HDR_CAUSE_NONE) begin
+        desc_d.verdict = ING_HEADER;
+      end else if (!frame_discard) begin
+        send = 1'b1;
+        if (head.last) begin
+          desc_d.verdict = expected_last ? ING_OK : ING_SHORT;
+        end else if (expected_last) begin
+          desc_d.verdict = ING_LONG;
+          discard_d      = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      header_q  <= 1'b0;
+      cause_q   <= HDR_CAUSE_NONE;
+      beats_q   <= '0;
+      count_q   <= '0;
+      discard_q <= 1'b0;
+      desc_q    <= '0;
+    end else if (pop) begin
+      header_q  <= frame_header;
+      cause_q   <= frame_cause;
+      beats_q   <= frame_total;
+      count_q   <= send ? frame_count + 1'b1 : frame_count;
+      discard_q <= discard_d;
+      desc_q    <= desc_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane positions
+  // ---------------------------------------------------------------------------
+  logic [ ROW_W-1:0] depth_index;
+  pos_t [ LANES-1:0] beat_pos;
+  pos_t [ LANES-1:0] pos_d;
+  logic [ LANES-1:0] lane_valid;
+
+  assign depth_index = ROW_W'(frame_rows - 1'b1);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_pos
+    logic [ROW_SUM_W-1:0] row_sum;
+    logic                 wrap;
+
+    assign row_sum = ROW_SUM_W'(pos_q[lane].row) + ROW_SUM_W'(stride_row_tab[depth_index]);
+    assign wrap    = (row_sum >= frame_rows);
+
+    always_comb begin
+      if (!head.first) begin
+        beat_pos[lane]  = pos_q[lane];
+        pos_d[lane].row = wrap ? ROW_W'(row_sum - frame_rows) : ROW_W'(row_sum);
+        pos_d[lane].col = pos_q[lane].col - POS_COL_W'(stride_drop_tab[depth_index]) -
+                          POS_COL_W'(wrap);
+      end else begin
+        beat_pos[lane].row = first_row_tab[depth_index][lane];
+        beat_pos[lane].col = POS_COL_W'(frame_length)
+                             - POS_COL_W'(first_end_tab[depth_index][lane]);
+        pos_d[lane].row    = second_row_tab[depth_index][lane];
+        pos_d[lane].col    = POS_COL_W'(frame_length)
+                             - POS_COL_W'(second_end_tab[depth_index][lane]);
+      end
+    end
+
+    assign lane_valid[lane] = !beat_pos[lane].col[POS_COL_W-1];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pos_q <= '0;
+    end else if (send) begin
+      pos_q <= pos_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Beat outputs
+  // ---------------------------------------------------------------------------
+  logic                 beat_valid_q;
+  logic                 beat_first_q;
+  logic                 close_valid_q;
+  logic  [DATA_W-1:0]   data_q;
+  logic  [ LANES-1:0]   flags_q;
+  lane_t [ LANES-1:0]   lane_q;
+  logic  [ LANES-1:0]   flags;
+  lane_t [ LANES-1:0]   lanes;
+
+  if (ERASURE_EN) begin : g_flags
+    assign flags = head.flags & lane_valid;
+  end else begin : g_no_flags
+    logic unused_flags;
+
+    assign unused_flags = ^head.flags;
+    assign flags        = '0;
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_out
+    assign lanes[lane].valid = lane_valid[lane];
+    assign lanes[lane].row   = lane_valid[lane] ? beat_pos[lane].row : '0;
+    assign lanes[lane].col   = lane_valid[lane] ? beat_pos[lane].col[COL_W-1:0] : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q  <= 1'b0;
+      beat_first_q  <= 1'b0;
+      close_valid_q <= 1'b0;
+      flags_q       <= '0;
+      lane_q        <= '0;
+    end else begin
+      beat_valid_q  <= send;
+      beat_first_q  <= send && head.first;
+      close_valid_q <= close;
+      if (send) begin
+        flags_q <= flags;
+        lane_q  <= lanes;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (send) begin
+      data_q <= head.data;
+    end
+  end
+
+  assign beat_valid_o  = beat_valid_q;
+  assign beat_first_o  = beat_first_q;
+  assign beat_desc_o   = desc_q;
+  assign beat_data_o   = data_q;
+  assign beat_flags_o  = flags_q;
+  assign beat_lane_o   = lane_q;
+  assign close_valid_o = close_valid_q;
+  assign close_desc_o  = desc_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `TK_ASSERT(EntryNoOverflow_A, entry_write |-> entry_count_q != COUNT_W'(DEPTH))
+  `TK_ASSERT(FrameNoOverflow_A, frame_write |-> frame_count_q != (FRAME_PTR_W + 1)'(FRAME_DEPTH))
+  `TK_ASSERT(ResultNoOverflow_A, result_valid_i |-> result_in_ready)
+  `TK_ASSERT(FrameWithFirst_A, pop && head.first |-> (frame_count_q != '0) || push_valid_i)
+  `TK_ASSERT(HeaderFirstIsBeatOrClose_A, pop && head.first && head_frame.header
+                                         |-> head.beat || head.last)
+  `TK_ASSERT(HeaderProfileSane_A,
+             send && head.first && frame_header |-> (frame_rows != '0)
+                                                    && (frame_length >= COL_W'(MIN_LENGTH)))
+  `TK_ASSERT(BeatsInsideMax_A, send |-> frame_count < BEATS_W'(MAX_BEATS))
+  `TK_ASSERT_KNOWN(ControlKnown_A, {beat_valid_o, beat_first_o, close_valid_o, flight_o})
+  `TK_ASSERT(HeadKnown_A, head_valid |-> !$isunknown({head.first, head.beat, head.last}))
+  `TK_ASSERT(ResultCountSane_A, 32'(result_count) <= FRAME_DEPTH)
+  `TK_COVER(HeaderWaits_C, head_valid && !head_ready)
+  `TK_COVER(BufferDeep_C, entry_count_q >= COUNT_W'(HDR_LATENCY))
+
+endmodule
