@@ -4,7 +4,9 @@
 # The wide tasks run frames of up to six beats and three rows, where the
 # lane rows of a three-row frame wrap between beats. Processes are lowered
 # without proc_prune, as in syndrome.sby. dc2 simplifies the logic before
-# PDR, which about halved the wide run.
+# PDR, which about halved the wide run. Header frames are out of scope
+# (CommittedOnly_R), so the header decoder is read as a black box and its
+# outputs are cut to free values.
 [tasks]
 prove
 wide
@@ -26,8 +28,9 @@ cover: smtbmc yices
 wide_cover: smtbmc yices
 
 [script]
-read_slang -DFORMAL -DTK_NO_SVA --no-proc -I. tk_pkg.sv tk_ingress.sv tk_ingress_fv.sv --top tk_ingress
+read_slang -DFORMAL -DTK_NO_SVA --no-proc -I. --blackboxed-module tk_hdr_decoder tk_pkg.sv tk_gf_pkg.sv tk_fifo.sv tk_profile_check.sv tk_hdr_bm.sv tk_hdr_correct.sv tk_hdr_profile.sv tk_hdr_decoder.sv tk_ingress_delay.sv tk_ingress.sv tk_ingress_fv.sv --top tk_ingress
 hierarchy -top tk_ingress
+cutpoint -blackbox
 proc_clean
 proc_rmdead
 proc_init
@@ -49,6 +52,14 @@ cover: tk_pkg.sv ../../build/formal/pkg_two_rows/tk_pkg.sv
 wide: tk_pkg.sv ../../build/formal/pkg_three_rows/tk_pkg.sv
 wide_cover: tk_pkg.sv ../../build/formal/pkg_three_rows/tk_pkg.sv
 ../../rtl/tk_assert.svh
+../../rtl/tk_gf_pkg.sv
+../../rtl/tk_fifo.sv
+../../rtl/tk_profile_check.sv
+../../rtl/tk_hdr_bm.sv
+../../rtl/tk_hdr_correct.sv
+../../rtl/tk_hdr_profile.sv
+../../rtl/tk_hdr_decoder.sv
+../../rtl/tk_ingress_delay.sv
 ../../rtl/tk_ingress.sv
 tk_fv.svh
 tk_ingress_fv.sv

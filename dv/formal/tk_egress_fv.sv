@@ -68,10 +68,12 @@ module tk_egress_fv
   // Consumer and packer state, for the data invariants of the proof
   input logic                                consume_active_q,
   input logic                                consume_emit_q,
+  input logic                                header_due_q,
   input logic [BEATS_W-1:0]                  beats_left_q,
   input logic                                held_valid_q,
   input logic                                held_emit,
   input logic [BEATS_W-1:0]                  held_beats,
+  input logic                                held_header,
   input logic [ROWS_W-1:0]                   held_rows,
   input logic [MAX_ROWS-1:0][COL_W-1:0]      held_dims,
   input logic                                pop,
@@ -419,6 +421,7 @@ module tk_egress_fv
       end
       ING_SHORT:   outcome_legal = (verdict_i.outcome == OUT_SHORT);
       ING_LONG:    outcome_legal = (verdict_i.outcome == OUT_LONG);
+      ING_HEADER:  outcome_legal = (verdict_i.outcome == OUT_HEADER);
       default:     outcome_legal = (verdict_i.outcome == OUT_PROFILE);
     endcase
   end
@@ -449,6 +452,9 @@ module tk_egress_fv
   end
 
   `TK_FV_RESTRICT(ProfileInScope_R, 1'b1, profile_in_scope)
+  // Header frames, with their header beat, are left to simulation
+  `TK_FV_RESTRICT(OrderCommitted_R, order_valid_i, !order_i.desc.header)
+  `TK_FV_RESTRICT(VerdictCommitted_R, verdict_valid_i, !verdict_i.sd.desc.header)
 
   // The order proof cuts the packer away and leaves out the data properties
   // (TK_FV_ORDER). The data proof and the simulator check all of them.
@@ -931,6 +937,9 @@ module tk_egress_fv
     end
   end
 
+  // No header beat is due, because header frames are out of scope
+  `TK_FV_ASSERT(NoHeaderDue_I, 1'b1, !header_due_q)
+  `TK_FV_ASSERT(HeldNoHeader_I, held_valid_q, !held_header)
   `TK_FV_ASSERT(WinStage_I, pack_win_valid_q,
                 stage_matches(win_place_q, pack_win_last_q, pack_keep_count) && win_lanes_match
                 && (next_place(win_place_q) == input_next))
@@ -1110,8 +1119,9 @@ bind tk_egress tk_egress_fv u_egress_fv (
   .*,
   .held_emit           (held_start_q.emit),
   .held_beats          (held_start_q.beats),
-  .held_rows           (held_start_q.rows),
-  .held_dims           (held_start_q.dims),
+  .held_header         (held_start_q.header),
+  .held_rows           (held_start_q.prof.rows),
+  .held_dims           (held_start_q.prof.dim),
   .pack_rows_q         (u_pack.rows_q),
   .pack_dims_q         (u_pack.dims_q),
   .pack_row0_q         (u_pack.row0_q),

@@ -10,6 +10,7 @@ module tk_ingress_fv
   input logic                           rst_ni,
   input logic                           dec_in_tvalid_i,
   input logic                           dec_in_tready_o,
+  input logic        [            20:0] dec_in_tuser_i,
   input logic                           dec_in_tlast_i,
   input profile_t    [NUM_PROFILES-1:0] profiles_i,
   input logic        [NUM_PROFILES-1:0] profile_valid_i,
@@ -20,7 +21,9 @@ module tk_ingress_fv
   input logic        [     BEATS_W-1:0] alloc_beats_o,
   input logic                           wr_valid_o,
   input logic        [     STORE_W-1:0] wr_pos_o,
+  input logic                           store_close_o,
   input logic                           start_ready_i,
+  input logic                           start_pair_ready_i,
   input logic                           beat_valid_o,
   input logic                           beat_first_o,
   input frame_desc_t                    beat_desc_o,
@@ -28,16 +31,23 @@ module tk_ingress_fv
   input frame_desc_t                    close_desc_o
 );
 
-  // Takes wait for their close in a queue deeper than the ingress can fill,
-  // so a second open frame shows up as a count of two
-  localparam int unsigned PTR_W      = 1;
+  // Takes wait for their close in a queue of one entry per slot, because a
+  // frame holds its slot from the take to the close and beyond
+  localparam int unsigned PTR_W      = SLOT_W;
   localparam int unsigned DEPTH      = 1 << PTR_W;
   localparam int unsigned CNT_W      = PTR_W + 1;
   localparam int unsigned BEAT_CNT_W = $clog2(MAX_BEATS + 1);
   localparam int unsigned NUMBER_W   = 4;
+  localparam int unsigned HEADER_BIT = 20;
 
   typedef logic [BEAT_CNT_W-1:0] beat_count_t;
   typedef logic [SLOT_W-1:0] slot_t;
+
+  typedef struct packed {
+    slot_t              slot;
+    logic [STORE_W-1:0] base;
+    beat_count_t        beats;
+  } take_t;
 
   function automatic logic profile_sane(input profile_t prof);
     logic sane;
@@ -61,8 +71,8 @@ module tk_ingress_fv
   logic       last_accepted;
   logic       first_accepted_q;
   logic [1:0] last_accepted_q;
-  logic       start_pending_q;
   logic       ready_kept_q;
+  logic       pair_kept_q;
   logic       frame_start;
 
   assign in_fire        = dec_in_tvalid_i && dec_in_tready_o;
@@ -75,17 +85,18 @@ module tk_ingress_fv
       source_open_q    <= 1'b0;
       first_accepted_q <= 1'b0;
       last_accepted_q  <= '0;
-      start_pending_q  <= 1'b0;
       ready_kept_q     <= 1'b0;
+      pair_kept_q      <= 1'b0;
     end else begin
       if (in_fire) begin
         source_open_q <= !dec_in_tlast_i;
       end
       first_accepted_q <= first_accepted;
       last_accepted_q  <= {last_accepted_q[0], last_accepted};
-      start_pending_q  <= first_accepted;
-      // From the accept of a first beat to its arrival at the syndrome unit
-      ready_kept_q     <= (first_accepted || start_pending_q) && start_ready_i && !frame_start;
+      // A free accumulator set stays free until a frame starts, and with
+      // both free one is left after a start
+      ready_kept_q     <= start_ready_i && !frame_start;
+      pair_kept_q      <= start_pair_ready_i && frame_start;
     end
   end
 
@@ -99,6 +110,7 @@ module tk_ingress_fv
   logic [STORE_W-1:0] next_pos;
   beat_count_t        newest_beats_q;
   beat_count_t        claim_beats_q;
+  logic [STORE_W-1:0] claim_base_q;
   logic               claim_open_q;
 
   assign next_pos = wr_valid_o ? next_pos_q + 1'b1 : next_pos_q;
@@ -109,6 +121,7 @@ module tk_ingress_fv
       next_pos_q     <= '0;
       newest_beats_q <= '0;
       claim_beats_q  <= '0;
+      claim_base_q   <= '0;
       claim_open_q   <= 1'b0;
     end else begin
       offer_kept_q <= alloc_valid_i && !alloc_take_o;
@@ -116,12 +129,13 @@ module tk_ingress_fv
       if (wr_valid_o) begin
         newest_beats_q <= newest_beats_q + 1'b1;
       end
-      if (close_valid_o) begin
+      if (store_close_o) begin
         claim_open_q <= 1'b0;
       end
       if (alloc_take_o) begin
         newest_beats_q <= '0;
         claim_beats_q  <= BEAT_CNT_W'(alloc_beats_o);
+        claim_base_q   <= alloc_base_i;
         claim_open_q   <= 1'b1;
       end
     end
@@ -132,9 +146,10 @@ module tk_ingress_fv
   // ---------------------------------------------------------------------------
   // Open from the first beat to the close, as the syndrome unit's checker
   // keeps it. A close in the clock of a first beat ends that frame.
-  logic  beats_open_q;
-  slot_t open_slot_q;
-  logic  has_beats;
+  logic        beats_open_q;
+  slot_t       open_slot_q;
+  beat_count_t open_beats_q;
+  logic        has_beats;
 
   assign has_beats = beats_open_q || frame_start;
 
@@ -142,6 +157,7 @@ module tk_ingress_fv
     if (!rst_ni) begin
       beats_open_q <= 1'b0;
       open_slot_q  <= '0;
+      open_beats_q <= '0;
     end else begin
       if (close_valid_o) begin
         beats_open_q <= 1'b0;
@@ -151,13 +167,16 @@ module tk_ingress_fv
       if (frame_start) begin
         open_slot_q <= beat_desc_o.slot;
       end
+      if (beat_valid_o) begin
+        open_beats_q <= (frame_start ? '0 : open_beats_q) + 1'b1;
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // Takes waiting for their close
   // ---------------------------------------------------------------------------
-  slot_t [   DEPTH-1:0] taken_q;
+  take_t [   DEPTH-1:0] taken_q;
   logic  [   PTR_W-1:0] head_q;
   logic  [   CNT_W-1:0] count_q;
   logic                 started_q;
@@ -174,7 +193,11 @@ module tk_ingress_fv
       closes_q  <= '0;
     end else begin
       if (alloc_take_o) begin
-        taken_q[head_q + PTR_W'(count_q)] <= alloc_slot_i;
+        taken_q[head_q + PTR_W'(count_q)] <= '{
+            slot: alloc_slot_i,
+            base: alloc_base_i,
+            beats: BEAT_CNT_W'(alloc_beats_o)
+        };
       end
       if (close_valid_o) begin
         head_q <= head_q + 1'b1;
@@ -210,10 +233,15 @@ module tk_ingress_fv
 
   `TK_FV_ASSUME(OfferHeld_M, offer_kept_q, alloc_valid_i)
   `TK_FV_ASSUME(BaseAtNextWrite_M, alloc_take_o, alloc_base_i == next_pos)
-  `TK_FV_ASSUME(StartReadyKept_M, ready_kept_q, start_ready_i)
+  `TK_FV_ASSUME(StartReadyKept_M, ready_kept_q || pair_kept_q, start_ready_i)
+  `TK_FV_ASSUME(PairReadyWithReady_M, start_pair_ready_i, start_ready_i)
+  // A slot is held from its take until after the close
+  `TK_FV_ASSUME(SlotHeldToClose_M, alloc_valid_i, count_q < CNT_W'(SLOTS))
   `TK_FV_ASSUME(ProfileSane_M, 1'b1, &entry_sane)
   // At the shipped size every committed profile fits MAX_BEATS
   `TK_FV_RESTRICT(ProfileInScope_R, 1'b1, &entry_in_scope)
+  // Header frames are left to simulation, and the header decoder is cut
+  `TK_FV_RESTRICT(CommittedOnly_R, first_accepted, !dec_in_tuser_i[HEADER_BIT])
 
   // ---------------------------------------------------------------------------
   // Takes and writes, as the store assumes them
@@ -228,6 +256,7 @@ module tk_ingress_fv
   `TK_FV_ASSERT(WriteConsecutive_A, wr_valid_o, wr_pos_o == next_pos_q)
   `TK_FV_ASSERT(WriteOpenFrame_A, wr_valid_o, claim_open_q)
   `TK_FV_ASSERT(WriteInsideClaim_A, wr_valid_o, newest_beats_q < claim_beats_q)
+  `TK_FV_ASSERT(FirstWriteAtBase_A, wr_valid_o && (newest_beats_q == '0), wr_pos_o == claim_base_q)
   `TK_FV_ASSERT(BeatInsideFrame_A, beat_valid_o, beat_offset < STORE_W'(MAX_BEATS))
   `TK_FV_ASSERT(FirstBeatAtBase_A, beat_first_o, wr_pos_o == beat_desc_o.base)
 
@@ -248,13 +277,17 @@ module tk_ingress_fv
   // Order of closes
   // ---------------------------------------------------------------------------
   `TK_FV_ASSERT(CloseInTakeOrder_A, close_valid_o,
-                (count_q != '0) && (close_desc_o.slot == taken_q[head_q]))
+                (count_q != '0) && (close_desc_o.slot == taken_q[head_q].slot))
   `TK_FV_ASSERT(CloseNumbered_A, close_valid_o, close_desc_o.seq[NUMBER_W-1:0] == closes_q)
   `TK_FV_ASSERT(CloseAfterLastBeat_A, 1'b1, close_valid_o == last_accepted_q[1])
+  `TK_FV_ASSERT(StoreCloseAfterLastBeat_A, 1'b1, store_close_o == last_accepted_q[1])
   `TK_FV_ASSERT(OneFrameOpen_A, 1'b1, count_q <= CNT_W'(1))
   `TK_FV_ASSERT(FirstBeatOfTake_A, frame_start,
-                (count_q != '0) && !started_q && (beat_desc_o.slot == taken_q[head_q]))
+                (count_q != '0) && !started_q && (beat_desc_o.slot == taken_q[head_q].slot)
+                && (beat_desc_o.base == taken_q[head_q].base))
   `TK_FV_ASSERT(BeatOfTake_A, beat_valid_o, (count_q != '0) && (started_q || frame_start))
+  `TK_FV_ASSERT(BeatInsideClaim_A, beat_valid_o,
+                (frame_start ? '0 : open_beats_q) < taken_q[head_q].beats)
 
   `TK_FV_COVER(OneBeatFrame_C, frame_start && close_valid_o)
   `TK_FV_COVER(CloseWithTake_C, close_valid_o && alloc_take_o && wr_valid_o)

@@ -14,6 +14,7 @@ module tk_syndrome_fv
   input logic                                  clk_i,
   input logic                                  rst_ni,
   input logic                                  start_ready_o,
+  input logic                                  start_pair_ready_o,
   input logic                                  beat_valid_i,
   input logic                                  beat_first_i,
   input frame_desc_t                           beat_desc_i,
@@ -178,6 +179,8 @@ module tk_syndrome_fv
   `TK_FV_ASSERT(WriteClosedFrame_A, ctx_wr_valid_o, closed_q[ctx_wr_slot_o])
   `TK_FV_ASSERT(DescInCloseOrder_A, desc_valid_o,
                 (waiting_q != '0) && (desc_o.desc.slot == head_slot))
+  // The ingress admits a start behind one in flight on the pair ready alone
+  `TK_FV_ASSERT(PairReadyWithReady_A, start_pair_ready_o, start_ready_o)
 
   `TK_FV_COVER(AllSlotsOwned_C, &owned_q)
   `TK_FV_COVER(WriteAfterReuse_C, ctx_wr_valid_o && (order_tail_q == '0)
