@@ -60,7 +60,7 @@ module tk_regs
   localparam logic [ 3:0] PROF_PAGE       = 4'h1;
 
   localparam logic [31:0] BLOCK_ID = 32'h5449_5253;
-  localparam logic [15:0] VERSION  = 16'h0100;
+  localparam logic [15:0] VERSION  = 16'h0101;
 
   localparam int unsigned IRQ_W        = 7;
   localparam int unsigned IRQ_DEC_FAIL = 0;
