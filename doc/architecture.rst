@@ -48,6 +48,11 @@ tk_reset_sync          synchronized release of the reset
 tk_regs                APB4 slave, profile staging, commit and validation, IRQ
 tk_stats               statistics counters and histogram of t
 tk_ingress             beat intake, profile capture, length check, lane steering
+tk_hdr_decoder         header correction, checks and applied profile (Section 9.1)
+tk_hdr_bm              header error locator, two iterations per clock
+tk_hdr_correct         header root search and information correction
+tk_hdr_profile         header fields, commit rules and applied cap
+tk_profile_check       commit rules, for tk_regs and the header decoder
 tk_frame_store         ring of 1,024 beats in SRAM macros, decode slot list
 tk_syndrome            syndromes of every row with its own K, fast path
 tk_erasure_capture     erased columns and erasure counts of every row
@@ -81,7 +86,8 @@ next table.
 Type             From, to                        Content
 ===============  ==============================  ==========================================================
 profile_t        tk_regs, tk_ingress             l, N, radius cap, erasure enable, policy, K per row
-frame_desc_t     tk_ingress, tk_syndrome         slot, store base, ingress verdict, sequence number, profile
+frame_desc_t     tk_ingress, tk_syndrome         slot, store base, ingress verdict, sequence number, profile,
+                                                 header flag, header cause and header symbols corrected
 lane_t           tk_ingress, tk_syndrome         per lane: valid (not padding), row, column
 syn_desc_t       tk_syndrome, tk_frame_tracker   frame_desc_t, fast path, erasure counts, overflow
 engine_job_t     tk_frame_tracker, engine        slot, l, sequence length per row
@@ -327,6 +333,20 @@ located column has value 0 in the rows where it is erased, so the two
 corrections never meet on one symbol. The values of a frame are replaced
 when the frame starts, on the clock that takes the last beat of the previous
 frame, so back-to-back frames keep one beat per clock.
+
+A header frame that sends data sends its profile as one beat ahead of its
+data (Tackle-IRS Interface, Section 9.5). ``tk_egress_pack`` builds the beat
+from the profile in the frame's verdict, which the header decoder gave it,
+and registers it when the frame starts. With room at the output,
+``tk_egress`` sends the header beat on the clock after the start and pops
+the frame's first data beat on the next clock. The header beat takes the
+clock that the first data beat would otherwise take, so back-to-back frames
+still leave no gap. The beat passes the fix and packing stages whole, with
+the frame's MARK, no flags and no ``tlast``, and it is the only beat with
+tuser bit 17 (HEADER) set. A frame that sends no data sends no header beat.
+The egress copies the header flag and the count of corrected header symbols
+from the frame's descriptor into the HEADER and HDR_FIXED fields of the
+status record.
 
 4. Frame Store
 ==============
@@ -770,7 +790,7 @@ Module             Job
 tk_encoder         unit wiring, descriptor FIFO, output FIFO and credits
 tk_enc_intake      input handshake, profile capture, length check, buffer tags
 tk_enc_lookahead   lookahead vectors from the generator table, two buffers
-tk_enc_plan        row, column and role of every lane of every output beat
+tk_enc_plan        row, column and role of every lane of each beat, header beats
 tk_enc_lfsr        input window, lookahead LFSR per row, output assembly
 =================  ===============================================================
 
@@ -873,21 +893,26 @@ queued as soon as the frame is admitted, ahead of its first beat, and the
 window is deep enough that the next frame's descriptor reaches the planner
 before the last beat of a frame whose information runs to its last column.
 
-A frame takes ``B = ceil(l * N / 16)`` output beats. With the source and
-the sink always ready, a frame whose profile has a live vector buffer
-starts on the clock after the previous frame's last beat. A frame that
-derives its vectors waits for the lookahead unit, which is idle at the
-earliest in the clock the previous frame starts, and for an unused buffer,
-which the frame before the previous one frees with its last beat. It starts
-``T(l)`` clocks after its derivation does. Frame ``k`` therefore starts
+A frame takes ``B = ceil(l * N / 16)`` data beats, and a header frame takes
+``H = 2`` header beats ahead of them (Section 8.5). For other frames ``H``
+is 0. A frame starts with its first data beat. With the source and the sink
+always ready, a frame whose profile has a live vector buffer starts ``H``
+clocks after the previous frame's last beat, its header beats taking the
+clocks in between. A frame that derives its vectors waits for the lookahead
+unit, which is idle at the earliest in the clock the previous frame starts,
+and for an unused buffer, which the frame before the previous one frees with
+its last beat. It starts ``T(l)`` clocks after its derivation does. Its
+header beats need no vectors and leave straight after the previous frame's
+last beat. Frame ``k`` therefore starts
 
-``P_k = max(B_(k-1), T(l_k))``
+``P_k = max(B_(k-1) + H_k, T(l_k))``
 
-clocks after frame ``k - 1`` when it derives, and ``B_(k-1)`` clocks after
-it otherwise. A derivation that waits for the buffer starts one clock after
-the previous frame, so where ``B_(k-1)`` equals ``T(l_k)`` on every frame,
-frames alternate between ``T`` and ``T + 1`` clocks. The sustained rate of a
-stream of one l and N is listed in the next table.
+clocks after frame ``k - 1`` when it derives, and ``B_(k-1) + H_k`` clocks
+after it otherwise. A derivation that waits for the buffer starts one clock
+after the previous frame, so in a stream without headers where ``B_(k-1)``
+equals ``T(l_k)`` on every frame, frames alternate between ``T`` and
+``T + 1`` clocks. The sustained rate of a stream of one l and N is listed in
+the next table.
 
 ======================================================  ====================================
 Profile change pattern                                  Output symbols per clock
@@ -896,9 +921,11 @@ one profile, or two profiles in turn                    ``l * N / B``
 a new profile on every frame (more than two in turn)    ``l * N / max(B, T(l))``
 ======================================================  ====================================
 
-At N = 255 every frame has at least 16 beats, more than the longest
-derivation (13 clocks), so any sequence of profiles runs at one beat per
-clock. The window and the holding register take 17 input beats, so the
+In a stream of header frames ``B`` becomes ``B + 2`` in both rows, because
+the header beats carry none of the frame's symbols. At N = 255 every frame
+has at least 16 beats, more than the longest derivation (13 clocks), so any
+sequence of profiles runs at one beat per clock, with headers or without.
+The window and the holding register take 17 input beats, so the
 intake sees the next frame's profile at least 16 clocks before the current
 frame ends, even when its information fills every beat. Shorter frames run
 below one beat per clock once ``B < T(l)``, for example 11 clocks per frame
@@ -909,7 +936,9 @@ derivation with any output, and the second frame's profile is seen only when
 the first frame's input has arrived. When the first frame's information
 fills its last beat, the second frame therefore starts up to
 ``T(l_2) - T(l_1)`` clocks late, at most 4. A run of the unit test that began
-with l = 1 and then l = 5 showed the 2 empty clocks this gives.
+with l = 1 and then l = 5 showed the 2 empty clocks this gives. A header
+frame that follows an empty encoder sends its header beats only once its
+vectors are ready, so its data beats follow its header without a gap.
 
 The rates measured by ``make test-encoder-smoke`` with source and sink
 always ready are listed in the next table, as output beats times 16 over
@@ -948,7 +977,36 @@ l, N            B    T    P       P measured          Symbols per clock
 8, 32           16   11   16      16.00               16.00
 ==============  ===  ===  ======  ==================  ===================
 
-8.5 Wrong length and reset
+8.5 Header beats
+----------------
+
+A frame whose first input beat has HEADER (Tackle-IRS Interface, Section
+9.6) is output as a header frame. The intake captures the flag with the
+frame's profile entry and generator bank at the first beat, and the
+descriptor carries it to the planner, so the header describes the same entry
+as the vectors that encode the frame, whatever commit follows.
+
+The planner builds both header beats and issues them ahead of the frame's
+first beat plan, one per clock. Its first stage packs the information
+symbols ``u_0`` to ``u_7`` from the captured entry (``l - 1``, ``N`` and
+``N - K_r - 1`` of each row below ``l``), with 0 for the rows at and past
+``l`` and in every spare bit. Its second stage forms the 24 parity symbols.
+The header code is fixed, so its parity is a linear map of the information
+symbols. A constant matrix of 8 by 24 symbols is computed from the header
+generator at elaboration, and each parity symbol is an XOR tree of eight
+constant multipliers, 192 in all, with no general multiplier. Beat 0 holds
+``u_0`` to ``u_7`` and the parity coefficients 23 to 16, and beat 1 the
+coefficients 15 to 0.
+
+A header plan has no information or parity lanes. It passes the LFSR stages
+without changing the state, and its symbols go into the output beat as they
+are. The output sets HEADER (bit 20 of ``enc_out_tuser_o``) on beat 0 and
+PROFILE on both beats. Header plans issue without vectors, but only on the
+clock after another beat has issued, which gives the frame period of Section
+8.4. A frame cut or completed for its length keeps its header, and a frame
+of an uncommitted profile sends none.
+
+8.6 Wrong length and reset
 --------------------------
 
 The intake counts the input beats of a frame against
@@ -961,7 +1019,7 @@ the clock after the last output beat of every frame. A reset empties every
 queue and buffer tag, and ``enc_in_tready_o`` stays low until the clock
 after its release.
 
-8.6 Storage
+8.7 Storage
 -----------
 
 The encoder holds its arrays in flops, as listed in the next table. The
@@ -989,8 +1047,8 @@ design, at the same rate.
 
 Header frames (Tackle-IRS Interface, Section 9) add a header decoder to the
 ingress path and a header beat to both egress streams. This section gives
-the design of the header path. The README lists which of its parts are
-built.
+the design of the header path on the decoder side, which every build
+contains. The encoder's header beats are described in Section 8.5.
 
 9.1 Header decoder
 ------------------
@@ -1024,7 +1082,8 @@ it sends the header. ``result_prof_o`` is 0 when the cause is not 0.
 fails, and 0 for cause 12.
 
 The decoder is pipelined as in the next table, counted in clocks after the
-beat-1 clock.
+beat-1 clock. Clocks 1 to 12 are the locator units (``tk_hdr_bm``), clocks
+13 to 15 ``tk_hdr_correct`` and clocks 16 to 18 ``tk_hdr_profile``.
 
 =======  ==================================================================
 Clock    Work
@@ -1045,14 +1104,17 @@ parity symbols carry no field. A header is uncorrectable unless the locator
 length ``L`` is at most 12, the locator has degree ``L`` and it has ``L``
 distinct roots among columns 0 to 31.
 
-A new header can start every 4 clocks, the shortest header frame
-(``l = 1``, ``N = 32``, two header and two data beats). A locator unit is
-free again 13 clocks after its load, and beat 1 of the fourth header after a
-given one comes at least 14 clocks later, so four units take headers in
-turn. ``start_ready_o`` is low for the 3 clocks after each beat 0. The
-ingress holds ``dec_in_tready_o`` low at the first beat of a header frame
-while ``start_ready_o`` is low, which a frame of four beats or more never
-sees.
+A new header can start every ``HDR_GAP`` (4) clocks (``tk_pkg``), the length
+of the shortest header frame (``l = 1``, ``N = 32``, two header and two data
+beats). A locator unit is free again 13 clocks after its load, and beat 1 of
+the fourth header after a given one comes at least 14 clocks later, so four
+units take headers in turn. ``start_ready_o`` is low for the 3 clocks after
+each beat 0. The ingress holds ``dec_in_tready_o`` low at the first beat of
+every frame while ``start_ready_o`` is low, because the header bit must not
+reach the ready. The decoder sees beat 0 one clock after the ingress accepts
+it, so the first beat of a frame that comes straight after a four-beat
+header frame waits one clock. A header frame of five beats or more holds up
+no first beat.
 
 The commit rules of Interface Section 7.5 are defined once, in
 ``tk_profile_check``, a pipelined unit that takes a profile on any clock and
@@ -1080,11 +1142,12 @@ N = 255 still fit the ring.
 
 Only the path to the syndrome unit waits for the header. The data beats,
 their flags and the frame's end are delayed by ``HDR_LATENCY + 2`` clocks in
-a delay buffer, which is an SRAM macro behind ``tk_ram_1p`` because it holds
-more than 4,096 bits, and leave it with the lane map of the decoded profile.
-The frame is closed towards the syndrome unit with the outcome of Interface
-Section 9.4. A header error, a short header and a profile error close the
-frame with no beats sent, as a profile error does today.
+a delay buffer, which is held in flops because its 24 entries of 150 bits
+(3,600 bits) stay below 4,096 bits, and leave it with the lane map of the
+decoded profile. The frame is closed towards the syndrome unit with the
+outcome of Interface Section 9.4. A header error, a short header and a
+profile error close the frame with no beats sent, as a profile error does
+today.
 
 9.3 Rate and latency
 --------------------

@@ -14,8 +14,9 @@ in it, working concrete cases through it (DR-1 to DR-9). A second reading of
 the plan against the requirements added DR-10 to DR-14, and reviews of the
 decode path as built added DR-15 to DR-17. A review of the complete block, in
 which frame sequences were worked through the specification and then through
-the RTL, added DR-18 to DR-22. Each finding, its fix and the test or run that
-covers it are listed in the next table.
+the RTL, added DR-18 to DR-22, and the in-band profile headers added DR-23
+to DR-26. Each finding, its fix and the test or run that covers it are listed
+in the next table.
 
 .. list-table::
    :header-rows: 1
@@ -270,3 +271,71 @@ covers it are listed in the next table.
      - test-top-enc_rate (16 profiles in turn with l and K changing on
        every frame at N = 255, no empty output clock, and the period of
        shorter frames against the formula) and test-encoder-smoke.
+   * - DR-23
+     - The header was protected by a CRC and had no correction, although it
+       crosses the same channel as the data. At l = 1, RS(255,223), with 16
+       symbol errors per frame, only about 35% of headers arrived intact,
+       and at l = 4 with t = 25 about a third of the frames that would
+       decode were lost to their header.
+     - high
+     - The header is two beats, and its eight information symbols are
+       sent in a shortened RS(32,8) codeword that the ingress corrects up
+       to any 12 symbol errors (interface specification, Section 9.2). At
+       a symbol error rate of 32/255 about 6e-5 of headers are lost.
+     - test-hdr_decoder (the header decoder against galois at every l and
+       N, up to and past 12 errors, every check), test-top-hdr_correct
+       (each header error count from 0 to 32, corrected up to 12 and
+       detected or decoded to another header past it as the model
+       predicts), test-top-hdr_galois, and test-measure-hdr-rate-l8 and
+       -l1 (header symbols in error at 28/255 beside 28 error columns).
+   * - DR-24
+     - The header is checked over more than one clock, and the slot, the
+       ring claim and the syndrome start were taken at the first data beat,
+       so admission at a first beat saw counts that did not yet include the
+       frame ahead of it. Back-to-back l = 1, N = 32 header frames with all
+       16 slots in use admitted a frame whose take found no slot, or whose
+       claim overran live beats, and the take at the data beat cost a dead
+       clock per short frame.
+     - high
+     - Every resource is reserved at the first accepted beat, with a claim
+       of MAX_BEATS (128) beats. Data beats are written to the ring as they
+       arrive, the close returns the part of the claim that was not
+       written, and only the path to the syndrome unit waits for the header
+       in a delay buffer (architecture specification, Section 9.2).
+     - test-top-hdr_slots (l = 1, N = 32 header frames back to back with
+       the data egress held until the ingress stops, at least 16 frames
+       in), test-top-hdr_short and test-top-hdr_bad_then_good, and
+       TakeFindsSlotAndRoom_A in tk_ingress with TakeFreeSlot_A and
+       WriteInsideClaim_A in tk_frame_store in every top-level test. The
+       syndrome starts reserved at the first beat still stall short header
+       frames, so test-measure-hdr-rate-l1 and test-measure-hdr-period-l1_n32
+       and -l1_n64 are listed in dv/known_issues.txt.
+   * - DR-25
+     - The sink of a header frame could not tell its information length.
+       At l = 1, K = 223 and K = 222 both give 14 egress beats, and no
+       register holds the code of a header frame.
+     - medium
+     - The egress sends the frame's profile as one beat ahead of its data,
+       marked by the HEADER bit of the egress tuser (interface
+       specification, Section 9.5).
+     - The scoreboard of every top-level header test, which checks the
+       header beat against the model and HEADER on that beat alone
+       (test-top-hdr_random, test-top-hdr_cap with the applied cap in the
+       beat, test-top-hdr_backpressure and others), and test-model (the
+       beat in the register layouts).
+   * - DR-26
+     - The header set the receiver's radius cap, erasure use and failure
+       policy, as the transmitter chose them. A transmitter that commits
+       only l, N and K, with a cap of 0, would make every header frame
+       with one error fail.
+     - medium
+     - The header carries l, N and K only. HDR_CFG gives the cap, the
+       erasure enable and the policy, and the applied radius is
+       min(HDR_CFG.CAP, t_max of the header's code) (interface
+       specification, Section 9.3).
+     - test-top-hdr_cap (CAP below, at and above t_max at l = 1, 2, 4 and
+       8, the applied cap checked on every frame), the cap cases of
+       test-hdr_decoder (0, 1, t_max - 1 to t_max + 1, 32 and 63 at every
+       l), test-top-hdr_random and test-top-hdr_cfg_live (HDR_CFG written
+       while header frames flow), and test-top-enc_header (encoder headers
+       looped into the decoder, every frame clean).

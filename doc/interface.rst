@@ -461,8 +461,9 @@ support the flags are not stored, ERASURES is 0, and ERASE is 0.
 A header frame carries its own profile in a header of two beats ahead of its
 data, so a transmitter can change the code from frame to frame without a
 register commit. The ports, fields and registers of this section extend
-those of Sections 2 to 7. They are not part of release 1.0, whose ports are
-those of Section 2, and the README lists which of them are built.
+those of Sections 2 to 7, and the block has them when BUILD.VERSION reads
+0x0101 (Section 9.4). Release 1.0, with VERSION 0x0100, has the ports of
+Section 2.
 
 9.1 Frame format
 ----------------

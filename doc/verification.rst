@@ -102,6 +102,11 @@ test-regs              tk_regs, tk_gen_table            every refusal reason, th
 test-encoder-smoke     tk_encoder                       frames against a software systematic
                                                         encoder, every l, heterogeneous K, full
                                                         rate at l = 1 and 3, wrong lengths, reset
+test-hdr_decoder       tk_hdr_decoder                   headers against galois at every l and N,
+                                                        up to and past 12 errors, miscorrected
+                                                        headers, every check and cap, gaps
+                                                        between beats, resets, the fixed latency
+                                                        and start_ready_o, both erasure builds
 =====================  ===============================  =========================================
 
 3.2 Top-level tests
@@ -202,6 +207,42 @@ commit_at_start      a COMMIT swept over 17 clocks across the first beat of a fr
 parity_one           profiles whose rows all have ``N - K = 1`` (cap 0) at l = 1,
                      3, 5 and 8: clean frames, one error column, and with erasures
                      on one flag per row or two (overflow)
+hdr_random           600 frames, half of them header frames of random codes with up
+                     to 12 header errors, half of four committed profiles, errors up
+                     to the cap plus 2, erasure flags, HDR_CFG changed every 50 frames,
+                     also run in the builds without the encoder or erasures
+hdr_correct          ten header frames at each header error count from 0 to 32:
+                     corrected up to 12, detected or decoded to another header past
+                     it as the model predicts (DR-23)
+hdr_rules            a header failing each check of Interface 9.3 in turn at 0, 1, 6
+                     and 12 header errors: outcome header with its cause, HDR_ERR
+                     and ``irq_o``
+hdr_short            ``tlast`` on header beat 0 and on beat 1, inside the data and
+                     late, with good and bad headers
+hdr_bad_then_good    bad headers, short, long and profile-error frames, each followed
+                     at once by a good header frame
+hdr_cfg_live         HDR_CFG written every few clocks while 400 header frames flow,
+                     at least one write in the clock of a first beat
+hdr_disabled         ENABLE 0 with and without the other fields: header frames are
+                     profile errors with CAUSE 0, then taken after ENABLE
+hdr_cap              HDR_CFG.CAP below, at and above ``t_max`` of the header's code,
+                     errors around the applied cap (DR-26)
+hdr_switch           header and committed frames in turn while commits switch the
+                     committed frames' entry
+hdr_slots            l = 1, N = 32 header frames back to back with the data stream
+                     held until the ingress stops: at least 16 frames taken (DR-24)
+hdr_reset            reset after header beat 0, after beat 1, between the header and
+                     the data and after the data, with an HDR_CFG write and a header
+                     frame in the first cycle after it
+hdr_galois           generator frames with their header (up to 12 header errors),
+                     rows against galois decodes
+hdr_backpressure     300 header frames of random codes under long stalls on both
+                     streams, one in ten cut short, the second half with a sink that
+                     takes data only after the frame's record
+enc_header           HEADER on encoder frames of the 16 profiles in turn at N = 255
+                     with no empty output clock, the output looped into the decoder
+                     with every frame clean, then wrong lengths with HEADER, also run
+                     in the build without erasures
 ===================  ===========================================================
 
 The builds without the encoder or without erasure support run build_options,
@@ -213,9 +254,9 @@ enc_loopback and enc_length (``test-top-<build>-<test>``).
 
 The stated targets are measured by the make targets in the next table.
 
-==========================================================  ==========================
+==========================================================  ================================
 Target                                                      Make target
-==========================================================  ==========================
+==========================================================  ================================
 last ingress beat to last egress beat, l = 8, RS(255,223),  measure-latency
 no backpressure, at most 1,000 cycles
 no ingress stall at l = 8 and l = 1, RS(255,223), 28        test-measure-rate-l8,
@@ -224,7 +265,17 @@ l = 4, RS(255,223), cap 25: at least 99% decoded for t      measure-decode (redu
 from 17 to 25, 1,000 frames per t                           measure-decode-full
 same profile: fewer than one miscorrection in 20,000        measure-decode (reduced),
 frames for t from 26 to 32                                  measure-decode-full
-==========================================================  ==========================
+no ingress stall with header frames at l = 8 and l = 1,     test-measure-hdr-rate-l8,
+RS(255,223), 28 column errors, header symbols in error at   test-measure-hdr-rate-l1,
+28/255, 2,000 frames (500 at l = 8 in ``make test``),       measure-hdr-rate
+egress always ready, latency at most 1,000 cycles (the
+l = 1 run is listed in ``dv/known_issues.txt``)
+header frame period within 10% of the formula of the        test-measure-hdr-period-random,
+architecture specification (Section 9.3), 400 frames of a   test-measure-hdr-period-l1_n32,
+random code each, or of l = 1 at N = 32 and 64 with         test-measure-hdr-period-l1_n64
+random K (both l = 1 runs are listed in
+``dv/known_issues.txt``)
+==========================================================  ================================
 
 The ingress stall runs also print the worst and mean latency over all their
 frames, which must stay at most 1,000 cycles at l = 8 and l = 1. Further runs
