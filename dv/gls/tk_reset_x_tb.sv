@@ -10,45 +10,55 @@ module tk_reset_x_tb;
   localparam int unsigned IdleClocks   = 200;
   localparam int unsigned ControlCount = 10;
 
+  // Tuser fields: ERASE, PROFILE, MARK and HEADER
+  localparam int unsigned EraseW       = 16;
+  localparam int unsigned ProfileW     = 4;
+  localparam int unsigned HeaderW      = 1;
+  localparam int unsigned MarkW        = 1;
+  localparam int unsigned DecInUserW   = EraseW + ProfileW + HeaderW;
+  localparam int unsigned DecOutUserW  = EraseW + MarkW + HeaderW;
+  localparam int unsigned EncInUserW   = ProfileW + HeaderW;
+  localparam int unsigned EncOutUserW  = DecInUserW;
+
   // ---------------------------------------------------------------------------
   // Block
   // ---------------------------------------------------------------------------
-  logic         clk_i;
-  logic         rst_ni;
-  logic         dec_in_tvalid_i;
-  logic         dec_in_tready_o;
-  logic [127:0] dec_in_tdata_i;
-  logic [ 19:0] dec_in_tuser_i;
-  logic         dec_in_tlast_i;
-  logic         dec_out_tvalid_o;
-  logic         dec_out_tready_i;
-  logic [127:0] dec_out_tdata_o;
-  logic [ 16:0] dec_out_tuser_o;
-  logic         dec_out_tlast_o;
-  logic         sts_tvalid_o;
-  logic         sts_tready_i;
-  logic [ 63:0] sts_tdata_o;
-  logic         apb_psel_i;
-  logic         apb_penable_i;
-  logic         apb_pwrite_i;
-  logic [ 11:0] apb_paddr_i;
-  logic [ 31:0] apb_pwdata_i;
-  logic [  3:0] apb_pstrb_i;
-  logic [  2:0] apb_pprot_i;
-  logic         apb_pready_o;
-  logic [ 31:0] apb_prdata_o;
-  logic         apb_pslverr_o;
-  logic         irq_o;
-  logic         enc_in_tvalid_i;
-  logic         enc_in_tready_o;
-  logic [127:0] enc_in_tdata_i;
-  logic [  3:0] enc_in_tuser_i;
-  logic         enc_in_tlast_i;
-  logic         enc_out_tvalid_o;
-  logic         enc_out_tready_i;
-  logic [127:0] enc_out_tdata_o;
-  logic [ 19:0] enc_out_tuser_o;
-  logic         enc_out_tlast_o;
+  logic                   clk_i;
+  logic                   rst_ni;
+  logic                   dec_in_tvalid_i;
+  logic                   dec_in_tready_o;
+  logic           [127:0] dec_in_tdata_i;
+  logic  [DecInUserW-1:0] dec_in_tuser_i;
+  logic                   dec_in_tlast_i;
+  logic                   dec_out_tvalid_o;
+  logic                   dec_out_tready_i;
+  logic           [127:0] dec_out_tdata_o;
+  logic [DecOutUserW-1:0] dec_out_tuser_o;
+  logic                   dec_out_tlast_o;
+  logic                   sts_tvalid_o;
+  logic                   sts_tready_i;
+  logic           [ 63:0] sts_tdata_o;
+  logic                   apb_psel_i;
+  logic                   apb_penable_i;
+  logic                   apb_pwrite_i;
+  logic           [ 11:0] apb_paddr_i;
+  logic           [ 31:0] apb_pwdata_i;
+  logic           [  3:0] apb_pstrb_i;
+  logic           [  2:0] apb_pprot_i;
+  logic                   apb_pready_o;
+  logic           [ 31:0] apb_prdata_o;
+  logic                   apb_pslverr_o;
+  logic                   irq_o;
+  logic                   enc_in_tvalid_i;
+  logic                   enc_in_tready_o;
+  logic           [127:0] enc_in_tdata_i;
+  logic  [EncInUserW-1:0] enc_in_tuser_i;
+  logic                   enc_in_tlast_i;
+  logic                   enc_out_tvalid_o;
+  logic                   enc_out_tready_i;
+  logic           [127:0] enc_out_tdata_o;
+  logic [EncOutUserW-1:0] enc_out_tuser_o;
+  logic                   enc_out_tlast_o;
 
   tk_irs_top u_dut (
     .clk_i           (clk_i),

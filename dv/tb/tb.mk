@@ -87,7 +87,7 @@ TB_PLUSARGS   = +verilator+rand+reset+2 +verilator+seed+$(1)
 # Header frames (Interface Section 9)
 TB_HDR_TESTS := hdr_random hdr_correct hdr_rules hdr_short hdr_bad_then_good hdr_cfg_live \
                 hdr_disabled hdr_cap hdr_switch hdr_slots hdr_reset hdr_galois hdr_backpressure \
-                enc_header
+                hdr_rows_past hdr_cfg_fields hdr_loss enc_header
 
 TB_TESTS     := regs_reset regs_rw regs_commit irq clean below_tg galois galois_hetero \
                 galois_erasures beyond_root beyond_tg reorder contention above_cap proportional \
@@ -206,6 +206,9 @@ TB_ARGS_galois_hetero   = $(TB_HETERO_ARG)
 TB_ARGS_galois_erasures = $(TB_ERASED_ARG)
 TB_ARGS_beyond_root     = $(TB_BEYOND_ARG)
 TB_ARGS_hdr_galois      = $(TB_HEADER_ARG)
+# Header error counts drawn given at least 11 errors, where about one header
+# in 19 is lost. measure-hdr-loss draws them without the condition.
+TB_ARGS_hdr_loss        = --tail 11 --count 2000
 TB_ARGS_build_options   = --build enc1_era1
 
 $(TB_LOGS)/random_s%.log: $(TB_BIN) TB_FORCE
@@ -240,7 +243,12 @@ $(foreach seed,1 2 3,$(eval $(call TB_TEST_RULE,random_s$(seed),random,$(seed)))
 # One binary per source list, shared by its runs. Each run is a target
 # test-top-<build>-<test>.
 TB_OPTION_BUILDS  := enc0_era1 enc1_era0 enc0_era0
-TB_OPTION_TESTS   := build_options commit_live random store_wrap hdr_random
+# Header tests in every build. The generator sets, the backpressure run and
+# the loss count run in the default build only, to save time.
+TB_OPTION_HDR_TESTS := hdr_random hdr_correct hdr_rules hdr_short hdr_bad_then_good hdr_cfg_live \
+                       hdr_disabled hdr_cap hdr_switch hdr_slots hdr_reset hdr_rows_past \
+                       hdr_cfg_fields
+TB_OPTION_TESTS   := build_options commit_live random store_wrap $(TB_OPTION_HDR_TESTS)
 TB_OPTION_TESTS_enc1_era0 := enc_loopback enc_length enc_header
 TB_OPTION_BIN      = $(TB_BUILD)/obj_$(1)/tb_top
 TB_OPTION_VFLAGS   = $(subst --Mdir $(TB_OBJ),--Mdir $(TB_BUILD)/obj_$(1),$(subst \
@@ -385,7 +393,9 @@ test-measure-decode: $(TB_CI_SHARDS)
 # header symbols in error at 28/255. make test runs l = 8 with 500 frames,
 # measure-hdr-rate the full count. The period runs give every frame its own
 # random code, or random K at a fixed l and N, and check the formula of
-# doc/architecture.rst (section 9.3).
+# doc/architecture.rst (section 9.3). In the mixed run half the frames take
+# committed profiles instead. measure-hdr-loss counts lost headers at the
+# symbol error rate 32/255 of Interface 9.2 over 100,000 header frames.
 TB_HDR_RATE_l8      := --rows 8 --t 28 --count 500 --latency-max 1000
 TB_HDR_RATE_l1      := --rows 1 --t 28 --count 2000 --latency-max 1000
 TB_HDR_RATE_l8_full := --rows 8 --t 28 --count 2000 --latency-max 1000
@@ -393,11 +403,13 @@ TB_HDR_RATES        := l8 l1
 TB_HDR_PERIOD_random := --count 400
 TB_HDR_PERIOD_l1_n32 := --fixed-code --rows 1 --length 32 --count 400
 TB_HDR_PERIOD_l1_n64 := --fixed-code --rows 1 --length 64 --count 400
-TB_HDR_PERIODS      := random l1_n32 l1_n64
+TB_HDR_PERIOD_mixed  := --mixed --count 400
+TB_HDR_PERIODS      := random l1_n32 l1_n64 mixed
+TB_HDR_LOSS_COUNT   := 100000
 TB_HDR_MEASURES     := $(foreach r,$(TB_HDR_RATES),test-measure-hdr-rate-$(r)) \
                        $(foreach p,$(TB_HDR_PERIODS),test-measure-hdr-period-$(p))
 TEST_TARGETS += $(TB_HDR_MEASURES)
-.PHONY: $(TB_HDR_MEASURES) measure-hdr-rate
+.PHONY: $(TB_HDR_MEASURES) measure-hdr-rate measure-hdr-loss
 
 $(foreach r,$(TB_HDR_RATES),test-measure-hdr-rate-$(r)): test-measure-hdr-rate-%: $(TB_BIN)
 	@$(RUN_TEST) $@ $(TB_TIMEOUT) $(TB_BIN) --test measure_hdr_rate --name $@ $(TB_HDR_RATE_$*) \
@@ -412,3 +424,8 @@ measure-hdr-rate: $(TB_BIN)
 	  --test measure_hdr_rate --name measure_hdr_rate_l8 $(TB_HDR_RATE_l8_full) --seed 1 $(call TB_PLUSARGS,1)
 	@$(TB_RUN) measure_hdr_rate_l1 $(TB_TIMEOUT) $(TB_LOGS)/measure_hdr_rate_l1.log $(TB_BIN) \
 	  --test measure_hdr_rate --name measure_hdr_rate_l1 $(TB_HDR_RATE_l1) --seed 1 $(call TB_PLUSARGS,1)
+
+measure-hdr-loss: $(TB_BIN)
+	@$(TB_RUN) measure_hdr_loss $(TB_TIMEOUT) $(TB_LOGS)/measure_hdr_loss.log $(TB_BIN) \
+	  --test hdr_loss --name measure_hdr_loss --count $(TB_HDR_LOSS_COUNT) --seed 1 \
+	  $(call TB_PLUSARGS,1)

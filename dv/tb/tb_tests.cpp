@@ -36,6 +36,7 @@ struct Options {
   int         t_min = -1;
   bool        formula = false;
   bool        fixed_code = false;
+  bool        mixed = false;
   int         erasures = 0;
   int         latency_max = 0;
   std::string depths;
@@ -2137,13 +2138,33 @@ void measure_hdr_rate(Env& env, const Options& options) {
 
 // Header frames of a random code each, errors up to the applied cap, against
 // the frame period of the architecture specification, section 9.3. With
-// --fixed-code, --rows and --length give l and N, and K stays random.
+// --fixed-code, --rows and --length give l and N, and K stays random. With
+// --mixed, half the frames at random take one of four committed profiles of
+// random codes instead.
 void measure_hdr_period(Env& env, const Options& options) {
   env.write_hdr_cfg(tkm::HdrCfg{1, 63, 0, 0});
   const int frames = options.count > 0 ? options.count : 400;
   const bool fixed = options.fixed_code;
+  std::vector<tkm::Profile> entries;
+  for (int id = 0; options.mixed && id < 4; ++id) {
+    const int rows = uniform(env.rng, 1, 8);
+    const int length = uniform(env.rng, 32, 255);
+    std::vector<int> dims(static_cast<size_t>(rows));
+    for (int& d : dims) d = length - uniform(env.rng, 1, std::min(32, length - 1));
+    entries.push_back(make_profile(rows, length, dims, -1, 0));
+    commit_ok(env, id, entries.back());
+  }
   PeriodTerms terms;
+  int committed = 0;
   for (int i = 0; i < frames; ++i) {
+    if (options.mixed && chance(env.rng, 0.5)) {
+      const int id = uniform(env.rng, 0, 3);
+      const tkm::Profile& entry = entries[size_t(id)];
+      terms.add(entry, env.engines);
+      env.send(error_frame(env.rng, id, entry, uniform(env.rng, 0, entry.cap)));
+      ++committed;
+      continue;
+    }
     const int rows = fixed ? options.rows : uniform(env.rng, 1, 8);
     const int length = fixed ? options.length : uniform(env.rng, 32, 255);
     std::vector<int> dims(static_cast<size_t>(rows));
@@ -2164,13 +2185,13 @@ void measure_hdr_period(Env& env, const Options& options) {
   env.sample_hook = nullptr;
   const double period = double(counter.span()) / frames;
   const double expected = terms.period(frames);
-  std::printf("HDR_PERIOD %s: %d header frames, %llu beats in %llu cycles, %llu stall "
-              "cycles, %.2f cycles per frame, formula %.2f (beats %.0f, engines %.0f, slots %.0f, "
-              "store %.0f, header decoder %.0f)\n",
+  std::printf("HDR_PERIOD %s: %d frames, %d of them committed, %llu beats in %llu cycles, %llu "
+              "stall cycles, %.2f cycles per frame, formula %.2f (beats %.0f, engines %.0f, slots "
+              "%.0f, store %.0f, header decoder %.0f)\n",
               fixed ? ("l " + std::to_string(options.rows) + " N " + std::to_string(options.length) +
                        " random K").c_str()
                     : "random codes",
-              frames, (unsigned long long)counter.beats, (unsigned long long)counter.span(),
+              frames, committed, (unsigned long long)counter.beats, (unsigned long long)counter.span(),
               (unsigned long long)counter.stalls, period, expected, terms.beats, terms.engine,
               terms.slot, terms.store, terms.header);
   print_tally(env, "HDR_PERIOD");
@@ -2537,6 +2558,8 @@ int main(int argc, char** argv) {
       options.formula = true;
     } else if (arg == "--fixed-code") {
       options.fixed_code = true;
+    } else if (arg == "--mixed") {
+      options.mixed = true;
     } else if (arg == "--erasures") {
       options.erasures = std::atoi(value().c_str());
     } else if (arg == "--latency-max") {

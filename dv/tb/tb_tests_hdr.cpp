@@ -4,10 +4,14 @@
 #include "tb_tests_hdr.h"
 
 #include <algorithm>
+#include <array>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <deque>
 #include <functional>
 #include <map>
+#include <random>
 #include <sstream>
 #include <string>
 #include <vector>
@@ -27,6 +31,7 @@ struct HdrOptions {
   std::string name;
   uint64_t    seed = 1;
   int         count = 0;
+  int         tail = 0;
   std::vector<std::string> gen_files;
 };
 
@@ -161,6 +166,46 @@ void print_tally(const Env& env, const std::string& name) {
               (unsigned long long)tally.outcome[1], (unsigned long long)tally.outcome[2],
               (unsigned long long)tally.outcome[3], (unsigned long long)tally.outcome[4],
               (unsigned long long)tally.outcome[5], (unsigned long long)tally.outcome[6]);
+}
+
+// Fields of an egress header beat, in the register layouts of PROF_CFG,
+// PROF_DIM0 and PROF_DIM1
+struct BeatProfile {
+  int rows = 0, length = 0, cap = 0, erasure_en = 0, policy = 0, valid = 0;
+  int dim[8] = {};
+  bool top_zero = true;
+};
+
+BeatProfile beat_profile(const tkm::OutBeat& beat) {
+  uint32_t cfg = 0;
+  for (int k = 0; k < 4; ++k) cfg |= uint32_t(beat.data[size_t(k)]) << (8 * k);
+  BeatProfile prof;
+  prof.rows = int(cfg & 0xf);
+  prof.length = int((cfg >> 8) & 0xff);
+  prof.cap = int((cfg >> 16) & 0x3f);
+  prof.erasure_en = int((cfg >> 24) & 1);
+  prof.policy = int((cfg >> 25) & 3);
+  prof.valid = int(cfg >> 31);
+  for (int r = 0; r < 8; ++r) prof.dim[r] = beat.data[size_t(4 + r)];
+  for (int k = 12; k < 16; ++k) prof.top_zero = prof.top_zero && beat.data[size_t(k)] == 0;
+  return prof;
+}
+
+// l, N and K_r of the rows below l as sent, and 0 in the rows past l
+bool beat_matches(const BeatProfile& seen, const tkm::Profile& sent) {
+  bool same = seen.valid == 1 && seen.top_zero && seen.rows == sent.rows &&
+              seen.length == sent.length;
+  for (int r = 0; r < 8; ++r) same = same && seen.dim[r] == (r < sent.rows ? sent.dim[r] : 0);
+  return same;
+}
+
+std::string beat_profile_text(const BeatProfile& prof) {
+  std::string text = "l " + std::to_string(prof.rows) + " N " + std::to_string(prof.length) +
+                     " cap " + std::to_string(prof.cap) + " erasure_en " +
+                     std::to_string(prof.erasure_en) + " policy " + std::to_string(prof.policy) +
+                     " valid " + std::to_string(prof.valid) + " K";
+  for (int r = 0; r < 8; ++r) text += " " + std::to_string(prof.dim[r]);
+  return text + (prof.top_zero ? "" : ", bits 127:96 not 0");
 }
 
 // Ingress beats taken, first beats among them, and the clocks an offered
@@ -369,6 +414,56 @@ void test_hdr_rules(Env& env, const HdrOptions&) {
   require(env, status_count(env, tkm::kOutHeader) == 48, "FRAMES_HEADER tally");
 }
 
+// Fields of the rows at and past l hold any value, and the frame decodes with
+// the rows below l. The egress header beat carries K = 0 for those rows.
+void test_hdr_rows_past(Env& env, const HdrOptions& options) {
+  set_hdr_cfg(env, hdr_cfg(63));
+  const int frames = options.count > 0 ? options.count : 120;
+  int checked = 0;
+  env.on_frame_done = [&](const Pending& pending) {
+    const tkm::Status st = tkm::unpack_status(pending.status);
+    require(env, st.outcome == tkm::kOutClean || st.outcome == tkm::kOutCorrected,
+            pending.frame.name + " not decoded: " + status_text(pending.status));
+    require(env, !pending.beats.empty() && pending.beats.front().header,
+            pending.frame.name + ": no egress header beat");
+    const BeatProfile seen = beat_profile(pending.beats.front());
+    require(env, beat_matches(seen, pending.frame.prof),
+            pending.frame.name + ": header beat " + beat_profile_text(seen));
+    ++checked;
+  };
+  for (int i = 0; i < frames; ++i) {
+    const int rows = uniform(env.rng, 1, 7);
+    const int length = i % 4 == 0 ? 32 : uniform(env.rng, 32, 255);
+    const tkm::Profile code = random_code(env.rng, rows, length);
+    std::array<int, 8> fields{};
+    for (int r = 0; r < 8; ++r) {
+      if (r < rows) {
+        fields[size_t(r)] = code.length - code.dim[r] - 1;
+      } else {
+        fields[size_t(r)] = i % 3 == 0 ? 31 : uniform(env.rng, 0, 31);
+      }
+    }
+    Frame frame = clean_frame(env.rng, i & 15, code);
+    const int t = uniform(env.rng, 0, tkm::applied_cap(63, code));
+    if (t > 0) add_column_errors(env.rng, frame, t, all_rows(rows), false);
+    frame.header = true;
+    frame.hdr_errors = uniform(env.rng, 0, tkm::kHdrT);
+    frame.hdr_rx = header_word(env.rng, tkm::header_info(rows, length, fields), frame.hdr_errors);
+    build_beats(env.rng, frame);
+    std::string past;
+    for (int r = rows; r < 8; ++r) past += " " + std::to_string(fields[size_t(r)]);
+    frame.name = "header " + code_text(code) + " t " + std::to_string(t) + ", fields past l" +
+                 past + ", " + std::to_string(frame.hdr_errors) + " header errors";
+    env.send(frame);
+  }
+  env.drain();
+  env.on_frame_done = nullptr;
+  std::printf("hdr_rows_past: %d header frames with any field past l decoded\n", checked);
+  require(env, checked == frames, std::to_string(checked) + " of " + std::to_string(frames) +
+                                      " frames checked");
+  env.check_stats();
+}
+
 // tlast on each header beat, short and long data
 void test_hdr_short(Env& env, const HdrOptions& options) {
   env.write(TK_IRS_IRQ_ENABLE, TK_IRS_IRQ_ALL_MASK);
@@ -556,6 +651,71 @@ void test_hdr_cfg_live(Env& env, const HdrOptions& options) {
   env.check_stats();
 }
 
+// ERASURE_EN and POLICY of HDR_CFG on two frames of l = 2, N = 64, K = 48
+// (t_max 10): 12 corrupted and flagged symbols in row 0, decoded only with
+// erasures, and 14 error columns, which fail on the radius
+void test_hdr_cfg_fields(Env& env, const HdrOptions& options) {
+  const tkm::Profile code = make_profile(2, 64, {48, 48}, -1, 0);
+  const int info_beats = (info_symbols(code) + 15) / 16;
+  const int rounds = options.count > 0 ? options.count : 2;
+  int checked = 0;
+  for (int round = 0; round < rounds; ++round) {
+    for (int erasure_en = 0; erasure_en <= 1; ++erasure_en) {
+      for (int policy = 0; policy <= 2; ++policy) {
+        set_hdr_cfg(env, hdr_cfg(63, erasure_en, policy));
+        const bool erasures_on = erasure_en == 1 && env.erasure_built;
+        std::deque<bool> flagged;
+        env.on_frame_done = [&](const Pending& pending) {
+          const tkm::Status st = tkm::unpack_status(pending.status);
+          const bool erased = flagged.front();
+          flagged.pop_front();
+          const std::string where = pending.frame.name + ", ERASURE_EN " +
+                                    std::to_string(erasure_en) + " POLICY " +
+                                    std::to_string(policy) + ": ";
+          const bool decode = erased && erasures_on;
+          require(env, decode ? st.outcome == tkm::kOutCorrected && st.erasures == 12
+                              : st.outcome == tkm::kOutFailed && st.erasures == 0,
+                  where + status_text(pending.status));
+          const bool data = decode || policy != tkm::kPolicyDrop;
+          require(env, pending.beats.size() == (data ? size_t(1 + info_beats) : 0),
+                  where + std::to_string(pending.beats.size()) + " egress beats");
+          if (!data) {
+            ++checked;
+            return;
+          }
+          const BeatProfile seen = beat_profile(pending.beats.front());
+          require(env, seen.erasure_en == (erasures_on ? 1 : 0) && seen.policy == policy &&
+                           seen.cap == 10 && beat_matches(seen, code),
+                  where + "header beat " + beat_profile_text(seen));
+          const bool mark = !decode && policy == tkm::kPolicyMarked;
+          for (const tkm::OutBeat& beat : pending.beats) {
+            require(env, beat.mark == mark, where + "MARK " + std::to_string(beat.mark));
+          }
+          ++checked;
+        };
+        for (int i = 0; i < 2; ++i) {
+          Frame frame = clean_frame(env.rng, 3, code);
+          add_row_erasures(env.rng, frame, 0, 12, 1.0);
+          set_header(env.rng, frame, uniform(env.rng, 0, tkm::kHdrT));
+          build_beats(env.rng, frame);
+          frame.name = "12 erasures in row 0";
+          flagged.push_back(true);
+          env.send(frame);
+          env.send(header_frame(env.rng, 4, code, 14, uniform(env.rng, 0, tkm::kHdrT)));
+          flagged.push_back(false);
+        }
+        env.drain();
+        env.on_frame_done = nullptr;
+      }
+    }
+  }
+  std::printf("hdr_cfg_fields: %d frames checked against ERASURE_EN and POLICY of HDR_CFG "
+              "(erasures %s)\n",
+              checked, env.erasure_built ? "built" : "not built");
+  require(env, checked == rounds * 24, std::to_string(checked) + " frames checked");
+  env.check_stats();
+}
+
 // ENABLE 0: every header frame is a profile error with CAUSE 0
 void test_hdr_disabled(Env& env, const HdrOptions&) {
   const tkm::Profile code = make_profile(3, 120, {100, 96, 110}, -1, 0);
@@ -585,7 +745,9 @@ void test_hdr_disabled(Env& env, const HdrOptions&) {
   env.check_stats();
 }
 
-// HDR_CFG.CAP below, at and above t_max of the header's code
+// HDR_CFG.CAP below, at and above t_max of the header's code. The cap of the
+// egress header beat and the verdicts follow min(CAP, t_max), found here
+// without the model.
 void test_hdr_cap(Env& env, const HdrOptions&) {
   struct Case {
     tkm::Profile code;
@@ -595,34 +757,67 @@ void test_hdr_cap(Env& env, const HdrOptions&) {
   const tkm::Profile l1 = make_profile(1, 255, {223}, -1, 0);
   const tkm::Profile mixed = make_profile(2, 100, {99, 68}, -1, 0);
   const tkm::Profile l8 = make_profile(8, 64, {40, 50, 60, 62, 33, 45, 48, 56}, -1, 0);
-  const std::vector<Case> cases = {{l4, 20}, {l4, 25}, {l4, 63}, {l4, 0},  {l1, 10},
-                                   {l1, 16}, {l1, 40}, {mixed, 63}, {mixed, 0}, {l8, 63},
-                                   {l8, 5}};
+  const std::vector<Case> cases = {
+      {l4, 0},    {l4, 20},   {l4, 24},   {l4, 25},    {l4, 26}, {l4, 63},
+      {l1, 10},   {l1, 15},   {l1, 16},   {l1, 17},    {l1, 40},
+      {mixed, 0}, {mixed, 1}, {mixed, 2}, {mixed, 63},
+      {l8, 1},    {l8, 2},    {l8, 3},    {l8, 63},
+  };
   for (const Case& item : cases) {
     set_hdr_cfg(env, hdr_cfg(item.cap, 0, 1));
-    const int applied = tkm::applied_cap(item.cap, item.code);
     const int top = t_max(item.code);
+    const int applied = std::min(item.cap, top);
     int decoded = 0;
     int radius = 0;
+    int must_decode = 0;
+    int must_fail = 0;
+    std::deque<int> sent_t;
     env.on_frame_done = [&](const Pending& pending) {
       const tkm::Status st = tkm::unpack_status(pending.status);
+      const int t = sent_t.front();
+      sent_t.pop_front();
+      const std::string where = pending.frame.name + " CAP " + std::to_string(item.cap) + ": ";
+      require(env, !pending.beats.empty() && pending.beats.front().header,
+              where + "no egress header beat under the marked policy");
+      const BeatProfile seen = beat_profile(pending.beats.front());
+      require(env, seen.cap == applied && beat_matches(seen, item.code),
+              where + "header beat " + beat_profile_text(seen) + ", expected cap " +
+                  std::to_string(applied));
       if (st.outcome == tkm::kOutCorrected) ++decoded;
       if (st.outcome == tkm::kOutFailed && st.cause == tkm::kCauseRadius) ++radius;
-      require(env, pending.prof.cap == applied, "applied cap " + std::to_string(pending.prof.cap));
+      if (t <= applied) {
+        require(env, st.outcome == tkm::kOutCorrected && st.t == t,
+                where + "not corrected within the cap: " + status_text(pending.status));
+      } else if (t <= top) {
+        require(env, st.outcome == tkm::kOutFailed && st.cause == tkm::kCauseRadius,
+                where + "not failed on the radius: " + status_text(pending.status));
+      }
     };
     for (int t = std::max(1, applied - 1); t <= std::min(top + 1, applied + 2); ++t) {
-      for (int i = 0; i < 2; ++i) env.send(header_frame(env.rng, 1, item.code, t, uniform(env.rng, 0, 4)));
+      for (int i = 0; i < 2; ++i) {
+        Frame frame = header_frame(env.rng, 1, item.code, t, uniform(env.rng, 0, 4));
+        sent_t.push_back(t);
+        must_decode += t <= applied ? 1 : 0;
+        must_fail += t > applied && t <= top ? 1 : 0;
+        env.send(frame);
+      }
     }
     env.drain();
     env.on_frame_done = nullptr;
-    std::printf("hdr_cap: %s CAP %d, t_max %d, applied %d: %d corrected, %d failed on the radius\n",
-                code_text(item.code).c_str(), item.cap, top, applied, decoded, radius);
+    std::printf("hdr_cap: %s CAP %d, t_max %d, applied %d: %d corrected (%d required), %d failed "
+                "on the radius (%d required)\n",
+                code_text(item.code).c_str(), item.cap, top, applied, decoded, must_decode, radius,
+                must_fail);
   }
   env.check_stats();
 }
 
 // Header and committed frames alternating while commits switch the entry the
-// committed frames use
+// committed frames use. In even rounds the COMMIT write lands while the last
+// committed frame for the old entry is inside the ingress, and in odd rounds
+// while a header frame behind it is. The first committed frame for the new
+// entry waits at its first beat until the commit has ended, because the model
+// takes the new entry only then.
 void test_hdr_switch(Env& env, const HdrOptions& options) {
   set_hdr_cfg(env, hdr_cfg(63, 0, 0));
   std::vector<tkm::Profile> entries = {make_profile(8, 255, {223}, 28, 0),
@@ -631,29 +826,92 @@ void test_hdr_switch(Env& env, const HdrOptions& options) {
                                        make_profile(1, 40, {20}, -1, 0)};
   const int rounds = options.count > 0 ? options.count : 6;
   commit_ok(env, 1, entries[0]);
-  for (int round = 0; round < rounds; ++round) {
-    const tkm::Profile& live = entries[size_t(round) % entries.size()];
-    for (int i = 0; i < 6; ++i) {
-      const tkm::Profile code = chance(env.rng, 0.5) ? live : random_code(env.rng);
-      env.send(header_frame(env.rng, 1, code, uniform(env.rng, 0, tkm::applied_cap(63, code)),
-                            uniform(env.rng, 0, 12)));
-      env.send(committed_frame(env.rng, 1, live, uniform(env.rng, 0, live.cap)));
-    }
 
-    // Header frames flow while profile 1 switches
-    const size_t behind = 12;
-    for (size_t i = 0; i < behind; ++i) {
-      const tkm::Profile code = random_code(env.rng, 0, uniform(env.rng, 128, 255));
-      env.send(header_frame(env.rng, 1, code, uniform(env.rng, 0, tkm::applied_cap(63, code)),
-                            uniform(env.rng, 0, 12)));
+  // Ingress gates
+  bool committing = false;
+  bool straddle = false;
+  bool stretch = false;
+  bool in_frame = false;
+  bool frame_committed = false;
+  bool waiting = false;
+  int committed_sent = 0;
+  int committed_started = 0;
+  int target = 0;
+  int headers_after_target = 0;
+  int inside_committed = 0;
+  int inside_header = 0;
+  uint64_t gated = 0;
+  uint64_t headers_during_commit = 0;
+  env.drive_hook = [&](PinsIn& in) {
+    if (!in.dec_in_tvalid || waiting) return;
+    const bool first = !in_frame;
+    const bool committed = first ? (in.dec_in_tuser & TK_IRS_DEC_IN_HEADER_MASK) == 0
+                                 : frame_committed;
+    if (committed && ((first && committing) || (!first && stretch))) {
+      in.dec_in_tvalid = false;
+      in.dec_in_tlast = false;
+      ++gated;
     }
-    env.wait_for([&] { return env.queued() == behind; }, 400000, "the last committed frame");
+  };
+  env.sample_hook = [&](const PinsOut& out) {
+    const PinsIn& in = env.pins_in();
+    if (!env.active()) return;
+    waiting = in.dec_in_tvalid && !out.dec_in_tready;
+    if (in.dec_in_tvalid && out.dec_in_tready) {
+      if (!in_frame) {
+        frame_committed = (in.dec_in_tuser & TK_IRS_DEC_IN_HEADER_MASK) == 0;
+        if (frame_committed && ++committed_started == target && straddle) stretch = true;
+        if (!frame_committed && committed_started >= target) ++headers_after_target;
+        if (!frame_committed && committing) ++headers_during_commit;
+      }
+      in_frame = !in.dec_in_tlast;
+    }
+    const bool commit_write = in.apb_psel && in.apb_penable && out.apb_pready && in.apb_pwrite &&
+                              in.apb_paddr == TK_IRS_COMMIT;
+    if (commit_write && in_frame) ++(frame_committed ? inside_committed : inside_header);
+    if (commit_write) stretch = false;
+  };
+
+  auto header_of = [&](const tkm::Profile& code) {
+    return header_frame(env.rng, 1, code, uniform(env.rng, 0, tkm::applied_cap(63, code)),
+                        uniform(env.rng, 0, 12));
+  };
+  auto pairs = [&](const tkm::Profile& entry) {
+    for (int i = 0; i < 6; ++i) {
+      env.send(header_of(chance(env.rng, 0.5) ? entry : random_code(env.rng)));
+      env.send(committed_frame(env.rng, 1, entry, uniform(env.rng, 0, entry.cap)));
+      ++committed_sent;
+    }
+  };
+  pairs(entries[0]);
+  for (int round = 0; round < rounds; ++round) {
     const tkm::Profile& next = entries[size_t(round + 1) % entries.size()];
+    straddle = round % 2 == 0;
+    target = committed_sent;
+    headers_after_target = 0;
+    for (int i = 0; i < 4; ++i) {
+      env.send(header_of(random_code(env.rng, 0, uniform(env.rng, 128, 255))));
+    }
+    pairs(next);
+    env.wait_for(
+        [&] {
+          return committed_started >= target && (straddle || headers_after_target > 0) && !waiting;
+        },
+        400000, "the frame to take the COMMIT write");
+    committing = true;
     commit_ok(env, 1, next);
-    require(env, env.queued() > 0, "header frames ended before the commit switched");
+    committing = false;
   }
   env.drain();
+  env.drive_hook = nullptr;
+  env.sample_hook = nullptr;
+  std::printf("hdr_switch: %d commits, COMMIT written inside %d committed and %d header frames, "
+              "%llu header frames started during a commit, %llu clocks of held beats\n",
+              rounds, inside_committed, inside_header, (unsigned long long)headers_during_commit,
+              (unsigned long long)gated);
   print_tally(env, "hdr_switch");
+  require(env, inside_committed == (rounds + 1) / 2 && inside_header == rounds / 2,
+          "a COMMIT write missed the frame it was meant for");
   env.check_stats();
 }
 
@@ -691,20 +949,25 @@ void test_hdr_slots(Env& env, const HdrOptions& options) {
 }
 
 // Reset inside each header beat and between the header and the first data
-// beat, with a register access and a header frame in the first clock after it
+// beat, with a register access and a header frame in the first clock after it.
+// The access is the HDR_CFG write, or in the second half a read of HDR_CFG
+// ahead of it.
 void test_hdr_reset(Env& env, const HdrOptions&) {
-  enum Point { kAfterBeat0, kAfterBeat1, kInGap, kAfterData, kPoints };
-  const char* names[] = {"after header beat 0", "after header beat 1",
-                         "between the header and the data", "after the data beats"};
+  enum Point { kAfterBeat0, kBetweenBeats, kAfterBeat1, kInGap, kAfterData, kPoints };
+  const char* names[] = {"after header beat 0", "between the header beats",
+                         "after header beat 1", "between the header and the data",
+                         "after the data beats"};
   const tkm::Profile code = make_profile(4, 200, {180, 170, 190, 168}, -1, 0);
   for (int round = 0; round < 2 * kPoints; ++round) {
     const Point point = Point(round % kPoints);
+    const bool read_first = round >= kPoints;
     set_hdr_cfg(env, hdr_cfg(63));
     commit_ok(env, 4, code);
     env.send(header_frame(env.rng, 4, code, 5, 3));
     env.drain();
 
-    // The frame to interrupt, with a gap after its header
+    // The frame to interrupt, with a gap after header beat 0 or beat 1
+    const int gap_after = point == kBetweenBeats ? 1 : 2;
     int accepted = 0;
     int hold = 0;
     env.drive_hook = [&](PinsIn& in) {
@@ -718,7 +981,7 @@ void test_hdr_reset(Env& env, const HdrOptions&) {
       const PinsIn& in = env.pins_in();
       if (in.dec_in_tvalid && out.dec_in_tready) {
         ++accepted;
-        if (accepted == 2) hold = 30;
+        if (accepted == gap_after) hold = 30;
       }
     };
     env.send(header_frame(env.rng, 4, code, 8, 6));
@@ -727,6 +990,7 @@ void test_hdr_reset(Env& env, const HdrOptions&) {
         [&] {
           switch (point) {
             case kAfterBeat0: return accepted >= 1;
+            case kBetweenBeats: return accepted >= 1 && hold < 25;
             case kAfterBeat1: return accepted >= 2;
             case kInGap: return accepted >= 2 && hold < 15;
             default: return accepted >= beats;
@@ -739,19 +1003,27 @@ void test_hdr_reset(Env& env, const HdrOptions&) {
     env.assert_reset();
     env.run(uint64_t(uniform(env.rng, 1, 4)));
 
-    // Queued in reset: an HDR_CFG write and a header frame
+    // Queued in reset: the accesses and a header frame
+    if (read_first) env.apb_queue(false, TK_IRS_HDR_CFG, 0);
     env.apb_queue(true, TK_IRS_HDR_CFG, tkm::hdr_cfg_word(hdr_cfg(40)));
     env.send(header_frame(env.rng, 5, code, 2, 2));
     env.release_reset();
     env.cycle();
-    require(env, env.pins_in().apb_psel && !env.pins_in().apb_penable,
-            "no APB setup phase in the first cycle after reset");
-    require(env, env.pins_in().dec_in_tvalid, "no header beat offered in the first cycle");
+    const PinsIn& first = env.pins_in();
+    require(env, first.apb_psel && !first.apb_penable && first.apb_pwrite == !read_first &&
+                     first.apb_paddr == TK_IRS_HDR_CFG,
+            "no HDR_CFG setup phase in the first cycle after reset");
+    require(env, first.dec_in_tvalid, "no header beat offered in the first cycle");
     env.wait_for([&env] { return env.apb_idle(); }, 100, "the first access after reset");
+    if (read_first) {
+      require(env, env.last_read() == 0,
+              "HDR_CFG reads " + hex32(env.last_read()) + " in the first access after reset");
+    }
     env.drain();
     require(env, status_count(env, tkm::kOutProfile) + status_count(env, tkm::kOutCorrected) == 1,
             "first header frame after reset " + std::string(names[point]));
-    std::printf("hdr_reset: reset %s, first frame after it %s\n", names[point],
+    std::printf("hdr_reset: reset %s, %s first, first frame after it %s\n", names[point],
+                read_first ? "HDR_CFG read" : "HDR_CFG write",
                 status_count(env, tkm::kOutProfile) ? "a profile error (HDR_CFG not yet written)"
                                                     : "decoded");
     expect_read(env, TK_IRS_HDR_CFG, tkm::hdr_cfg_word(hdr_cfg(40)), "HDR_CFG after the first write");
@@ -788,6 +1060,99 @@ void test_hdr_galois(Env& env, const HdrOptions& options) {
 }
 
 // -----------------------------------------------------------------------------
+// Header loss
+// -----------------------------------------------------------------------------
+// Interface 9.2 states the loss at a symbol error rate of 32/255
+constexpr double kLossRate   = 32.0 / 255.0;
+constexpr double kStatedLoss = 6.4e-5;
+
+double binomial(int n, int k, double p) {
+  if (k < 0 || k > n) return 0.0;
+  return std::exp(std::lgamma(n + 1.0) - std::lgamma(k + 1.0) - std::lgamma(n - k + 1.0) +
+                  k * std::log(p) + (n - k) * std::log1p(-p));
+}
+
+double binomial_tail(int n, int from, double p) {
+  double sum = 0.0;
+  for (int k = std::max(0, from); k <= n; ++k) sum += binomial(n, k, p);
+  return sum;
+}
+
+// Header frames with every header symbol in error at 32/255. A header is lost
+// when more than 12 of its 32 symbols are in error, so the loss is the tail of
+// Binomial(32, 32/255) above 12. With --tail k the error count is drawn from
+// the same law given at least k errors, and the estimate is scaled by the
+// probability of that condition. Each header must be lost exactly when it has
+// more than 12 errors, and the count of lost headers must lie within the
+// central 99.9% of its binomial law.
+void test_hdr_loss(Env& env, const HdrOptions& options) {
+  set_hdr_cfg(env, hdr_cfg(63));
+  const int frames = options.count > 0 ? options.count : 2000;
+  const int from = std::max(0, options.tail);
+  const double loss = binomial_tail(tkm::kHdrLength, tkm::kHdrT + 1, kLossRate);
+  const double condition = binomial_tail(tkm::kHdrLength, from, kLossRate);
+  const double share = loss / condition;
+  std::printf("hdr_loss: a header of 32 symbols at a symbol error rate of 32/255 has more than "
+              "12 errors with probability %.3e, one in %.0f (Interface 9.2 states %.1e)\n",
+              loss, 1.0 / loss, kStatedLoss);
+  require(env, std::fabs(loss - kStatedLoss) < 0.05e-5, "binomial tail differs from Interface 9.2");
+
+  // Error counts by inverse transform of the law given at least from errors
+  std::vector<double> cumulative;
+  double sum = 0.0;
+  for (int k = 0; k <= tkm::kHdrLength; ++k) {
+    sum += k >= from ? binomial(tkm::kHdrLength, k, kLossRate) / condition : 0.0;
+    cumulative.push_back(sum);
+  }
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+
+  int beyond = 0;
+  int lost = 0;
+  int wrong = 0;
+  std::string first_wrong;
+  env.on_frame_done = [&](const Pending& pending) {
+    const Frame& frame = pending.frame;
+    bool recovered = !pending.beats.empty() && pending.beats.front().header &&
+                     beat_matches(beat_profile(pending.beats.front()), frame.prof);
+    lost += recovered ? 0 : 1;
+    if (recovered == (frame.hdr_errors > tkm::kHdrT)) {
+      if (wrong++ == 0) first_wrong = frame.name + ": " + status_text(pending.status);
+    }
+  };
+  for (int i = 0; i < frames; ++i) {
+    if (env.queued() >= 256) {
+      env.wait_for([&env] { return env.queued() < 128; }, 100000, "the ingress queue");
+    }
+    const double draw = unit(env.rng);
+    int errors = 0;
+    while (errors < tkm::kHdrLength && cumulative[size_t(errors)] < draw) ++errors;
+    beyond += errors > tkm::kHdrT ? 1 : 0;
+    const tkm::Profile code = make_profile(1, 32, {uniform(env.rng, 16, 31)}, -1, 0);
+    Frame frame = header_frame(env.rng, i & 15, code, uniform(env.rng, 0, code.cap), errors);
+    env.send(frame);
+  }
+  env.drain(uint64_t(frames) * 200);
+  env.on_frame_done = nullptr;
+
+  // Central 99.9% of Binomial(frames, share)
+  double below = 0.0;
+  for (int k = 0; k <= lost; ++k) below += binomial(frames, k, share);
+  const double above = 1.0 - below + binomial(frames, lost, share);
+  const double estimate = condition * double(lost) / double(frames);
+  std::printf("HDR_LOSS %d headers%s: %d with more than 12 errors, %d lost, %.1f expected; "
+              "loss %.2e against %.2e from the code (P(X <= %d) %.4f, P(X >= %d) %.4f)\n",
+              frames,
+              from > 0 ? (", error count drawn given at least " + std::to_string(from)).c_str()
+                       : "",
+              beyond, lost, share * frames, estimate, loss, lost, below, lost, above);
+  require(env, wrong == 0, std::to_string(wrong) + " headers lost or kept against the radius of "
+                               "12, first " + first_wrong);
+  require(env, below > 0.0005 && above > 0.0005,
+          "lost header count " + std::to_string(lost) + " outside the central 99.9% of the law");
+  env.check_stats();
+}
+
+// -----------------------------------------------------------------------------
 // Registry
 // -----------------------------------------------------------------------------
 const std::map<std::string, HdrTestFn>& hdr_registry() {
@@ -805,6 +1170,9 @@ const std::map<std::string, HdrTestFn>& hdr_registry() {
       {"hdr_reset", test_hdr_reset},
       {"hdr_galois", test_hdr_galois},
       {"hdr_backpressure", test_hdr_backpressure},
+      {"hdr_rows_past", test_hdr_rows_past},
+      {"hdr_cfg_fields", test_hdr_cfg_fields},
+      {"hdr_loss", test_hdr_loss},
   };
   return tests;
 }
@@ -828,6 +1196,8 @@ int run_header_test(int argc, char** argv) {
       options.seed = std::strtoull(value().c_str(), nullptr, 0);
     } else if (arg == "--count") {
       options.count = std::atoi(value().c_str());
+    } else if (arg == "--tail") {
+      options.tail = std::atoi(value().c_str());
     } else if (arg == "--gen") {
       std::stringstream list(value());
       std::string path;
