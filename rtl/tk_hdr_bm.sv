@@ -5,8 +5,7 @@
 
 module tk_hdr_bm
   import tk_pkg::*;
-  import tk_gf_pkg::gf_mul;
-  import tk_gf_pkg::gf_xtime;
+  import tk_gf_pkg::FIELD_POLY;
 (
   input logic clk_i,
   input logic rst_ni,
@@ -59,6 +58,30 @@ module tk_hdr_bm
     return state;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Field arithmetic
+  // ---------------------------------------------------------------------------
+  // Partial products and reduction terms are selected by masks, not by if
+  // statements. Line coverage instruments an if at every inlined copy in
+  // these unrolled loops, which slowed the coverage build by tens of minutes.
+  localparam int unsigned WIDE_W = 2 * SYM_W - 1;
+
+  function automatic sym_t times_alpha(input sym_t a);
+    return {a[SYM_W-2:0], 1'b0} ^ (FIELD_POLY[SYM_W-1:0] & {SYM_W{a[SYM_W-1]}});
+  endfunction
+
+  function automatic sym_t multiply(input sym_t a, input sym_t b);
+    logic [WIDE_W-1:0] wide;
+    wide = '0;
+    for (int k = 0; k < SYM_W; k++) begin
+      wide = wide ^ ((WIDE_W'(a) << k) & {WIDE_W{b[k]}});
+    end
+    for (int k = WIDE_W - 1; k >= SYM_W; k--) begin
+      wide = wide ^ ((WIDE_W'(FIELD_POLY) << (k - SYM_W)) & {WIDE_W{wide[k]}});
+    end
+    return wide[SYM_W-1:0];
+  endfunction
+
   // In the second iteration of a clock one factor of every product comes from
   // the first iteration and the other from registers. The late factor only
   // selects multiples of the early one, which keeps the reduction off its path.
@@ -68,43 +91,40 @@ module tk_hdr_bm
     product  = '0;
     multiple = early;
     for (int k = 0; k < SYM_W; k++) begin
-      if (late[k]) begin
-        product = product ^ multiple;
-      end
-      multiple = gf_xtime(multiple);
+      product  = product ^ (multiple & {SYM_W{late[k]}});
+      multiple = times_alpha(multiple);
     end
     return product;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Iteration
+  // ---------------------------------------------------------------------------
   function automatic bm_state_t iterate(input bm_state_t state, input logic second);
     bm_state_t next;
     cells_t    upper;
+    cells_t    early_form;
+    cells_t    late_form;
     sym_t      discrepancy;
+    logic      change;
     discrepancy = state.delta[0];
     upper       = {8'h00, state.delta[CELLS-1:1]};
+    change      = (discrepancy != '0) && (state.balance >= 0);
 
     for (int i = 0; i < CELLS; i++) begin
-      if (second) begin
-        next.delta[i] = mul_late(upper[i], state.gamma) ^ mul_late(discrepancy, state.theta[i]);
-      end else begin
-        next.delta[i] = gf_mul(state.gamma, upper[i]) ^ gf_mul(discrepancy, state.theta[i]);
-      end
+      early_form[i] = multiply(state.gamma, upper[i]) ^ multiply(discrepancy, state.theta[i]);
+      late_form[i]  = mul_late(upper[i], state.gamma) ^ mul_late(discrepancy, state.theta[i]);
     end
+    next.delta = second ? late_form : early_form;
 
-    if ((discrepancy != '0) && (state.balance >= 0)) begin
-      next.theta   = upper;
-      next.gamma   = discrepancy;
-      next.balance = -state.balance - balance_t'(1);
-    end else begin
-      next.theta   = state.theta;
-      next.gamma   = state.gamma;
-      next.balance = state.balance + balance_t'(1);
-    end
+    next.theta   = change ? upper : state.theta;
+    next.gamma   = change ? discrepancy : state.gamma;
+    next.balance = change ? -state.balance - balance_t'(1) : state.balance + balance_t'(1);
     return next;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Iterations
+  // State and clock count
   // ---------------------------------------------------------------------------
   bm_state_t               state_d;
   bm_state_t               state_q;

@@ -5,7 +5,9 @@
 
 module tk_hdr_correct
   import tk_pkg::*;
-  import tk_gf_pkg::*;
+  import tk_gf_pkg::ANTILOG;
+  import tk_gf_pkg::FIELD_POLY;
+  import tk_gf_pkg::gf_inv;
 (
   input logic clk_i,
   input logic rst_ni,
@@ -39,17 +41,14 @@ module tk_hdr_correct
   typedef sym_t [HDR_INFO-1:0][SLOPES-1:0] slope_table_t;
   typedef sym_t [HDR_INFO-1:0][HDR_T-1:0] value_table_t;
 
-  // alpha^(-e) for any e >= 0
-  function automatic sym_t inverse_power(input int unsigned e);
-    return ANTILOG[(255-(e%255))%255];
-  endfunction
+  // Every entry is a power alpha^(-e), read from ANTILOG at 255 - (e mod 255)
 
   // Lambda(alpha^-c): coefficient j weighs alpha^(-c j)
   function automatic root_table_t build_roots();
     root_table_t table_out;
     for (int unsigned c = 0; c < HDR_LENGTH; c++) begin
       for (int unsigned j = 0; j < TAPS_H; j++) begin
-        table_out[c][j] = inverse_power(c * j);
+        table_out[c][j] = ANTILOG[(255-((c*j)%255))%255];
       end
     end
     return table_out;
@@ -60,7 +59,7 @@ module tk_hdr_correct
     slope_table_t table_out;
     for (int unsigned m = 0; m < HDR_INFO; m++) begin
       for (int unsigned q = 0; q < SLOPES; q++) begin
-        table_out[m][q] = inverse_power((FIRST_COL + m) * 2 * q);
+        table_out[m][q] = ANTILOG[(255-(((FIRST_COL+m)*2*q)%255))%255];
       end
     end
     return table_out;
@@ -72,7 +71,7 @@ module tk_hdr_correct
     value_table_t table_out;
     for (int unsigned m = 0; m < HDR_INFO; m++) begin
       for (int unsigned i = 0; i < HDR_T; i++) begin
-        table_out[m][i] = inverse_power((FIRST_COL + m) * (i + HDR_PARITY + HDR_INFO - 1));
+        table_out[m][i] = ANTILOG[(255-(((FIRST_COL+m)*(i+HDR_PARITY+HDR_INFO-1))%255))%255];
       end
     end
     return table_out;
@@ -81,6 +80,23 @@ module tk_hdr_correct
   localparam root_table_t ROOT_POWER = build_roots();
   localparam slope_table_t SLOPE_POWER = build_slopes();
   localparam value_table_t VALUE_POWER = build_values();
+
+  // Partial products and reduction terms are selected by masks, not by if
+  // statements. Line coverage instruments an if at every inlined copy in
+  // these unrolled loops, which slowed the coverage build by tens of minutes.
+  localparam int unsigned WIDE_W = 2 * SYM_W - 1;
+
+  function automatic sym_t multiply(input sym_t a, input sym_t b);
+    logic [WIDE_W-1:0] wide;
+    wide = '0;
+    for (int k = 0; k < SYM_W; k++) begin
+      wide = wide ^ ((WIDE_W'(a) << k) & {WIDE_W{b[k]}});
+    end
+    for (int k = WIDE_W - 1; k >= SYM_W; k--) begin
+      wide = wide ^ ((WIDE_W'(FIELD_POLY) << (k - SYM_W)) & {WIDE_W{wide[k]}});
+    end
+    return wide[SYM_W-1:0];
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Search and evaluation
@@ -95,25 +111,23 @@ module tk_hdr_correct
     for (int c = 0; c < HDR_LENGTH; c++) begin
       sum = '0;
       for (int j = 0; j < TAPS_H; j++) begin
-        sum = sum ^ gf_mul(locate_lambda_i[j], ROOT_POWER[c][j]);
+        sum = sum ^ multiply(locate_lambda_i[j], ROOT_POWER[c][j]);
       end
       root[c] = (sum == '0);
     end
     for (int m = 0; m < HDR_INFO; m++) begin
       slope[m] = '0;
       for (int q = 0; q < SLOPES; q++) begin
-        slope[m] = slope[m] ^ gf_mul(locate_lambda_i[2*q+1], SLOPE_POWER[m][q]);
+        slope[m] = slope[m] ^ multiply(locate_lambda_i[2*q+1], SLOPE_POWER[m][q]);
       end
       numerator[m] = '0;
       for (int i = 0; i < HDR_T; i++) begin
-        numerator[m] = numerator[m] ^ gf_mul(locate_omega_i[i], VALUE_POWER[m][i]);
+        numerator[m] = numerator[m] ^ multiply(locate_omega_i[i], VALUE_POWER[m][i]);
       end
     end
     degree_ok = 1'b0;
     for (int j = 0; j < TAPS_H; j++) begin
-      if ((locate_len_i == HDR_FIXED_W'(j)) && (locate_lambda_i[j] != '0)) begin
-        degree_ok = 1'b1;
-      end
+      degree_ok = degree_ok || ((locate_len_i == HDR_FIXED_W'(j)) && (locate_lambda_i[j] != '0));
     end
   end
 
@@ -205,13 +219,10 @@ module tk_hdr_correct
 
   always_comb begin
     for (int m = 0; m < HDR_INFO; m++) begin
-      error_value[m] = gf_mul(value_numerator_q[m], slope_inverse_q[m]);
+      error_value[m] = multiply(value_numerator_q[m], slope_inverse_q[m]);
     end
     for (int i = 0; i < HDR_INFO; i++) begin
-      info_fixed[i] = value_info_q[i];
-      if (located_q[HDR_INFO-1-i]) begin
-        info_fixed[i] = value_info_q[i] ^ error_value[HDR_INFO-1-i];
-      end
+      info_fixed[i] = value_info_q[i] ^ (error_value[HDR_INFO-1-i] & {SYM_W{located_q[HDR_INFO-1-i]}});
     end
   end
 

@@ -5,7 +5,8 @@
 
 module tk_hdr_decoder
   import tk_pkg::*;
-  import tk_gf_pkg::*;
+  import tk_gf_pkg::ANTILOG;
+  import tk_gf_pkg::FIELD_POLY;
 #(
   parameter bit ERASURE_EN = 1
 ) (
@@ -44,6 +45,10 @@ module tk_hdr_decoder
     hdr_cfg_t            cfg;
   } context_t;
 
+  localparam int unsigned LAMBDA_W  = (HDR_T + 1) * SYM_W;
+  localparam int unsigned OMEGA_W   = HDR_T * SYM_W;
+  localparam int unsigned CONTEXT_W = $bits(context_t);
+
   // Syndrome i is y(alpha^(8 + i)). Lane k of beat 1 holds the coefficient of
   // x^(15 - k), and beat 0 holds those 16 columns higher.
   function automatic lane_table_t build_lane_weights();
@@ -66,6 +71,23 @@ module tk_hdr_decoder
 
   localparam lane_table_t LANE_WEIGHT = build_lane_weights();
   localparam hdr_syn_t BEAT_SCALE = build_beat_scale();
+
+  // Partial products and reduction terms are selected by masks, not by if
+  // statements. Line coverage instruments an if at every inlined copy in
+  // these unrolled loops, which slowed the coverage build by tens of minutes.
+  localparam int unsigned WIDE_W = 2 * SYM_W - 1;
+
+  function automatic sym_t multiply(input sym_t a, input sym_t b);
+    logic [WIDE_W-1:0] wide;
+    wide = '0;
+    for (int k = 0; k < SYM_W; k++) begin
+      wide = wide ^ ((WIDE_W'(a) << k) & {WIDE_W{b[k]}});
+    end
+    for (int k = WIDE_W - 1; k >= SYM_W; k--) begin
+      wide = wide ^ ((WIDE_W'(FIELD_POLY) << (k - SYM_W)) & {WIDE_W{wide[k]}});
+    end
+    return wide[SYM_W-1:0];
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Beats
@@ -111,9 +133,9 @@ module tk_hdr_decoder
     for (int i = 0; i < HDR_PARITY; i++) begin
       beat_sum[i] = '0;
       for (int k = 0; k < LANES; k++) begin
-        beat_sum[i] = beat_sum[i] ^ gf_mul(beat_data_i[SYM_W*k+:SYM_W], LANE_WEIGHT[i][k]);
+        beat_sum[i] = beat_sum[i] ^ multiply(beat_data_i[SYM_W*k+:SYM_W], LANE_WEIGHT[i][k]);
       end
-      syndrome[i] = beat_sum[i] ^ gf_mul(partial_q[i], BEAT_SCALE[i]);
+      syndrome[i] = beat_sum[i] ^ multiply(partial_q[i], BEAT_SCALE[i]);
     end
   end
 
@@ -186,13 +208,11 @@ module tk_hdr_decoder
     locate_long    = 1'b0;
     locate_context = '0;
     for (int u = 0; u < UNITS; u++) begin
-      if (unit_valid[u]) begin
-        locate_lambda  = locate_lambda | unit_lambda[u];
-        locate_omega   = locate_omega | unit_omega[u];
-        locate_len     = locate_len | unit_len[u];
-        locate_long    = locate_long | unit_long[u];
-        locate_context = locate_context | unit_context_q[u];
-      end
+      locate_lambda  = locate_lambda | (unit_lambda[u] & {LAMBDA_W{unit_valid[u]}});
+      locate_omega   = locate_omega | (unit_omega[u] & {OMEGA_W{unit_valid[u]}});
+      locate_len     = locate_len | (unit_len[u] & {HDR_FIXED_W{unit_valid[u]}});
+      locate_long    = locate_long | (unit_long[u] && unit_valid[u]);
+      locate_context = locate_context | (unit_context_q[u] & {CONTEXT_W{unit_valid[u]}});
     end
   end
 

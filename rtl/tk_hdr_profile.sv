@@ -71,10 +71,7 @@ module tk_hdr_profile
     for (int r = 0; r < MAX_ROWS; r++) begin
       active[r]         = ROW_W'(r) <= fixed_info_i[0][ROW_W-1:0];
       parity[r]         = PARITY_W'(field[r]) + PARITY_W'(1);
-      carry.prof.dim[r] = '0;
-      if (active[r]) begin
-        carry.prof.dim[r] = fixed_info_i[1] - COL_W'(parity[r]);
-      end
+      carry.prof.dim[r] = (fixed_info_i[1] - COL_W'(parity[r])) & {COL_W{active[r]}};
     end
     carry.spare_bad = spare_bad;
     carry.ok        = fixed_ok_i;
@@ -162,9 +159,7 @@ module tk_hdr_profile
     top = fits & ~(fits >> 1);
     quotient = '0;
     for (int c = 1; c <= CANDIDATES; c++) begin
-      if (top[c]) begin
-        quotient = quotient | QUOTIENT_W'(c);
-      end
+      quotient = quotient | (QUOTIENT_W'(c) & {QUOTIENT_W{top[c]}});
     end
   end
 
