@@ -61,6 +61,7 @@ tk_errata_locator      per-row errata locator, Omega, errata check
 tk_errata_values       errata values, consistency and zero checks, verdict
 tk_egress              read-ahead, status FIFO, slot and store release
 tk_egress_pack         fixes, parity removal, packing, failure policy
+tk_egress_erasure      erasure counts per row, value windows, erasure values
 tk_fifo, tk_ram_1p     flop FIFO and single-port RAM wrapper
 =====================  ==========================================================
 

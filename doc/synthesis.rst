@@ -243,8 +243,11 @@ macro name resolved to its Liberty cell. The run reported the following.
   5-bit pointer of a 24-entry buffer and does not describe a reachable
   state. Both pointers are reset to 0 and wrap from 23 to 0, and assertions
   check that every read and write index stays below 24 and that both
-  pointers wrap there. The RTL was left as it is, because a 32-entry buffer
-  would cost 1,152 flops.
+  pointers wrap there. The buffer is now kept in three blocks of 8 entries,
+  read with the low pointer bits and chosen by the high ones, so no read
+  can pass an end without the 1,152 flops of a 32-entry buffer. The
+  elaboration check and the reference of the equivalence check no longer
+  report the read. The changed buffer has not been through synthesis yet.
 - 7,135 nets exceed the slew limit and 235 the capacitance limit before
   buffering. The worst is the synchronized reset, which fans out to every
   unit and is buffered during layout.
@@ -440,11 +443,15 @@ lane number, and a few plain copies (``row0_q`` of ``lane_row_q``,
 ``slot_release_valid_q`` of ``event_valid_q``, the low bit of
 ``compact_room_q``). Synthesis took the unreset ones to power up at their
 constant, as the synthesis log reports, and the check has to find each such
-invariant again. Storing the row count as a one-hot register and deriving
-``same_row`` from it, leaving the reserved fields out of the stored status
-words and removing the copies would take these registers out of the RTL.
-A trial with hints from the synthesis stages did not close, because the
-stages of the whole block cannot serve a check of one unit.
+invariant again. A trial with hints from the synthesis stages did not close,
+because the stages of the whole block cannot serve a check of one unit.
+
+These registers have since been taken out of the RTL. The packer compares
+the registered rows of two lanes where it read ``same_row_q``, the status
+FIFO and the event register hold the status words without the reserved
+fields, each lane keeps only the position and rank bits that its lane number
+needs, and every copy or constant bit is replaced by the register or value
+it repeated. The layout and this check have not been run on this RTL yet.
 
 7. Gate-Level Simulation
 ========================

@@ -1062,7 +1062,8 @@ macros/\*.sv           every line                       simulation models of the
                                                         the block
 every unit             functions ``build_*``            evaluated at elaboration only, to build a
                                                         localparam table
-tk_egress_pack.sv      function ``rank_in_window``      called only by an assertion
+tk_egress_erasure.sv   function ``rank_in_window``      called only by an assertion
+tk_egress_pack.sv      function ``rows_by_distance``    called only by an assertion
 tk_pkg.sv              function ``frame_beats``         inlined into a continuous assignment of
                                                         ``tk_enc_intake``, where Verilator counts no
                                                         line point, and used by an assertion. The

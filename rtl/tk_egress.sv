@@ -55,6 +55,10 @@ module tk_egress
   localparam int unsigned BUFFER_DEPTH = 24;
   localparam int unsigned BUFFER_PTR_W = $clog2(BUFFER_DEPTH);
   localparam int unsigned BUFFER_CNT_W = $clog2(BUFFER_DEPTH + 1);
+  localparam int unsigned BLOCK_DEPTH  = 8;
+  localparam int unsigned BLOCK_PTR_W  = $clog2(BLOCK_DEPTH);
+  localparam int unsigned BLOCKS       = BUFFER_DEPTH / BLOCK_DEPTH;
+  localparam int unsigned BLOCK_SEL_W  = BUFFER_PTR_W - BLOCK_PTR_W;
   localparam int unsigned TAG_DEPTH    = 8;
   localparam int unsigned TAG_PTR_W    = $clog2(TAG_DEPTH);
   localparam int unsigned TAG_CNT_W    = $clog2(TAG_DEPTH + 1);
@@ -210,7 +214,7 @@ module tk_egress
 
   read_tag_t            tag_mem_q[TAG_DEPTH];
   logic [TAG_PTR_W-1:0] tag_wr_ptr_q;
-  logic [TAG_PTR_W-1:0] tag_rd_ptr_q;
+  logic [TAG_PTR_W-1:0] tag_rd_ptr;
   logic [TAG_CNT_W-1:0] tag_count_q;
   read_tag_t            rsp_tag;
 
@@ -254,11 +258,9 @@ module tk_egress
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_wr_ptr_q <= '0;
-      tag_rd_ptr_q <= '0;
       tag_count_q  <= '0;
     end else begin
       tag_wr_ptr_q <= tag_wr_ptr_q + TAG_PTR_W'(request_load);
-      tag_rd_ptr_q <= tag_rd_ptr_q + TAG_PTR_W'(rsp_valid_i);
       tag_count_q  <= tag_count_q + TAG_CNT_W'(request_load) - TAG_CNT_W'(rsp_valid_i);
     end
   end
@@ -269,14 +271,16 @@ module tk_egress
     end
   end
 
-  assign rsp_tag = tag_mem_q[tag_rd_ptr_q];
-
   // ---------------------------------------------------------------------------
   // Read-ahead buffer
   // ---------------------------------------------------------------------------
   // Space is claimed when a request is issued, so a response always has an
   // entry even though responses cannot be held off.
-  store_beat_t   buffer_q[BUFFER_DEPTH];
+  //
+  // The entries are kept in blocks of 8. The low pointer bits pick the entry
+  // and the high bits the block, so no read index can pass the end of its
+  // array. Pointer values 24 to 31 are never reached and read the last block.
+  store_beat_t   buffer_q[BLOCKS][BLOCK_DEPTH];
   buffer_ptr_t   buffer_wr_q;
   buffer_ptr_t   buffer_rd_q;
   buffer_cnt_t   buffer_count_q;
@@ -312,11 +316,29 @@ module tk_egress
     end
   end
 
+  if (BUFFER_DEPTH % BLOCK_DEPTH != 0) begin : g_bad_buffer_depth
+    $fatal(1, "tk_egress: %0d entries are not whole blocks", BUFFER_DEPTH);
+  end
+
   always_ff @(posedge clk_i) begin
     if (rsp_valid_i) begin
-      buffer_q[buffer_wr_q] <= '{flags: rsp_flags_i, data: rsp_data_i};
+      for (int b = 0; b < BLOCKS; b++) begin
+        if (buffer_wr_q[BUFFER_PTR_W-1:BLOCK_PTR_W] == BLOCK_SEL_W'(b)) begin
+          buffer_q[b][buffer_wr_q[BLOCK_PTR_W-1:0]] <= '{flags: rsp_flags_i, data: rsp_data_i};
+        end
+      end
     end
   end
+
+  // Every response takes the next tag and fills the next buffer entry, and
+  // the buffer depth is a multiple of the tag depth, so the oldest tag is at
+  // the buffer write pointer modulo TAG_DEPTH.
+  if (BUFFER_DEPTH % TAG_DEPTH != 0) begin : g_bad_tag_depth
+    $fatal(1, "tk_egress: %0d tags do not divide the buffer", TAG_DEPTH);
+  end
+
+  assign tag_rd_ptr = buffer_wr_q[TAG_PTR_W-1:0];
+  assign rsp_tag    = tag_mem_q[tag_rd_ptr];
 
   // ---------------------------------------------------------------------------
   // Verdict and beat consumer
@@ -331,7 +353,7 @@ module tk_egress
     fix_t [MAX_PARITY-1:0]          fixes;
     logic [MAX_ROWS-1:0][COL_W-1:0] dims;
     logic [COL_W-1:0]               length;
-    logic [ROWS_W-1:0]              rows;
+    logic [ROW_W-1:0]               last_row;
     logic [LEN_W-1:0]               count;
     logic                           failed;
     logic                           mark;
@@ -370,19 +392,19 @@ module tk_egress
   assign take_failed     = (verdict_i.outcome == OUT_FAILED);
 
   always_comb begin
-    take_start         = '0;
-    take_start.fixes   = verdict_i.fixes;
-    take_start.dims    = verdict_i.sd.desc.prof.dim;
-    take_start.length  = verdict_i.sd.desc.prof.length;
-    take_start.rows    = verdict_i.sd.desc.prof.rows;
-    take_start.count   = (verdict_i.outcome == OUT_CORRECTED) ? verdict_i.count : '0;
-    take_start.failed  = take_failed;
-    take_start.mark    = take_failed && (take_policy == POLICY_MARKED);
-    take_start.erasure = ERASURE_EN && (verdict_i.outcome == OUT_CORRECTED)
-                         && verdict_i.sd.desc.prof.erasure_en;
-    take_start.emit    = (verdict_i.outcome == OUT_CLEAN) || (verdict_i.outcome == OUT_CORRECTED)
-                         || (take_failed && (take_policy != POLICY_DROP));
-    take_start.beats   = queue_beats_q[verdict_index];
+    take_start          = '0;
+    take_start.fixes    = verdict_i.fixes;
+    take_start.dims     = verdict_i.sd.desc.prof.dim;
+    take_start.length   = verdict_i.sd.desc.prof.length;
+    take_start.last_row = ROW_W'(verdict_i.sd.desc.prof.rows - 1'b1);
+    take_start.count    = (verdict_i.outcome == OUT_CORRECTED) ? verdict_i.count : '0;
+    take_start.failed   = take_failed;
+    take_start.mark     = take_failed && (take_policy == POLICY_MARKED);
+    take_start.erasure  = ERASURE_EN && (verdict_i.outcome == OUT_CORRECTED)
+                          && verdict_i.sd.desc.prof.erasure_en;
+    take_start.emit     = (verdict_i.outcome == OUT_CLEAN) || (verdict_i.outcome == OUT_CORRECTED)
+                          || (take_failed && (take_policy != POLICY_DROP));
+    take_start.beats    = queue_beats_q[verdict_index];
     if (ERASURE_EN) begin
       take_start.values = verdict_i.erasure_values;
     end
@@ -486,92 +508,120 @@ module tk_egress
   assign release_valid_o = release_valid_q;
 
   // ---------------------------------------------------------------------------
-  // Slot release
+  // Slot release, status FIFO and event
   // ---------------------------------------------------------------------------
-  // The verdict is the last use of the decode slot outside the egress.
-  logic              slot_release_valid_q;
-  logic [SLOT_W-1:0] slot_release_q;
+  // The verdict is the last use of the decode slot outside the egress. The
+  // slot release and the event both follow the verdict take by one clock and
+  // share its valid register.
+  typedef struct packed {
+    logic [CNT9_W-1:0] corrected;
+    logic [CNT9_W-1:0] erasures;
+    logic [LEN_W-1:0]  t;
+    cause_e            cause;
+    outcome_e          outcome;
+    logic [PROF_W-1:0] profile;
+    logic [SEQ_W-1:0]  seq;
+  } status_entry_t;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_release_valid_q <= 1'b0;
-      slot_release_q       <= '0;
-    end else begin
-      slot_release_valid_q <= verdict_take;
-      if (verdict_take) begin
-        slot_release_q <= verdict_i.sd.desc.slot;
-      end
-    end
-  end
+  // The reserved fields are not stored, and read as 0
+  function automatic status_t status_record(input status_entry_t entry);
+    status_t record;
+    record           = '0;
+    record.seq       = entry.seq;
+    record.profile   = entry.profile;
+    record.outcome   = entry.outcome;
+    record.cause     = entry.cause;
+    record.t         = entry.t;
+    record.erasures  = entry.erasures;
+    record.corrected = entry.corrected;
+    return record;
+  endfunction
 
-  assign slot_release_valid_o = slot_release_valid_q;
-  assign slot_release_o       = slot_release_q;
-
-  // ---------------------------------------------------------------------------
-  // Status FIFO and event
-  // ---------------------------------------------------------------------------
-  status_t               record;
-  status_t               sts_mem_q[STATUS_DEPTH];
-  logic [STS_PTR_W-1:0]  sts_wr_ptr_q;
-  logic [STS_PTR_W-1:0]  sts_rd_ptr_q;
-  logic                  sts_pop;
-  logic                  event_valid_q;
-  status_t               event_q;
+  logic                 verdict_taken_q;
+  logic [SLOT_W-1:0]    slot_release_q;
+  status_entry_t        take_entry;
+  status_entry_t        sts_mem_q[STATUS_DEPTH];
+  logic [STS_PTR_W-1:0] sts_wr_ptr;
+  logic [STS_PTR_W-1:0] sts_rd_ptr_q;
+  logic                 sts_pop;
+  status_entry_t        event_q;
 
   always_comb begin
-    record           = '0;
-    record.seq       = verdict_i.sd.desc.seq;
-    record.profile   = verdict_i.sd.desc.profile_id;
-    record.outcome   = verdict_i.outcome;
-    record.cause     = verdict_i.cause;
-    record.t         = verdict_i.t;
-    record.erasures  = verdict_i.sd.erasures;
-    record.corrected = verdict_i.corrected;
+    take_entry.seq       = verdict_i.sd.desc.seq;
+    take_entry.profile   = verdict_i.sd.desc.profile_id;
+    take_entry.outcome   = verdict_i.outcome;
+    take_entry.cause     = verdict_i.cause;
+    take_entry.t         = verdict_i.t;
+    take_entry.erasures  = verdict_i.sd.erasures;
+    take_entry.corrected = verdict_i.corrected;
   end
 
-  assign sts_pop = sts_tvalid_o && sts_tready_i;
+  // Entries are written in verdict order, so the write pointer is the low
+  // part of the verdict pointer.
+  if (STS_PTR_W > QUEUE_PTR_W) begin : g_bad_status_depth
+    $fatal(1, "tk_egress: %0d status entries need their own write pointer", STATUS_DEPTH);
+  end
+
+  assign sts_wr_ptr = verdict_ptr_q[STS_PTR_W-1:0];
+  assign sts_pop    = sts_tvalid_o && sts_tready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sts_wr_ptr_q  <= '0;
-      sts_rd_ptr_q  <= '0;
-      sts_count_q   <= '0;
-      event_valid_q <= 1'b0;
-      event_q       <= '0;
+      verdict_taken_q <= 1'b0;
+      slot_release_q  <= '0;
+      sts_rd_ptr_q    <= '0;
+      sts_count_q     <= '0;
+      event_q         <= '0;
     end else begin
-      sts_wr_ptr_q  <= sts_wr_ptr_q + STS_PTR_W'(verdict_take);
-      sts_rd_ptr_q  <= sts_rd_ptr_q + STS_PTR_W'(sts_pop);
-      sts_count_q   <= sts_count_q + STS_CNT_W'(verdict_take) - STS_CNT_W'(sts_pop);
-      event_valid_q <= verdict_take;
+      verdict_taken_q <= verdict_take;
+      sts_rd_ptr_q    <= sts_rd_ptr_q + STS_PTR_W'(sts_pop);
+      sts_count_q     <= sts_count_q + STS_CNT_W'(verdict_take) - STS_CNT_W'(sts_pop);
       if (verdict_take) begin
-        event_q <= record;
+        slot_release_q <= verdict_i.sd.desc.slot;
+        event_q        <= take_entry;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (verdict_take) begin
-      sts_mem_q[sts_wr_ptr_q] <= record;
+      sts_mem_q[sts_wr_ptr] <= take_entry;
     end
   end
 
-  assign sts_tvalid_o  = (sts_count_q != '0);
-  assign sts_tdata_o   = sts_mem_q[sts_rd_ptr_q];
-  assign event_valid_o = event_valid_q;
-  assign event_o       = event_q;
+  always_comb begin
+    sts_tdata_o = status_record(sts_mem_q[sts_rd_ptr_q]);
+    event_o     = status_record(event_q);
+  end
+
+  assign slot_release_valid_o = verdict_taken_q;
+  assign slot_release_o       = slot_release_q;
+  assign sts_tvalid_o         = (sts_count_q != '0);
+  assign event_valid_o        = verdict_taken_q;
 
   // ---------------------------------------------------------------------------
   // Fixes and packing
   // ---------------------------------------------------------------------------
-  store_beat_t pop_beat;
+  store_beat_t [BLOCKS-1:0] block_beat;
+  store_beat_t              pop_beat;
 
-  assign pop_beat = buffer_q[buffer_rd_q];
+  always_comb begin
+    for (int b = 0; b < BLOCKS; b++) begin
+      block_beat[b] = buffer_q[b][buffer_rd_q[BLOCK_PTR_W-1:0]];
+    end
+    pop_beat = block_beat[BLOCKS-1];
+    for (int b = 0; b < BLOCKS - 1; b++) begin
+      if (buffer_rd_q[BUFFER_PTR_W-1:BLOCK_PTR_W] == BLOCK_SEL_W'(b)) begin
+        pop_beat = block_beat[b];
+      end
+    end
+  end
 
   tk_egress_pack u_pack (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .start_valid_i   (pack_start),
-    .start_rows_i    (start.rows),
+    .start_last_row_i(start.last_row),
     .start_length_i  (start.length),
     .start_dims_i    (start.dims),
     .start_fixes_i   (start.fixes),
@@ -627,13 +677,19 @@ module tk_egress
   `TK_ASSERT(BufferFill_A, buffer_fill(buffer_wr_q, buffer_rd_q, buffer_count_q))
   `TK_COVER(BufferWrap_C, pop && (buffer_rd_q == buffer_ptr_t'(BUFFER_DEPTH - 1)))
   `TK_ASSERT(TagsNoOverflow_A, tag_count_q <= TAG_CNT_W'(TAG_DEPTH))
+  `TK_ASSERT(TagPointersMatchCount_A, tag_wr_ptr_q - tag_rd_ptr == TAG_PTR_W'(tag_count_q))
   `TK_ASSERT(StatusNoOverflow_A, sts_count_q <= STS_CNT_W'(STATUS_DEPTH))
+  `TK_ASSERT(StatusPointersMatchCount_A, sts_wr_ptr - sts_rd_ptr_q == STS_PTR_W'(sts_count_q))
   `TK_ASSERT(OrderQueueBounded_A, frames_q <= FRAMES_W'(SLOTS))
   `TK_COVER(OrderQueueFull_C, order_valid_i && (frames_q == FRAMES_W'(SLOTS)))
   `TK_ASSERT(VerdictMatchesOrder_A,
              verdict_take |-> (verdict_i.sd.desc.base == queue_base_q[verdict_index])
                               && ((verdict_i.sd.desc.verdict == ING_OK)
                                   == (take_start.beats != '0)))
+  `TK_ASSERT(StartRowsLegal_A,
+             verdict_take && take_start.emit && (take_start.beats != '0)
+             |-> (verdict_i.sd.desc.prof.rows != '0)
+                 && (verdict_i.sd.desc.prof.rows <= ROWS_W'(MAX_ROWS)))
   `TK_ASSERT(HeldStartsFirst_A, held_valid_q && consume_free |-> start_now)
   `TK_ASSERT(HeldNotOverwritten_A, held_valid_q && !consume_free |-> !verdict_take)
   `TK_COVER(VerdictHeld_C, verdict_take && !consume_free)
@@ -660,7 +716,7 @@ module tk_egress
       for (int s = 0; s < SLOTS; s++) begin
         if (order_take && (order_i.desc.slot == SLOT_W'(s))) begin
           held_q[s] <= 1'b1;
-        end else if (slot_release_valid_q && (slot_release_q == SLOT_W'(s))) begin
+        end else if (verdict_taken_q && (slot_release_q == SLOT_W'(s))) begin
           held_q[s] <= 1'b0;
         end
       end

@@ -10,7 +10,7 @@ module tk_egress_pack
   input  logic                           rst_ni,
 
   input  logic                           start_valid_i,
-  input  logic [ROWS_W-1:0]              start_rows_i,
+  input  logic [ROW_W-1:0]               start_last_row_i,
   input  logic [COL_W-1:0]               start_length_i,
   input  logic [MAX_ROWS-1:0][COL_W-1:0] start_dims_i,
   input  fix_t [MAX_PARITY-1:0]          start_fixes_i,
@@ -50,17 +50,11 @@ module tk_egress_pack
   localparam int unsigned OUT_PTR_W   = $clog2(OUT_DEPTH);
   localparam int unsigned CREDIT_W    = $clog2(OUT_DEPTH + 1);
   localparam int unsigned TUSER_W     = LANES + 1;
-  localparam int unsigned SEEN_W      = LEN_W;
-  localparam int unsigned RANK_W      = $clog2(LANES);
 
   typedef logic [LANE_COL_W-1:0] lane_col_t;
   typedef logic [POS_W-1:0] pos_t;
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [CREDIT_W-1:0] credit_t;
-  typedef logic [SEEN_W-1:0] seen_t;
-  typedef logic [RANK_W-1:0] rank_t;
-  typedef sym_t [MAX_PARITY-1:0] row_values_t;
-  typedef logic [LANES-1:0][LANES-1:0] lane_pairs_t;
 
   typedef struct packed {
     logic valid;
@@ -112,26 +106,27 @@ module tk_egress_pack
   // ---------------------------------------------------------------------------
   // Frame state
   // ---------------------------------------------------------------------------
-  logic [ROWS_W-1:0]              rows_q;
+  // The row count is kept as l - 1. Lane 0 is never padding, so only lanes 1
+  // and up keep a pad flag.
+  logic [ROW_W-1:0]               last_row_q;
   logic [MAX_ROWS-1:0][COL_W-1:0] dims_q;
   logic                           flags_q;
   logic                           mark_q;
-  logic [ROW_W-1:0]               row0_q;
   logic [COL_W-1:0]               index0_q;
   logic [COL_W-1:0]               column0_q;
   logic [MAX_PARITY-1:0]          list_valid_q;
   fix_t [MAX_PARITY-1:0]          list_fix_q;
   fix_entry_t [MAX_PARITY-1:0]    list_q;
   logic [LANES-1:0][ROW_W-1:0]    lane_row_q;
-  logic [LANES-1:0]               lane_pad_q;
+  logic [LANES-1:1]               lane_pad_q;
+  logic [LANES-1:0]               lane_pad;
 
   fix_entry_t [MAX_PARITY-1:0]    start_list;
-  logic [ROW_W-1:0]               rows_m1;
   lane_geo_t                      next_geo;
   logic [LANES-1:0][ROW_W-1:0]    start_lane_row;
-  logic [LANES-1:0]               start_lane_pad;
+  logic [LANES-1:1]               start_lane_pad;
   logic [LANES-1:0][ROW_W-1:0]    next_lane_row;
-  logic [LANES-1:0]               next_lane_pad;
+  logic [LANES-1:1]               next_lane_pad;
 
   always_comb begin
     for (int i = 0; i < MAX_PARITY; i++) begin
@@ -142,8 +137,8 @@ module tk_egress_pack
     end
   end
 
-  assign rows_m1  = ROW_W'(rows_q - 1'b1);
-  assign next_geo = GEO_TABLE[{rows_m1, row0_q, GEO_LANE_W'(LANES)}];
+  assign lane_pad = {lane_pad_q, 1'b0};
+  assign next_geo = GEO_TABLE[{last_row_q, lane_row_q[0], GEO_LANE_W'(LANES)}];
 
   // Row and padding of every lane in the coming beat
   // Lane k of the next beat is lane LANES + k of this one. Column 0 wraps once
@@ -156,15 +151,18 @@ module tk_egress_pack
     lane_col_t        start_column;
     start_column0 = start_length_i - 1'b1;
     for (int k = 0; k < LANES; k++) begin
-      start_geo         = GEO_TABLE[{ROW_W'(start_rows_i - 1'b1), ROW_W'(0), GEO_LANE_W'(k)}];
+      start_geo         = GEO_TABLE[{start_last_row_i, ROW_W'(0), GEO_LANE_W'(k)}];
       start_column      = {1'b0, start_column0} - LANE_COL_W'(start_geo.dcol);
       start_lane_row[k] = start_geo.row;
-      start_lane_pad[k] = start_column[COL_W];
 
-      ahead_geo        = GEO_TABLE[{rows_m1, row0_q, GEO_LANE_W'(LANES + k)}];
+      ahead_geo        = GEO_TABLE[{last_row_q, lane_row_q[0], GEO_LANE_W'(LANES + k)}];
       next_lane_row[k] = ahead_geo.row;
-      next_lane_pad[k] = (column0_q >= COL_W'(next_geo.dcol))
-                         && (column0_q < COL_W'(ahead_geo.dcol));
+
+      if (k > 0) begin
+        start_lane_pad[k] = start_column[COL_W];
+        next_lane_pad[k]  = (column0_q >= COL_W'(next_geo.dcol))
+                            && (column0_q < COL_W'(ahead_geo.dcol));
+      end
     end
   end
 
@@ -218,124 +216,11 @@ module tk_egress_pack
   always_comb begin
     lane_geo_t geo;
     for (int k = 0; k < LANES; k++) begin
-      geo            = GEO_TABLE[{rows_m1, row0_q, GEO_LANE_W'(k)}];
+      geo            = GEO_TABLE[{last_row_q, lane_row_q[0], GEO_LANE_W'(k)}];
       table_row[k]   = geo.row;
       lane_index[k]  = {1'b0, index0_q} + LANE_COL_W'(geo.dcol);
       lane_column[k] = {1'b0, column0_q} - LANE_COL_W'(geo.dcol);
       table_pad[k]   = lane_column[k][COL_W];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Erasure values
-  // ---------------------------------------------------------------------------
-  // Lane k of row r takes value seen_r + rank_k of its row, where rank_k counts
-  // the flagged lanes of the same row below k. Each row's next values are cut
-  // out here into a window as deep as the row's lanes in a beat, ceil(16/(r+1)),
-  // and the lane picks from it in the window stage.
-  function automatic int unsigned window_depth(input int unsigned row);
-    return (LANES + row) / (row + 1);
-  endfunction
-
-  function automatic int unsigned window_base(input int unsigned row);
-    int unsigned base;
-    base = 0;
-    for (int unsigned r = 0; r < row; r++) begin
-      base += window_depth(r);
-    end
-    return base;
-  endfunction
-
-  localparam int unsigned EV_ENTRIES = window_base(MAX_ROWS);
-
-  logic                       erasure_q;
-  erasure_values_t            values_q;
-  seen_t [MAX_ROWS-1:0]       seen_q;
-  lane_pairs_t                same_row_q;
-
-  logic [LANES-1:0]           lane_erased;
-  rank_t [LANES-1:0]          lane_rank;
-  seen_t [MAX_ROWS-1:0]       row_erased;
-  row_values_t [MAX_ROWS-1:0] row_ahead;
-  sym_t [EV_ENTRIES-1:0]      value_window;
-
-  // Flags outside padding lanes, for frames that apply erasure values
-  always_comb begin
-    for (int k = 0; k < LANES; k++) begin
-      lane_erased[k] = erasure_q && beat_flags_i[k] && !lane_pad_q[k];
-    end
-  end
-
-  // Lanes j and k of one beat hold the same row exactly when l divides k - j,
-  // whatever the row of lane 0. The relation is registered with the frame, so
-  // the rank counts start from flops and not from the geometry table.
-  function automatic lane_pairs_t same_row_pairs(input logic [ROWS_W-1:0] rows);
-    lane_pairs_t pairs;
-    pairs = '0;
-    for (int l = 1; l <= MAX_ROWS; l++) begin
-      if (rows == ROWS_W'(l)) begin
-        for (int k = 0; k < LANES; k++) begin
-          for (int j = 0; j < k; j++) begin
-            pairs[k][j] = ((k - j) % l) == 0;
-          end
-        end
-      end
-    end
-    return pairs;
-  endfunction
-
-  always_comb begin
-    logic [LANES-1:0] row_lanes;
-    for (int k = 0; k < LANES; k++) begin
-      lane_rank[k] = rank_t'($countones(lane_erased & same_row_q[k]));
-    end
-    for (int r = 0; r < MAX_ROWS; r++) begin
-      for (int k = 0; k < LANES; k++) begin
-        row_lanes[k] = lane_erased[k] && (lane_row_q[k] == ROW_W'(r));
-      end
-      row_erased[r] = seen_t'($countones(row_lanes));
-    end
-  end
-
-  // Row values from the next unused one on, by a shift of seen_r entries
-  always_comb begin
-    row_values_t level;
-    for (int r = 0; r < MAX_ROWS; r++) begin
-      level = values_q[r];
-      for (int b = 0; b < SEEN_W; b++) begin
-        if (seen_q[r][b]) begin
-          for (int i = 0; i < MAX_PARITY; i++) begin
-            level[i] = (i + (1 << b) < MAX_PARITY) ? level[i+(1<<b)] : '0;
-          end
-        end
-      end
-      row_ahead[r] = level;
-    end
-    for (int r = 0; r < MAX_ROWS; r++) begin
-      for (int j = 0; j < window_depth(r); j++) begin
-        value_window[window_base(r)+j] = row_ahead[r][j];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      erasure_q <= 1'b0;
-      seen_q    <= '0;
-    end else if (start_valid_i) begin
-      erasure_q <= start_erasure_i;
-      seen_q    <= '0;
-    end else if (beat_valid_i) begin
-      for (int r = 0; r < MAX_ROWS; r++) begin
-        seen_q[r] <= seen_q[r] + row_erased[r];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (start_valid_i) begin
-      values_q   <= start_values_i;
-      same_row_q <= same_row_pairs(start_rows_i);
     end
   end
 
@@ -346,31 +231,28 @@ module tk_egress_pack
   // previous one. That beat still sees the old state, which is replaced here.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rows_q    <= ROWS_W'(1);
-      dims_q    <= '0;
-      flags_q   <= 1'b0;
-      mark_q    <= 1'b0;
-      row0_q    <= '0;
-      index0_q  <= '0;
-      column0_q <= '0;
+      last_row_q   <= '0;
+      dims_q       <= '0;
+      flags_q      <= 1'b0;
+      mark_q       <= 1'b0;
+      index0_q     <= '0;
+      column0_q    <= '0;
       list_valid_q <= '0;
-      lane_row_q <= '0;
-      lane_pad_q <= ~LANES'(1);
+      lane_row_q   <= '0;
+      lane_pad_q   <= '1;
     end else if (start_valid_i) begin
-      rows_q    <= start_rows_i;
-      dims_q    <= start_dims_i;
-      flags_q   <= start_flags_i;
-      mark_q    <= start_mark_i;
-      row0_q    <= '0;
-      index0_q  <= '0;
-      column0_q <= start_length_i - 1'b1;
+      last_row_q <= start_last_row_i;
+      dims_q     <= start_dims_i;
+      flags_q    <= start_flags_i;
+      mark_q     <= start_mark_i;
+      index0_q   <= '0;
+      column0_q  <= start_length_i - 1'b1;
       for (int i = 0; i < MAX_PARITY; i++) begin
         list_valid_q[i] <= start_list[i].valid;
       end
       lane_row_q <= start_lane_row;
       lane_pad_q <= start_lane_pad;
     end else if (beat_valid_i) begin
-      row0_q    <= next_geo.row;
       index0_q  <= index0_q + COL_W'(next_geo.dcol);
       column0_q <= column0_q - COL_W'(next_geo.dcol);
       for (int i = 0; i < MAX_PARITY; i++) begin
@@ -406,9 +288,6 @@ module tk_egress_pack
   lane_col_t [LANES-1:0]          win_index_q;
   lane_col_t [LANES-1:0]          win_column_q;
   fix_entry_t [WINDOW-1:0]        win_fix_q;
-  logic [LANES-1:0]               win_erased_q;
-  rank_t [LANES-1:0]              win_rank_q;
-  sym_t [EV_ENTRIES-1:0]          win_values_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -430,11 +309,27 @@ module tk_egress_pack
       win_index_q  <= lane_index;
       win_column_q <= lane_column;
       win_fix_q    <= list_shifted[WINDOW-1:0];
-      win_erased_q <= lane_erased;
-      win_rank_q   <= lane_rank;
-      win_values_q <= value_window;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Erasure values
+  // ---------------------------------------------------------------------------
+  sym_t [LANES-1:0] erasure_value;
+
+  tk_egress_erasure u_erasure (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .start_valid_i  (start_valid_i),
+    .start_erasure_i(start_erasure_i),
+    .start_values_i (start_values_i),
+    .beat_valid_i   (beat_valid_i),
+    .beat_flags_i   (beat_flags_i),
+    .lane_row_i     (lane_row_q),
+    .lane_pad_i     (lane_pad),
+    .win_row_i      (win_row_q),
+    .win_value_o    (erasure_value)
+  );
 
   // ---------------------------------------------------------------------------
   // Lane matching and keep mask
@@ -444,19 +339,6 @@ module tk_egress_pack
   logic [LANES-1:0]             keep;
   pos_t [LANES-1:0]             keep_pos;
   count_t                       keep_count;
-
-  function automatic logic rank_in_window(input logic [LANES-1:0] erased,
-                                          input logic [LANES-1:0][ROW_W-1:0] row,
-                                          input rank_t [LANES-1:0] rank);
-    logic in_window;
-    in_window = 1'b1;
-    for (int k = 0; k < LANES; k++) begin
-      if (erased[k] && (int'(rank[k]) >= window_depth(int'(row[k])))) begin
-        in_window = 1'b0;
-      end
-    end
-    return in_window;
-  endfunction
 
   function automatic logic hits_unique(input logic [LANES-1:0][WINDOW-1:0] hits);
     logic unique_hits;
@@ -472,22 +354,6 @@ module tk_egress_pack
       for (int i = 0; i < WINDOW; i++) begin
         lane_hit[k][i] = win_fix_q[i].valid && !win_column_q[k][COL_W]
                          && (win_fix_q[i].fix.col == win_column_q[k][COL_W-1:0]);
-      end
-    end
-  end
-
-  // Value of each flagged lane from its row's window
-  sym_t [LANES-1:0] erasure_value;
-
-  always_comb begin
-    for (int k = 0; k < LANES; k++) begin
-      erasure_value[k] = '0;
-      for (int r = 0; r < MAX_ROWS; r++) begin
-        for (int j = 0; j < window_depth(r); j++) begin
-          if (win_erased_q[k] && (win_row_q[k] == ROW_W'(r)) && (win_rank_q[k] == RANK_W'(j))) begin
-            erasure_value[k] = erasure_value[k] | win_values_q[window_base(r)+j];
-          end
-        end
       end
     end
   end
@@ -524,7 +390,7 @@ module tk_egress_pack
   logic                  fixed_mark_q;
   lane_sym_t [LANES-1:0] fixed_sym_q;
   logic [LANES-1:0]      fixed_keep_q;
-  pos_t [LANES-1:0]      fixed_pos_q;
+  pos_t [LANES-1:0]      fixed_pos;
   count_t                fixed_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -542,9 +408,27 @@ module tk_egress_pack
       fixed_mark_q  <= win_mark_q;
       fixed_sym_q   <= fixed_sym;
       fixed_keep_q  <= keep;
-      fixed_pos_q   <= keep_pos;
       fixed_count_q <= keep_count;
     end
+  end
+
+  // The position of lane k counts the kept lanes below it, so lane k stores
+  // only the bits of k. Lane 0 is at 0 and lane 1 at the keep bit of lane 0.
+  assign fixed_pos[0] = '0;
+  assign fixed_pos[1] = pos_t'(fixed_keep_q[0]);
+
+  for (genvar k = 2; k < LANES; k++) begin : g_fixed_pos
+    localparam int unsigned LANE_POS_W = $clog2(k + 1);
+
+    logic [LANE_POS_W-1:0] fixed_pos_q;
+
+    always_ff @(posedge clk_i) begin
+      if (win_valid_q) begin
+        fixed_pos_q <= keep_pos[k][LANE_POS_W-1:0];
+      end
+    end
+
+    assign fixed_pos[k] = pos_t'(fixed_pos_q);
   end
 
   // ---------------------------------------------------------------------------
@@ -556,32 +440,45 @@ module tk_egress_pack
     for (int m = 0; m < LANES; m++) begin
       compacted[m] = '0;
       for (int k = m; k < LANES; k++) begin
-        if (fixed_keep_q[k] && (fixed_pos_q[k] == POS_W'(m))) begin
+        if (fixed_keep_q[k] && (fixed_pos[k] == POS_W'(m))) begin
           compacted[m] = compacted[m] | fixed_sym_q[k];
         end
       end
     end
   end
 
+  // The room left by the compacted beat is LANES less its count. LANES is
+  // even, so the low bit of the room is that of the count and is not stored.
+  localparam count_t ROOM_EMPTY = count_t'(LANES);
+
   logic                  compact_valid_q;
   logic                  compact_last_q;
   logic                  compact_mark_q;
   lane_sym_t [LANES-1:0] compact_sym_q;
   count_t                compact_count_q;
-  count_t                compact_room_q;
+  logic [COUNT_W-1:1]    compact_room_q;
+  count_t                fixed_room;
+  count_t                compact_room;
+
+  if (LANES % 2 != 0) begin : g_bad_lanes
+    $fatal(1, "tk_egress_pack: the room of %0d lanes needs its low bit", LANES);
+  end
+
+  assign fixed_room   = ROOM_EMPTY - fixed_count_q;
+  assign compact_room = {compact_room_q, compact_count_q[0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       compact_valid_q <= 1'b0;
       compact_last_q  <= 1'b0;
       compact_count_q <= '0;
-      compact_room_q  <= count_t'(LANES);
+      compact_room_q  <= ROOM_EMPTY[COUNT_W-1:1];
     end else begin
       compact_valid_q <= fixed_valid_q;
       compact_last_q  <= fixed_valid_q && fixed_last_q;
       if (fixed_valid_q) begin
         compact_count_q <= fixed_count_q;
-        compact_room_q  <= count_t'(LANES) - fixed_count_q;
+        compact_room_q  <= fixed_room[COUNT_W-1:1];
       end
     end
   end
@@ -629,8 +526,8 @@ module tk_egress_pack
   // The room left by the compacted beat is registered with it, so the beat
   // decisions compare the carry count against a flop instead of a sum.
   assign merge_total  = COUNT_W'(carry_count_q) + compact_count_q;
-  assign fills_beat   = COUNT_W'(carry_count_q) >= compact_room_q;
-  assign spills_beat  = COUNT_W'(carry_count_q) > compact_room_q;
+  assign fills_beat   = COUNT_W'(carry_count_q) >= compact_room;
+  assign spills_beat  = COUNT_W'(carry_count_q) > compact_room;
   assign write_first  = compact_valid_q && (fills_beat || compact_last_q);
   assign write_second = compact_valid_q && compact_last_q && spills_beat;
 
@@ -722,12 +619,32 @@ module tk_egress_pack
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // Lanes j < k of one beat hold the same row exactly when l divides k - j,
+  // whatever the row of lane 0
+  function automatic logic rows_by_distance(input logic [LANES-1:0][ROW_W-1:0] lane_row,
+                                            input logic [ROW_W-1:0] last_row);
+    logic match;
+    match = 1'b1;
+    for (int l = 1; l <= MAX_ROWS; l++) begin
+      if (last_row == ROW_W'(l - 1)) begin
+        for (int k = 0; k < LANES; k++) begin
+          for (int j = 0; j < k; j++) begin
+            if ((lane_row[k] == lane_row[j]) != (((k - j) % l) == 0)) begin
+              match = 1'b0;
+            end
+          end
+        end
+      end
+    end
+    return match;
+  endfunction
+
   `TK_ASSERT_HANDSHAKE(DecOutHold_A, dec_out_tvalid_o, dec_out_tready_i,
                        {dec_out_tdata_o, dec_out_tuser_o, dec_out_tlast_o})
   `TK_ASSERT(DecOutQuietInReset_A, !rst_ni |-> !dec_out_tvalid_o, clk_i, 1'b1)
   `TK_ASSERT_KNOWN(DecOutValidKnown_A, dec_out_tvalid_o)
   `TK_ASSERT_KNOWN(DecOutLastKnown_A, dec_out_tlast_o)
-  `TK_ASSERT(RoomMatchesCount_A, compact_room_q == count_t'(LANES) - compact_count_q)
+  `TK_ASSERT(RoomMatchesCount_A, compact_room == ROOM_EMPTY - compact_count_q)
   `TK_ASSERT(FillsMatchesTotal_A, fills_beat == merge_total[COUNT_W-1])
   `TK_ASSERT(BeatHasCredit_A, beat_valid_i |-> beat_ready_o)
   `TK_ASSERT(CreditsBounded_A, credits_q <= credit_t'(OUT_DEPTH))
@@ -737,16 +654,14 @@ module tk_egress_pack
   `TK_ASSERT(OneFixPerLane_A, win_valid_q |-> hits_unique(lane_hit))
   `TK_ASSERT(LastBeatNotEmpty_A, compact_valid_q && compact_last_q |-> merge_total != '0)
   `TK_ASSERT(LaneGeometryRegistered_A,
-             (lane_row_q == table_row) && (lane_pad_q == table_pad))
-  `TK_ASSERT(StartRowsLegal_A,
-             start_valid_i |-> (start_rows_i != '0) && (start_rows_i <= ROWS_W'(MAX_ROWS)))
-
-  // A row of a decoded frame has at most N - K_r <= 32 erasures
-  for (genvar r = 0; r < MAX_ROWS; r++) begin : gen_row_checks
-    `TK_ASSERT(ErasuresSeenRange_A, erasure_q |-> seen_q[r] <= seen_t'(MAX_PARITY))
-  end
-  `TK_ASSERT(ErasureRankInWindow_A,
-             win_valid_q |-> rank_in_window(win_erased_q, win_row_q, win_rank_q))
+             (lane_row_q == table_row) && (lane_pad == table_pad))
+  `TK_ASSERT(SameRowByDistance_A, rows_by_distance(lane_row_q, last_row_q))
+  `TK_ASSERT(NextBeatRowAtLane0_A, next_geo.row == next_lane_row[0])
+  `TK_ASSERT(RoomLowBitIsCount_A, fixed_valid_q |-> (fixed_room[0] == fixed_count_q[0]))
   `TK_COVER(ErasureApplied_C, win_valid_q && (erasure_value != '0))
+
+  for (genvar k = 0; k < LANES; k++) begin : g_lane_checks
+    `TK_ASSERT(FixedPosStored_A, win_valid_q |=> (fixed_pos[k] == $past(keep_pos[k])))
+  end
 
 endmodule

@@ -33,6 +33,7 @@ rtl/tk_root_search.sv
 rtl/tk_errata_locator.sv
 rtl/tk_errata_values.sv
 rtl/tk_error_eval.sv
+rtl/tk_egress_erasure.sv
 rtl/tk_egress_pack.sv
 rtl/tk_egress.sv
 rtl/tk_gen_table.sv

@@ -24,9 +24,9 @@ data: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-prove: read_slang -DFORMAL -DTK_FV_ORDER -DTK_NO_SVA -I. tk_pkg.sv tk_egress_pack.sv tk_egress.sv tk_egress_fv.sv --top tk_egress
-data: read_slang -DFORMAL -DTK_NO_SVA -I. tk_pkg.sv tk_egress_pack.sv tk_egress.sv tk_egress_fv.sv --top tk_egress
-cover: read_slang -DFORMAL -DTK_FV_COVER_RUN -DTK_NO_SVA -I. tk_pkg.sv tk_egress_pack.sv tk_egress.sv tk_egress_fv.sv --top tk_egress
+prove: read_slang -DFORMAL -DTK_FV_ORDER -DTK_NO_SVA -I. tk_pkg.sv tk_egress_erasure.sv tk_egress_pack.sv tk_egress.sv tk_egress_fv.sv --top tk_egress
+data: read_slang -DFORMAL -DTK_NO_SVA -I. tk_pkg.sv tk_egress_erasure.sv tk_egress_pack.sv tk_egress.sv tk_egress_fv.sv --top tk_egress
+cover: read_slang -DFORMAL -DTK_FV_COVER_RUN -DTK_NO_SVA -I. tk_pkg.sv tk_egress_erasure.sv tk_egress_pack.sv tk_egress.sv tk_egress_fv.sv --top tk_egress
 prep -top tk_egress
 flatten
 prove: cutpoint w:pack_ready
@@ -41,6 +41,7 @@ opt_clean
 tk_pkg.sv ../../build/formal/pkg_egress/tk_pkg.sv
 ../../rtl/tk_assert.svh
 ../../rtl/tk_egress.sv
+../../rtl/tk_egress_erasure.sv
 ../../rtl/tk_egress_pack.sv
 tk_fv.svh
 tk_egress_fv.sv

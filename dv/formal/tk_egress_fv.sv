@@ -55,12 +55,12 @@ module tk_egress_fv
   input logic [STORE_W-1:0]                  rd_pos_q,
   input logic [$clog2(SLOTS):0]              tag_mem_q[8],
   input logic [2:0]                          tag_wr_ptr_q,
-  input logic [2:0]                          tag_rd_ptr_q,
+  input logic [2:0]                          tag_rd_ptr,
   input logic [3:0]                          tag_count_q,
-  input logic                                slot_release_valid_q,
   input logic [SLOT_W-1:0]                   slot_release_q,
-  input status_t                             sts_mem_q[STATUS_DEPTH],
-  input logic [$clog2(STATUS_DEPTH)-1:0]     sts_wr_ptr_q,
+  // Status entries without the reserved fields, sequence number lowest
+  input logic [50:0]                         sts_mem_q[STATUS_DEPTH],
+  input logic [$clog2(STATUS_DEPTH)-1:0]     sts_wr_ptr,
   input logic [$clog2(STATUS_DEPTH)-1:0]     sts_rd_ptr_q,
   input logic [$clog2(STATUS_DEPTH + 1)-1:0] sts_count_q
 `ifdef FORMAL
@@ -76,9 +76,8 @@ module tk_egress_fv
   input logic [MAX_ROWS-1:0][COL_W-1:0]      held_dims,
   input logic                                pop,
   input logic                                pack_start,
-  input logic [ROWS_W-1:0]                   pack_rows_q,
+  input logic [ROWS_W-1:0]                   pack_rows,
   input logic [MAX_ROWS-1:0][COL_W-1:0]      pack_dims_q,
-  input logic [ROW_W-1:0]                    pack_row0_q,
   input logic [COL_W-1:0]                    pack_index0_q,
   input logic [LANES-1:0][ROW_W-1:0]         pack_lane_row_q,
   input logic                                pack_win_valid_q,
@@ -93,7 +92,7 @@ module tk_egress_fv
   input logic                                pack_compact_valid_q,
   input logic                                pack_compact_last_q,
   input logic [4:0]                          pack_compact_count_q,
-  input logic [4:0]                          pack_compact_room_q,
+  input logic [4:0]                          pack_compact_room,
   input logic [3:0]                          pack_carry_count_q,
   input logic                                pack_write_first,
   input logic                                pack_write_second,
@@ -526,18 +525,18 @@ module tk_egress_fv
   `TK_FV_ASSERT(VerdictInQueue_I, 1'b1, verdicts_q - head_number <= NUMBER_W'(queue_span))
   `TK_FV_ASSERT(VerdictAtNumber_I, 1'b1, verdict_ptr_q == queue_ptr_t'(verdicts_q))
   `TK_FV_ASSERT(SlotAfterVerdict_I, 1'b1,
-                verdicts_q == slots_freed_q + NUMBER_W'(slot_release_valid_q))
+                verdicts_q == slots_freed_q + NUMBER_W'(slot_release_valid_o))
   `TK_FV_ASSERT(SlotBeforeRelease_I, 1'b1,
                 (slots_freed_q - released_q <= queued)
                 && (!release_valid_o || (slots_freed_q != released_q)))
-  `TK_FV_ASSERT(SlotRegister_I, slot_release_valid_q,
+  `TK_FV_ASSERT(SlotRegister_I, slot_release_valid_o,
                 (slots_freed_q - released_q < queued) && (slot_release_q == frame_slot_q[slot_frame]))
   `TK_FV_ASSERT(RecordsCounted_I, 1'b1,
                 (NUMBER_W'(sts_count_q) == verdicts_q - records_q)
                 && (sts_count_q <= ($clog2(STATUS_DEPTH + 1))'(STATUS_DEPTH)))
   `TK_FV_ASSERT(RecordPointers_I, 1'b1,
                 (sts_rd_ptr_q == ($clog2(STATUS_DEPTH))'(records_q))
-                && (sts_wr_ptr_q == ($clog2(STATUS_DEPTH))'(verdicts_q)))
+                && (sts_wr_ptr == ($clog2(STATUS_DEPTH))'(verdicts_q)))
 
   for (genvar entry = 0; entry < STATUS_DEPTH; entry++) begin : g_record
     logic [$clog2(STATUS_DEPTH)-1:0] offset;
@@ -545,7 +544,7 @@ module tk_egress_fv
     assign offset = ($clog2(STATUS_DEPTH))'(entry) - sts_rd_ptr_q;
 
     `TK_FV_ASSERT(RecordNumber_I, ($clog2(STATUS_DEPTH + 1))'(offset) < sts_count_q,
-                  sts_mem_q[entry].seq[NUMBER_W-1:0] == records_q + NUMBER_W'(offset))
+                  sts_mem_q[entry][NUMBER_W-1:0] == records_q + NUMBER_W'(offset))
   end
 
   // Intake stages
@@ -666,12 +665,12 @@ module tk_egress_fv
   end
 
   `TK_FV_ASSERT(TagsOutstanding_I, 1'b1,
-                (tag_count_q == outstanding) && (tag_wr_ptr_q - tag_rd_ptr_q == 3'(tag_count_q)))
+                (tag_count_q == outstanding) && (tag_wr_ptr_q - tag_rd_ptr == 3'(tag_count_q)))
 
   for (genvar entry = 0; entry < TAG_ENTRIES; entry++) begin : g_tag
     logic [2:0] offset;
 
-    assign offset = 3'(entry) - tag_rd_ptr_q;
+    assign offset = 3'(entry) - tag_rd_ptr;
 
     `TK_FV_ASSERT(TagEntry_I, 4'(offset) < tag_count_q,
                   tag_mem_q[entry] == expected_tag[offset])
@@ -903,7 +902,7 @@ module tk_egress_fv
   logic pack_lanes_match;
 
   always_comb begin
-    pack_lanes_match = (pack_row0_q == '0);
+    pack_lanes_match = 1'b1;
     for (int k = 0; k < LANES; k++) begin
       pack_lanes_match = pack_lanes_match
                          && (pack_lane_row_q[k] == lane_row(rows_of(input_frame), k));
@@ -911,8 +910,8 @@ module tk_egress_fv
   end
 
   `TK_FV_ASSERT(PackFrame_I, started_span != '0,
-                dims_match(pack_rows_q, pack_dims_q, input_frame) && pack_lanes_match
-                && (pack_index0_q == COL_W'(input_beat_q) * COL_W'(row_lanes(pack_rows_q)))
+                dims_match(pack_rows, pack_dims_q, input_frame) && pack_lanes_match
+                && (pack_index0_q == COL_W'(input_beat_q) * COL_W'(row_lanes(pack_rows)))
                 && (!input_done_q || (input_beat_q == info_of(input_frame))))
 
   // Packer stages, each one beat after the one before
@@ -940,7 +939,7 @@ module tk_egress_fv
   `TK_FV_ASSERT(CompactStage_I, pack_compact_valid_q,
                 stage_matches(compact_place_q, pack_compact_last_q, pack_compact_count_q)
                 && (next_place(compact_place_q) == after_fixed))
-  `TK_FV_ASSERT(CompactRoom_I, 1'b1, pack_compact_room_q == 5'(LANES) - pack_compact_count_q)
+  `TK_FV_ASSERT(CompactRoom_I, 1'b1, pack_compact_room == 5'(LANES) - pack_compact_count_q)
 
   // Carry merge and output FIFO
   `TK_FV_ASSERT(MergePlace_I, 1'b1,
@@ -1110,11 +1109,10 @@ bind tk_egress tk_egress_fv u_egress_fv (
   .*,
   .held_emit           (held_start_q.emit),
   .held_beats          (held_start_q.beats),
-  .held_rows           (held_start_q.rows),
+  .held_rows           (ROWS_W'(held_start_q.last_row) + 1'b1),
   .held_dims           (held_start_q.dims),
-  .pack_rows_q         (u_pack.rows_q),
+  .pack_rows           (ROWS_W'(u_pack.last_row_q) + 1'b1),
   .pack_dims_q         (u_pack.dims_q),
-  .pack_row0_q         (u_pack.row0_q),
   .pack_index0_q       (u_pack.index0_q),
   .pack_lane_row_q     (u_pack.lane_row_q),
   .pack_win_valid_q    (u_pack.win_valid_q),
@@ -1129,7 +1127,7 @@ bind tk_egress tk_egress_fv u_egress_fv (
   .pack_compact_valid_q(u_pack.compact_valid_q),
   .pack_compact_last_q (u_pack.compact_last_q),
   .pack_compact_count_q(u_pack.compact_count_q),
-  .pack_compact_room_q (u_pack.compact_room_q),
+  .pack_compact_room   (u_pack.compact_room),
   .pack_carry_count_q  (u_pack.carry_count_q),
   .pack_write_first    (u_pack.write_first),
   .pack_write_second   (u_pack.write_second),

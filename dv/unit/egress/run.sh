@@ -30,6 +30,7 @@ if ! verilator --binary --timing -j 2 --assert -Wall --timescale 1ns/1ps \
     -I"$root/rtl" \
     "$here/waivers.vlt" \
     "$root/rtl/tk_pkg.sv" \
+    "$root/rtl/tk_egress_erasure.sv" \
     "$root/rtl/tk_egress_pack.sv" \
     "$root/rtl/tk_egress.sv" \
     "$here/tb_egress.sv" \
