@@ -10,11 +10,15 @@ module tk_egress_pack
   input  logic                           rst_ni,
 
   input  logic                           start_valid_i,
-  input  profile_t                       start_prof_i,
+  input  logic [ROW_W-1:0]               start_last_row_i,
+  input  logic [COL_W-1:0]               start_length_i,
+  input  logic [MAX_ROWS-1:0][COL_W-1:0] start_dims_i,
+  input  logic [LEN_W-1:0]               start_cap_i,
+  input  policy_e                        start_policy_i,
+  input  logic                           start_erasure_en_i,
   input  fix_t [MAX_PARITY-1:0]          start_fixes_i,
   input  logic [LEN_W-1:0]               start_count_i,
   input  logic                           start_flags_i,
-  input  logic                           start_mark_i,
   input  logic                           start_erasure_i,
   input  erasure_values_t                start_values_i,
 
@@ -52,17 +56,11 @@ module tk_egress_pack
   localparam int unsigned TUSER_W     = LANES + 2;
   localparam int unsigned USER_MARK   = LANES;
   localparam int unsigned USER_HEADER = LANES + 1;
-  localparam int unsigned SEEN_W      = LEN_W;
-  localparam int unsigned RANK_W      = $clog2(LANES);
 
   typedef logic [LANE_COL_W-1:0] lane_col_t;
   typedef logic [POS_W-1:0] pos_t;
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [CREDIT_W-1:0] credit_t;
-  typedef logic [SEEN_W-1:0] seen_t;
-  typedef logic [RANK_W-1:0] rank_t;
-  typedef sym_t [MAX_PARITY-1:0] row_values_t;
-  typedef logic [LANES-1:0][LANES-1:0] lane_pairs_t;
 
   typedef struct packed {
     logic valid;
@@ -133,27 +131,30 @@ module tk_egress_pack
   // ---------------------------------------------------------------------------
   // Frame state
   // ---------------------------------------------------------------------------
-  logic [ROWS_W-1:0]              rows_q;
+  // The row count is kept as l - 1. Lane 0 is never padding, so only lanes 1
+  // and up keep a pad flag. MARK is formed from the flags and the policy.
+  logic [ROW_W-1:0]               last_row_q;
   logic [MAX_ROWS-1:0][COL_W-1:0] dims_q;
-  prof_cfg_t                      cfg_q;
+  logic [LEN_W-1:0]               cap_q;
+  policy_e                        policy_q;
+  logic                           erasure_en_q;
   logic                           flags_q;
-  logic                           mark_q;
-  logic [ROW_W-1:0]               row0_q;
+  logic                           mark;
   logic [COL_W-1:0]               index0_q;
   logic [COL_W-1:0]               column0_q;
   logic [MAX_PARITY-1:0]          list_valid_q;
   fix_t [MAX_PARITY-1:0]          list_fix_q;
   fix_entry_t [MAX_PARITY-1:0]    list_q;
   logic [LANES-1:0][ROW_W-1:0]    lane_row_q;
-  logic [LANES-1:0]               lane_pad_q;
+  logic [LANES-1:1]               lane_pad_q;
+  logic [LANES-1:0]               lane_pad;
 
   fix_entry_t [MAX_PARITY-1:0]    start_list;
-  logic [ROW_W-1:0]               rows_m1;
   lane_geo_t                      next_geo;
   logic [LANES-1:0][ROW_W-1:0]    start_lane_row;
-  logic [LANES-1:0]               start_lane_pad;
+  logic [LANES-1:1]               start_lane_pad;
   logic [LANES-1:0][ROW_W-1:0]    next_lane_row;
-  logic [LANES-1:0]               next_lane_pad;
+  logic [LANES-1:1]               next_lane_pad;
 
   always_comb begin
     for (int i = 0; i < MAX_PARITY; i++) begin
@@ -164,8 +165,9 @@ module tk_egress_pack
     end
   end
 
-  assign rows_m1  = ROW_W'(rows_q - 1'b1);
-  assign next_geo = GEO_TABLE[{rows_m1, row0_q, GEO_LANE_W'(LANES)}];
+  assign mark     = flags_q && (policy_q == POLICY_MARKED);
+  assign lane_pad = {lane_pad_q, 1'b0};
+  assign next_geo = GEO_TABLE[{last_row_q, lane_row_q[0], GEO_LANE_W'(LANES)}];
 
   // Row and padding of every lane in the coming beat
   // Lane k of the next beat is lane LANES + k of this one. Column 0 wraps once
@@ -176,41 +178,44 @@ module tk_egress_pack
     lane_geo_t        ahead_geo;
     logic [COL_W-1:0] start_column0;
     lane_col_t        start_column;
-    start_column0 = start_prof_i.length - 1'b1;
+    start_column0 = start_length_i - 1'b1;
     for (int k = 0; k < LANES; k++) begin
-      start_geo         = GEO_TABLE[{ROW_W'(start_prof_i.rows - 1'b1), ROW_W'(0), GEO_LANE_W'(k)}];
+      start_geo         = GEO_TABLE[{start_last_row_i, ROW_W'(0), GEO_LANE_W'(k)}];
       start_column      = {1'b0, start_column0} - LANE_COL_W'(start_geo.dcol);
       start_lane_row[k] = start_geo.row;
-      start_lane_pad[k] = start_column[COL_W];
 
-      ahead_geo        = GEO_TABLE[{rows_m1, row0_q, GEO_LANE_W'(LANES + k)}];
+      ahead_geo        = GEO_TABLE[{last_row_q, lane_row_q[0], GEO_LANE_W'(LANES + k)}];
       next_lane_row[k] = ahead_geo.row;
-      next_lane_pad[k] = (column0_q >= COL_W'(next_geo.dcol))
-                         && (column0_q < COL_W'(ahead_geo.dcol));
+
+      if (k > 0) begin
+        start_lane_pad[k] = start_column[COL_W];
+        next_lane_pad[k]  = (column0_q >= COL_W'(next_geo.dcol))
+                            && (column0_q < COL_W'(ahead_geo.dcol));
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // Header beat
   // ---------------------------------------------------------------------------
-  // Rows at and past l already carry K = 0 in the frame's profile.
-  prof_cfg_t    start_cfg;
+  // Rows at and past l already carry K = 0 in the frame's profile. The beat
+  // goes out before the first data beat, while column 0 still holds N - 1,
+  // so N and l are formed from the frame state and only the cap, policy and
+  // erasure enable have registers of their own.
+  prof_cfg_t    header_cfg;
   header_beat_t header_beat;
 
   always_comb begin
-    start_cfg            = '0;
-    start_cfg.valid      = 1'b1;
-    start_cfg.policy     = start_prof_i.policy;
-    start_cfg.erasure_en = start_prof_i.erasure_en;
-    start_cfg.cap        = start_prof_i.cap;
-    start_cfg.length     = start_prof_i.length;
-    start_cfg.rows       = start_prof_i.rows;
-  end
-
-  always_comb begin
-    header_beat      = '0;
-    header_beat.dims = dims_q;
-    header_beat.cfg  = cfg_q;
+    header_cfg            = '0;
+    header_cfg.valid      = 1'b1;
+    header_cfg.policy     = policy_q;
+    header_cfg.erasure_en = erasure_en_q;
+    header_cfg.cap        = cap_q;
+    header_cfg.length     = column0_q + 1'b1;
+    header_cfg.rows       = ROWS_W'(last_row_q) + 1'b1;
+    header_beat           = '0;
+    header_beat.dims      = dims_q;
+    header_beat.cfg       = header_cfg;
   end
 
   // ---------------------------------------------------------------------------
@@ -263,124 +268,11 @@ module tk_egress_pack
   always_comb begin
     lane_geo_t geo;
     for (int k = 0; k < LANES; k++) begin
-      geo            = GEO_TABLE[{rows_m1, row0_q, GEO_LANE_W'(k)}];
+      geo            = GEO_TABLE[{last_row_q, lane_row_q[0], GEO_LANE_W'(k)}];
       table_row[k]   = geo.row;
       lane_index[k]  = {1'b0, index0_q} + LANE_COL_W'(geo.dcol);
       lane_column[k] = {1'b0, column0_q} - LANE_COL_W'(geo.dcol);
       table_pad[k]   = lane_column[k][COL_W];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Erasure values
-  // ---------------------------------------------------------------------------
-  // Lane k of row r takes value seen_r + rank_k of its row, where rank_k counts
-  // the flagged lanes of the same row below k. Each row's next values are cut
-  // out here into a window as deep as the row's lanes in a beat, ceil(16/(r+1)),
-  // and the lane picks from it in the window stage.
-  function automatic int unsigned window_depth(input int unsigned row);
-    return (LANES + row) / (row + 1);
-  endfunction
-
-  function automatic int unsigned window_base(input int unsigned row);
-    int unsigned base;
-    base = 0;
-    for (int unsigned r = 0; r < row; r++) begin
-      base += window_depth(r);
-    end
-    return base;
-  endfunction
-
-  localparam int unsigned EV_ENTRIES = window_base(MAX_ROWS);
-
-  logic                       erasure_q;
-  erasure_values_t            values_q;
-  seen_t [MAX_ROWS-1:0]       seen_q;
-  lane_pairs_t                same_row_q;
-
-  logic [LANES-1:0]           lane_erased;
-  rank_t [LANES-1:0]          lane_rank;
-  seen_t [MAX_ROWS-1:0]       row_erased;
-  row_values_t [MAX_ROWS-1:0] row_ahead;
-  sym_t [EV_ENTRIES-1:0]      value_window;
-
-  // Flags outside padding lanes, for frames that apply erasure values
-  always_comb begin
-    for (int k = 0; k < LANES; k++) begin
-      lane_erased[k] = erasure_q && beat_flags_i[k] && !lane_pad_q[k];
-    end
-  end
-
-  // Lanes j and k of one beat hold the same row exactly when l divides k - j,
-  // whatever the row of lane 0. The relation is registered with the frame, so
-  // the rank counts start from flops and not from the geometry table.
-  function automatic lane_pairs_t same_row_pairs(input logic [ROWS_W-1:0] rows);
-    lane_pairs_t pairs;
-    pairs = '0;
-    for (int l = 1; l <= MAX_ROWS; l++) begin
-      if (rows == ROWS_W'(l)) begin
-        for (int k = 0; k < LANES; k++) begin
-          for (int j = 0; j < k; j++) begin
-            pairs[k][j] = ((k - j) % l) == 0;
-          end
-        end
-      end
-    end
-    return pairs;
-  endfunction
-
-  always_comb begin
-    logic [LANES-1:0] row_lanes;
-    for (int k = 0; k < LANES; k++) begin
-      lane_rank[k] = rank_t'($countones(lane_erased & same_row_q[k]));
-    end
-    for (int r = 0; r < MAX_ROWS; r++) begin
-      for (int k = 0; k < LANES; k++) begin
-        row_lanes[k] = lane_erased[k] && (lane_row_q[k] == ROW_W'(r));
-      end
-      row_erased[r] = seen_t'($countones(row_lanes));
-    end
-  end
-
-  // Row values from the next unused one on, by a shift of seen_r entries
-  always_comb begin
-    row_values_t level;
-    for (int r = 0; r < MAX_ROWS; r++) begin
-      level = values_q[r];
-      for (int b = 0; b < SEEN_W; b++) begin
-        if (seen_q[r][b]) begin
-          for (int i = 0; i < MAX_PARITY; i++) begin
-            level[i] = (i + (1 << b) < MAX_PARITY) ? level[i+(1<<b)] : '0;
-          end
-        end
-      end
-      row_ahead[r] = level;
-    end
-    for (int r = 0; r < MAX_ROWS; r++) begin
-      for (int j = 0; j < window_depth(r); j++) begin
-        value_window[window_base(r)+j] = row_ahead[r][j];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      erasure_q <= 1'b0;
-      seen_q    <= '0;
-    end else if (start_valid_i) begin
-      erasure_q <= start_erasure_i;
-      seen_q    <= '0;
-    end else if (beat_valid_i) begin
-      for (int r = 0; r < MAX_ROWS; r++) begin
-        seen_q[r] <= seen_q[r] + row_erased[r];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (start_valid_i) begin
-      values_q   <= start_values_i;
-      same_row_q <= same_row_pairs(start_prof_i.rows);
     end
   end
 
@@ -391,33 +283,32 @@ module tk_egress_pack
   // previous one. That beat still sees the old state, which is replaced here.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rows_q    <= ROWS_W'(1);
-      dims_q    <= '0;
-      cfg_q     <= '0;
-      flags_q   <= 1'b0;
-      mark_q    <= 1'b0;
-      row0_q    <= '0;
-      index0_q  <= '0;
-      column0_q <= '0;
+      last_row_q   <= '0;
+      dims_q       <= '0;
+      cap_q        <= '0;
+      policy_q     <= POLICY_RAW;
+      erasure_en_q <= 1'b0;
+      flags_q      <= 1'b0;
+      index0_q     <= '0;
+      column0_q    <= '0;
       list_valid_q <= '0;
-      lane_row_q <= '0;
-      lane_pad_q <= ~LANES'(1);
+      lane_row_q   <= '0;
+      lane_pad_q   <= '1;
     end else if (start_valid_i) begin
-      rows_q    <= start_prof_i.rows;
-      dims_q    <= start_prof_i.dim;
-      cfg_q     <= start_cfg;
-      flags_q   <= start_flags_i;
-      mark_q    <= start_mark_i;
-      row0_q    <= '0;
-      index0_q  <= '0;
-      column0_q <= start_prof_i.length - 1'b1;
+      last_row_q   <= start_last_row_i;
+      dims_q       <= start_dims_i;
+      cap_q        <= start_cap_i;
+      policy_q     <= start_policy_i;
+      erasure_en_q <= start_erasure_en_i;
+      flags_q      <= start_flags_i;
+      index0_q     <= '0;
+      column0_q    <= start_length_i - 1'b1;
       for (int i = 0; i < MAX_PARITY; i++) begin
         list_valid_q[i] <= start_list[i].valid;
       end
       lane_row_q <= start_lane_row;
       lane_pad_q <= start_lane_pad;
     end else if (beat_valid_i) begin
-      row0_q    <= next_geo.row;
       index0_q  <= index0_q + COL_W'(next_geo.dcol);
       column0_q <= column0_q - COL_W'(next_geo.dcol);
       for (int i = 0; i < MAX_PARITY; i++) begin
@@ -454,9 +345,6 @@ module tk_egress_pack
   lane_col_t [LANES-1:0]          win_index_q;
   lane_col_t [LANES-1:0]          win_column_q;
   fix_entry_t [WINDOW-1:0]        win_fix_q;
-  logic [LANES-1:0]               win_erased_q;
-  rank_t [LANES-1:0]              win_rank_q;
-  sym_t [EV_ENTRIES-1:0]          win_values_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -476,21 +364,38 @@ module tk_egress_pack
   always_ff @(posedge clk_i) begin
     if (beat_valid_i || header_valid_i) begin
       win_header_q <= header_valid_i;
-      win_mark_q   <= mark_q;
+      win_mark_q   <= mark;
       win_data_q   <= header_valid_i ? DATA_W'(header_beat) : beat_data_i;
       win_flags_q  <= beat_flags_i & {LANES{flags_q && !header_valid_i}};
-      win_erased_q <= lane_erased & {LANES{!header_valid_i}};
       win_dims_q   <= header_valid_i ? '1 : dims_q;
       win_row_q    <= header_valid_i ? '0 : lane_row_q;
       win_index_q  <= header_valid_i ? '0 : lane_index;
       win_column_q <= header_valid_i ? '1 : lane_column;
     end
     if (beat_valid_i) begin
-      win_fix_q    <= list_shifted[WINDOW-1:0];
-      win_rank_q   <= lane_rank;
-      win_values_q <= value_window;
+      win_fix_q <= list_shifted[WINDOW-1:0];
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Erasure values
+  // ---------------------------------------------------------------------------
+  sym_t [LANES-1:0] erasure_value;
+
+  tk_egress_erasure u_erasure (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .start_valid_i  (start_valid_i),
+    .start_erasure_i(start_erasure_i),
+    .start_values_i (start_values_i),
+    .header_valid_i (header_valid_i),
+    .beat_valid_i   (beat_valid_i),
+    .beat_flags_i   (beat_flags_i),
+    .lane_row_i     (lane_row_q),
+    .lane_pad_i     (lane_pad),
+    .win_row_i      (win_row_q),
+    .win_value_o    (erasure_value)
+  );
 
   // ---------------------------------------------------------------------------
   // Lane matching and keep mask
@@ -500,19 +405,6 @@ module tk_egress_pack
   logic [LANES-1:0]             keep;
   pos_t [LANES-1:0]             keep_pos;
   count_t                       keep_count;
-
-  function automatic logic rank_in_window(input logic [LANES-1:0] erased,
-                                          input logic [LANES-1:0][ROW_W-1:0] row,
-                                          input rank_t [LANES-1:0] rank);
-    logic in_window;
-    in_window = 1'b1;
-    for (int k = 0; k < LANES; k++) begin
-      if (erased[k] && (int'(rank[k]) >= window_depth(int'(row[k])))) begin
-        in_window = 1'b0;
-      end
-    end
-    return in_window;
-  endfunction
 
   function automatic logic hits_unique(input logic [LANES-1:0][WINDOW-1:0] hits);
     logic unique_hits;
@@ -528,22 +420,6 @@ module tk_egress_pack
       for (int i = 0; i < WINDOW; i++) begin
         lane_hit[k][i] = win_fix_q[i].valid && !win_column_q[k][COL_W]
                          && (win_fix_q[i].fix.col == win_column_q[k][COL_W-1:0]);
-      end
-    end
-  end
-
-  // Value of each flagged lane from its row's window
-  sym_t [LANES-1:0] erasure_value;
-
-  always_comb begin
-    for (int k = 0; k < LANES; k++) begin
-      erasure_value[k] = '0;
-      for (int r = 0; r < MAX_ROWS; r++) begin
-        for (int j = 0; j < window_depth(r); j++) begin
-          if (win_erased_q[k] && (win_row_q[k] == ROW_W'(r)) && (win_rank_q[k] == RANK_W'(j))) begin
-            erasure_value[k] = erasure_value[k] | win_values_q[window_base(r)+j];
-          end
-        end
       end
     end
   end
@@ -581,7 +457,7 @@ module tk_egress_pack
   logic                  fixed_mark_q;
   lane_sym_t [LANES-1:0] fixed_sym_q;
   logic [LANES-1:0]      fixed_keep_q;
-  pos_t [LANES-1:0]      fixed_pos_q;
+  pos_t [LANES-1:0]      fixed_pos;
   count_t                fixed_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -600,9 +476,27 @@ module tk_egress_pack
       fixed_mark_q   <= win_mark_q;
       fixed_sym_q    <= fixed_sym;
       fixed_keep_q   <= keep;
-      fixed_pos_q    <= keep_pos;
       fixed_count_q  <= keep_count;
     end
+  end
+
+  // The position of lane k counts the kept lanes below it, so lane k stores
+  // only the bits of k. Lane 0 is at 0 and lane 1 at the keep bit of lane 0.
+  assign fixed_pos[0] = '0;
+  assign fixed_pos[1] = pos_t'(fixed_keep_q[0]);
+
+  for (genvar k = 2; k < LANES; k++) begin : g_fixed_pos
+    localparam int unsigned LANE_POS_W = $clog2(k + 1);
+
+    logic [LANE_POS_W-1:0] fixed_pos_q;
+
+    always_ff @(posedge clk_i) begin
+      if (win_valid_q) begin
+        fixed_pos_q <= keep_pos[k][LANE_POS_W-1:0];
+      end
+    end
+
+    assign fixed_pos[k] = pos_t'(fixed_pos_q);
   end
 
   // ---------------------------------------------------------------------------
@@ -614,12 +508,16 @@ module tk_egress_pack
     for (int m = 0; m < LANES; m++) begin
       compacted[m] = '0;
       for (int k = m; k < LANES; k++) begin
-        if (fixed_keep_q[k] && (fixed_pos_q[k] == POS_W'(m))) begin
+        if (fixed_keep_q[k] && (fixed_pos[k] == POS_W'(m))) begin
           compacted[m] = compacted[m] | fixed_sym_q[k];
         end
       end
     end
   end
+
+  // The room left by the compacted beat is LANES less its count. LANES is
+  // even, so the low bit of the room is that of the count and is not stored.
+  localparam count_t ROOM_EMPTY = count_t'(LANES);
 
   logic                  compact_valid_q;
   logic                  compact_last_q;
@@ -627,20 +525,29 @@ module tk_egress_pack
   logic                  compact_mark_q;
   lane_sym_t [LANES-1:0] compact_sym_q;
   count_t                compact_count_q;
-  count_t                compact_room_q;
+  logic [COUNT_W-1:1]    compact_room_q;
+  count_t                fixed_room;
+  count_t                compact_room;
+
+  if (LANES % 2 != 0) begin : g_bad_lanes
+    $fatal(1, "tk_egress_pack: the room of %0d lanes needs its low bit", LANES);
+  end
+
+  assign fixed_room   = ROOM_EMPTY - fixed_count_q;
+  assign compact_room = {compact_room_q, compact_count_q[0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       compact_valid_q <= 1'b0;
       compact_last_q  <= 1'b0;
       compact_count_q <= '0;
-      compact_room_q  <= count_t'(LANES);
+      compact_room_q  <= ROOM_EMPTY[COUNT_W-1:1];
     end else begin
       compact_valid_q <= fixed_valid_q;
       compact_last_q  <= fixed_valid_q && fixed_last_q;
       if (fixed_valid_q) begin
         compact_count_q <= fixed_count_q;
-        compact_room_q  <= count_t'(LANES) - fixed_count_q;
+        compact_room_q  <= fixed_room[COUNT_W-1:1];
       end
     end
   end
@@ -691,8 +598,8 @@ module tk_egress_pack
   // The room left by the compacted beat is registered with it, so the beat
   // decisions compare the carry count against a flop instead of a sum.
   assign merge_total  = COUNT_W'(carry_count_q) + compact_count_q;
-  assign fills_beat   = COUNT_W'(carry_count_q) >= compact_room_q;
-  assign spills_beat  = COUNT_W'(carry_count_q) > compact_room_q;
+  assign fills_beat   = COUNT_W'(carry_count_q) >= compact_room;
+  assign spills_beat  = COUNT_W'(carry_count_q) > compact_room;
   assign write_first  = compact_valid_q && (fills_beat || compact_last_q);
   assign write_second = compact_valid_q && compact_last_q && spills_beat;
 
@@ -785,12 +692,32 @@ module tk_egress_pack
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  // Lanes j < k of one beat hold the same row exactly when l divides k - j,
+  // whatever the row of lane 0
+  function automatic logic rows_by_distance(input logic [LANES-1:0][ROW_W-1:0] lane_row,
+                                            input logic [ROW_W-1:0] last_row);
+    logic match;
+    match = 1'b1;
+    for (int l = 1; l <= MAX_ROWS; l++) begin
+      if (last_row == ROW_W'(l - 1)) begin
+        for (int k = 0; k < LANES; k++) begin
+          for (int j = 0; j < k; j++) begin
+            if ((lane_row[k] == lane_row[j]) != (((k - j) % l) == 0)) begin
+              match = 1'b0;
+            end
+          end
+        end
+      end
+    end
+    return match;
+  endfunction
+
   `TK_ASSERT_HANDSHAKE(DecOutHold_A, dec_out_tvalid_o, dec_out_tready_i,
                        {dec_out_tdata_o, dec_out_tuser_o, dec_out_tlast_o})
   `TK_ASSERT(DecOutQuietInReset_A, !rst_ni |-> !dec_out_tvalid_o, clk_i, 1'b1)
   `TK_ASSERT_KNOWN(DecOutValidKnown_A, dec_out_tvalid_o)
   `TK_ASSERT_KNOWN(DecOutLastKnown_A, dec_out_tlast_o)
-  `TK_ASSERT(RoomMatchesCount_A, compact_room_q == count_t'(LANES) - compact_count_q)
+  `TK_ASSERT(RoomMatchesCount_A, compact_room == ROOM_EMPTY - compact_count_q)
   `TK_ASSERT(FillsMatchesTotal_A, fills_beat == merge_total[COUNT_W-1])
   `TK_ASSERT(BeatHasCredit_A, beat_valid_i |-> beat_ready_o)
   `TK_ASSERT(CreditsBounded_A, credits_q <= credit_t'(OUT_DEPTH))
@@ -800,23 +727,22 @@ module tk_egress_pack
   `TK_ASSERT(OneFixPerLane_A, win_valid_q |-> hits_unique(lane_hit))
   `TK_ASSERT(LastBeatNotEmpty_A, compact_valid_q && compact_last_q |-> merge_total != '0)
   `TK_ASSERT(LaneGeometryRegistered_A,
-             (lane_row_q == table_row) && (lane_pad_q == table_pad))
-  `TK_ASSERT(StartRowsLegal_A,
-             start_valid_i |-> (start_prof_i.rows != '0)
-                               && (start_prof_i.rows <= ROWS_W'(MAX_ROWS)))
+             (lane_row_q == table_row) && (lane_pad == table_pad))
+  `TK_ASSERT(SameRowByDistance_A, rows_by_distance(lane_row_q, last_row_q))
+  `TK_ASSERT(NextBeatRowAtLane0_A, next_geo.row == next_lane_row[0])
+  `TK_ASSERT(RoomLowBitIsCount_A, fixed_valid_q |-> (fixed_room[0] == fixed_count_q[0]))
   `TK_ASSERT(HeaderAlone_A, header_valid_i |-> !beat_valid_i && !start_valid_i)
   `TK_ASSERT(HeaderHasCredit_A, header_valid_i |-> beat_ready_o)
+  `TK_ASSERT(HeaderAtFrameStart_A, header_valid_i |-> (index0_q == '0) && (lane_row_q[0] == '0))
+  `TK_ASSERT(HeaderNoErasure_A, win_valid_q && win_header_q |-> (erasure_value == '0))
   `TK_ASSERT(HeaderBeatWhole_A,
              compact_valid_q && compact_header_q |-> (carry_count_q == '0) && !compact_last_q
                                                      && (compact_count_q == count_t'(LANES)))
   `TK_COVER(HeaderBeat_C, write_first && first_beat.user[USER_HEADER])
-
-  // A row of a decoded frame has at most N - K_r <= 32 erasures
-  for (genvar r = 0; r < MAX_ROWS; r++) begin : gen_row_checks
-    `TK_ASSERT(ErasuresSeenRange_A, erasure_q |-> seen_q[r] <= seen_t'(MAX_PARITY))
-  end
-  `TK_ASSERT(ErasureRankInWindow_A,
-             win_valid_q |-> rank_in_window(win_erased_q, win_row_q, win_rank_q))
   `TK_COVER(ErasureApplied_C, win_valid_q && (erasure_value != '0))
+
+  for (genvar k = 0; k < LANES; k++) begin : g_lane_checks
+    `TK_ASSERT(FixedPosStored_A, win_valid_q |=> (fixed_pos[k] == $past(keep_pos[k])))
+  end
 
 endmodule

@@ -271,17 +271,18 @@ package tk_pkg;
   // Status record
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [6:0]        reserved3;
-    logic [CNT9_W-1:0] corrected;
-    logic [2:0]        reserved2;
-    logic [CNT9_W-1:0] erasures;
-    logic [1:0]        reserved1;
-    logic [LEN_W-1:0]  t;
-    cause_e            cause;
-    logic              reserved0;
-    outcome_e          outcome;
-    logic [PROF_W-1:0] profile;
-    logic [SEQ_W-1:0]  seq;
+    logic [2:0]             reserved3;
+    logic [HDR_FIXED_W-1:0] hdr_fixed;
+    logic [CNT9_W-1:0]      corrected;
+    logic [2:0]             reserved2;
+    logic [CNT9_W-1:0]      erasures;
+    logic [1:0]             reserved1;
+    logic [LEN_W-1:0]       t;
+    cause_e                 cause;
+    logic                   header;
+    outcome_e               outcome;
+    logic [PROF_W-1:0]      profile;
+    logic [SEQ_W-1:0]       seq;
   } status_t;
 
   // ---------------------------------------------------------------------------

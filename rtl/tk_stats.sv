@@ -188,8 +188,9 @@ module tk_stats
   // Unused
   // ---------------------------------------------------------------------------
   logic unused_event;
-  assign unused_event = ^{read_addr_i[1:0], event_i.seq, event_i.profile, event_i.reserved0,
-                          event_i.reserved1, event_i.reserved2, event_i.reserved3};
+  assign unused_event = ^{read_addr_i[1:0], event_i.seq, event_i.profile, event_i.header,
+                          event_i.hdr_fixed, event_i.reserved1, event_i.reserved2,
+                          event_i.reserved3};
 
   // ---------------------------------------------------------------------------
   // Assertions
