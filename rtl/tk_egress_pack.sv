@@ -601,11 +601,14 @@ module tk_egress_pack
     end
   end
 
+  // The entries at the write pointer are held by the beat's credits, so they
+  // are written whenever a beat is in the merge and only the pointer waits for
+  // the fill decision. This keeps the carry compare off the write enables.
   always_ff @(posedge clk_i) begin
-    if (write_first) begin
+    if (compact_valid_q) begin
       out_mem_q[out_wr_ptr_q] <= first_beat;
     end
-    if (write_second) begin
+    if (compact_valid_q && compact_last_q) begin
       out_mem_q[out_wr_ptr_q+1'b1] <= second_beat;
     end
   end
@@ -644,6 +647,8 @@ module tk_egress_pack
   `TK_ASSERT(DecOutQuietInReset_A, !rst_ni |-> !dec_out_tvalid_o, clk_i, 1'b1)
   `TK_ASSERT_KNOWN(DecOutValidKnown_A, dec_out_tvalid_o)
   `TK_ASSERT_KNOWN(DecOutLastKnown_A, dec_out_tlast_o)
+  `TK_ASSERT(MergeEntriesFree_A,
+            compact_valid_q |-> (out_count_q <= credit_t'(OUT_DEPTH - 1 - int'(compact_last_q))))
   `TK_ASSERT(RoomMatchesCount_A, compact_room == ROOM_EMPTY - compact_count_q)
   `TK_ASSERT(FillsMatchesTotal_A, fills_beat == merge_total[COUNT_W-1])
   `TK_ASSERT(BeatHasCredit_A, beat_valid_i |-> beat_ready_o)
