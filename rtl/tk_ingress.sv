@@ -6,7 +6,8 @@
 module tk_ingress
   import tk_pkg::*;
 #(
-  parameter bit ERASURE_EN = 1
+  parameter bit          ERASURE_EN  = 1,
+  parameter int unsigned DELAY_SPARE = 2 * (HDR_LATENCY + 2)
 ) (
   input  logic                           clk_i,
   input  logic                           rst_ni,
@@ -48,7 +49,6 @@ module tk_ingress
   localparam int unsigned FLAGS_LSB   = 0;
   localparam int unsigned PROFILE_LSB = 16;
   localparam int unsigned HEADER_BIT  = 20;
-  localparam int unsigned FLIGHT_W    = 3;
   localparam int unsigned LAST_W      = 4;
 
   typedef enum logic [1:0] {
@@ -66,38 +66,29 @@ module tk_ingress
     logic               last;
   } in_beat_t;
 
-  logic                active_q;
-  logic                src_frame_q;
-  logic                stage_valid_q;
-  logic                stage_start_q;
-  logic                started_q;
-  in_beat_t            stage_q;
-  in_beat_t            in_beat;
-  logic                in_fire;
-  logic                in_start;
-  logic                hdr_start_ready;
-  logic [FLIGHT_W-1:0] delay_flight;
-  logic                wait_first_q;
-  logic [FLIGHT_W-1:0] flight;
-  logic                admit;
+  logic     active_q;
+  logic     src_frame_q;
+  logic     stage_valid_q;
+  logic     stage_start_q;
+  in_beat_t stage_q;
+  in_beat_t in_beat;
+  logic     in_fire;
+  logic     in_start;
+  logic     hdr_start_ready;
+  logic     delay_room;
+  logic     wait_first_q;
 
   assign in_beat.data = dec_in_tdata_i;
   assign in_beat.user = dec_in_tuser_i;
   assign in_beat.last = dec_in_tlast_i;
 
-  // Frame starts between this stage and the syndrome unit, which its
-  // start_ready_i does not count yet. With none in flight a start needs one
-  // free accumulator set, and with one in flight it needs both. Only the delay
-  // buffer can hold a start for longer than two clocks, so with the buffer
-  // empty this is the rule of one start per two clocks.
-  assign flight = FLIGHT_W'(stage_start_q) + FLIGHT_W'(started_q) + FLIGHT_W'(wait_first_q)
-                  + delay_flight;
-  assign admit  = ((flight == '0) && start_ready_i)
-                  || ((flight == FLIGHT_W'(1)) && (delay_flight != '0) && start_pair_ready_i);
-
-  // The header decoder is asked at every first beat, because the header bit
-  // must not reach tready. It is only low within four clocks of a header.
-  assign dec_in_tready_o = active_q && (src_frame_q || (alloc_valid_i && admit && hdr_start_ready));
+  // A first beat needs a slot and ring room, which the store counts one clock
+  // after a take, and a place in the delay buffer. Its accumulator set is
+  // taken when it leaves the delay buffer. The header decoder is asked at
+  // every first beat, because the header bit must not reach tready. It is
+  // only low within four clocks of a header.
+  assign dec_in_tready_o = active_q && (src_frame_q || (alloc_valid_i && !stage_start_q
+                                                        && delay_room && hdr_start_ready));
   assign in_fire         = dec_in_tvalid_i && dec_in_tready_o;
   assign in_start        = in_fire && !src_frame_q;
 
@@ -285,8 +276,10 @@ module tk_ingress
         push         = stage_q.last;
         push_verdict = ING_SHORT;
       end else if (decode) begin
-        push      = !(in_frame_q && discard_q);
-        push_beat = push;
+        // Beats past MAX_BEATS are not pushed, only the frame's end, so a
+        // frame never pushes more than MAX_BEATS + 1 entries
+        push      = send || stage_q.last;
+        push_beat = send;
       end else begin
         push         = send || close;
         push_beat    = send;
@@ -297,7 +290,6 @@ module tk_ingress
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      started_q    <= 1'b0;
       in_frame_q   <= 1'b0;
       discard_q    <= 1'b0;
       decode_q     <= 1'b0;
@@ -310,7 +302,6 @@ module tk_ingress
       seq_q        <= '0;
       desc_q       <= '0;
     end else begin
-      started_q    <= start;
       in_frame_q   <= in_frame_d;
       discard_q    <= discard_d;
       decode_q     <= decode;
@@ -425,33 +416,36 @@ module tk_ingress
   // ---------------------------------------------------------------------------
   tk_ingress_delay #(
     .ERASURE_EN(ERASURE_EN),
-    .FLIGHT_W  (FLIGHT_W)
+    .SPARE     (DELAY_SPARE)
   ) u_delay (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .push_valid_i  (push),
-    .push_first_i  (start || wait_first_q),
-    .push_beat_i   (push_beat),
-    .push_last_i   (close),
-    .push_verdict_i(push_verdict),
-    .push_data_i   (stage_q.data),
-    .push_flags_i  (flags),
-    .push_desc_i   (desc_d),
-    .push_header_i (decode),
-    .push_decoded_i(decoded_d),
-    .result_valid_i(result_valid),
-    .result_cause_i(result_cause),
-    .result_prof_i (result_prof),
-    .result_fixed_i(result_fixed),
-    .flight_o      (delay_flight),
-    .beat_valid_o  (beat_valid_o),
-    .beat_first_o  (beat_first_o),
-    .beat_desc_o   (beat_desc_o),
-    .beat_data_o   (beat_data_o),
-    .beat_flags_o  (beat_flags_o),
-    .beat_lane_o   (beat_lane_o),
-    .close_valid_o (close_valid_o),
-    .close_desc_o  (close_desc_o)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .reserve_i         (in_start),
+    .room_o            (delay_room),
+    .push_valid_i      (push),
+    .push_first_i      (start || wait_first_q),
+    .push_beat_i       (push_beat),
+    .push_last_i       (close),
+    .push_verdict_i    (push_verdict),
+    .push_data_i       (stage_q.data),
+    .push_flags_i      (flags),
+    .push_desc_i       (desc_d),
+    .push_header_i     (decode),
+    .push_decoded_i    (decoded_d),
+    .result_valid_i    (result_valid),
+    .result_cause_i    (result_cause),
+    .result_prof_i     (result_prof),
+    .result_fixed_i    (result_fixed),
+    .start_ready_i     (start_ready_i),
+    .start_pair_ready_i(start_pair_ready_i),
+    .beat_valid_o      (beat_valid_o),
+    .beat_first_o      (beat_first_o),
+    .beat_desc_o       (beat_desc_o),
+    .beat_data_o       (beat_data_o),
+    .beat_flags_o      (beat_flags_o),
+    .beat_lane_o       (beat_lane_o),
+    .close_valid_o     (close_valid_o),
+    .close_desc_o      (close_desc_o)
   );
 
   // ---------------------------------------------------------------------------
@@ -466,7 +460,8 @@ module tk_ingress
   `TK_ASSERT(EntryFromAcceptClock_A,
              start |-> (entry_q == $past(profiles_i, 1)[profile_id])
                        && (entry_valid_q == $past(profile_valid_i, 1)[profile_id]))
-  `TK_ASSERT(TakeFindsSlotAndRoom_A, alloc_take_o |-> $past(alloc_valid_i))
+  `TK_ASSERT(TakeFindsSlotAndRoom_A, alloc_take_o |-> alloc_valid_i && $past(alloc_valid_i))
+  `TK_ASSERT(OneTakeAtATime_A, alloc_take_o |-> !$past(alloc_take_o))
   `TK_ASSERT(
       CommittedProfileSane_A,
       start && !start_header && entry_valid |-> (entry.rows != '0) && (entry.rows <= ROWS_W'(MAX_ROWS)) && (entry.length >= COL_W'(MIN_LENGTH)))
@@ -482,6 +477,7 @@ module tk_ingress
                                     store_close_o})
   `TK_ASSERT_KNOWN(WritePosKnown_A, wr_valid_o ? wr_pos_o : '0)
   `TK_ASSERT_KNOWN(DescKnown_A, close_valid_o || beat_first_o ? close_desc_o : '0)
-  `TK_COVER(HeaderBehindHeader_C, in_start && (delay_flight != '0))
+  `TK_COVER(WaitForDelayRoom_C, active_q && dec_in_tvalid_i && !src_frame_q && alloc_valid_i
+                                && !stage_start_q && !delay_room)
 
 endmodule

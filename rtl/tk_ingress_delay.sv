@@ -7,10 +7,13 @@ module tk_ingress_delay
   import tk_pkg::*;
 #(
   parameter bit          ERASURE_EN = 1,
-  parameter int unsigned FLIGHT_W   = 3
+  parameter int unsigned SPARE      = 2 * (HDR_LATENCY + 2)
 ) (
   input logic clk_i,
   input logic rst_ni,
+
+  input  logic reserve_i,
+  output logic room_o,
 
   input logic                     push_valid_i,
   input logic                     push_first_i,
@@ -28,7 +31,8 @@ module tk_ingress_delay
   input profile_t                     result_prof_i,
   input logic       [HDR_FIXED_W-1:0] result_fixed_i,
 
-  output logic [FLIGHT_W-1:0] flight_o,
+  input logic start_ready_i,
+  input logic start_pair_ready_i,
 
   output logic                     beat_valid_o,
   output logic                     beat_first_o,
@@ -43,21 +47,31 @@ module tk_ingress_delay
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  // A beat waits at most from the clock after header beat 1 until the result
-  // is readable, HDR_LATENCY + 1 clocks, so the buffer never holds more than
-  // HDR_LATENCY + 2 beats. Four spare entries sit on top of that.
-  localparam int unsigned DEPTH       = HDR_LATENCY + 5;
-  localparam int unsigned PTR_W       = $clog2(DEPTH);
-  localparam int unsigned COUNT_W     = $clog2(DEPTH + 1);
-  localparam int unsigned FRAME_DEPTH = 4;
-  localparam int unsigned FRAME_PTR_W = 2;
-  localparam int unsigned POS_COL_W   = COL_W + 1;
-  localparam int unsigned DROP_W      = 5;
-  localparam int unsigned END_W       = DROP_W + 1;
-  localparam int unsigned ROW_SUM_W   = ROW_W + 1;
+  // A frame is taken only while the buffer has room for all it can push,
+  // MAX_BEATS beats and a close, and for the last entry of the frame ahead.
+  // SPARE entries come on top. Twice the beats that wait for a header result
+  // are kept, so back-to-back header frames are not refused. DEPTH is even, so
+  // the entries take the two data banks in turn across the wrap. A frame holds
+  // a place in the frame buffer for about HDR_LATENCY + 4 clocks, and the
+  // shortest header frames come every HDR_GAP clocks, so they need six of the
+  // eight.
+  localparam int unsigned FRAME_ENTRIES = MAX_BEATS + 1;
+  localparam int unsigned DEPTH         = 2 * ((FRAME_ENTRIES + SPARE + 2) / 2);
+  localparam int unsigned ROOM_LIMIT    = DEPTH - FRAME_ENTRIES - 1;
+  localparam int unsigned PTR_W         = $clog2(DEPTH);
+  localparam int unsigned COUNT_W       = $clog2(DEPTH + 1);
+  localparam int unsigned FRAME_DEPTH   = (SLOTS < 8) ? SLOTS : 8;
+  localparam int unsigned FRAME_PTR_W   = (FRAME_DEPTH > 1) ? $clog2(FRAME_DEPTH) : 1;
+  localparam int unsigned FRAME_COUNT_W = $clog2(FRAME_DEPTH + 1);
+  localparam int unsigned BANKS         = 2;
+  localparam int unsigned BANK_WORDS    = 256;
+  localparam int unsigned BANK_ADDR_W   = $clog2(BANK_WORDS);
+  localparam int unsigned POS_COL_W     = COL_W + 1;
+  localparam int unsigned DROP_W        = 5;
+  localparam int unsigned END_W         = DROP_W + 1;
+  localparam int unsigned ROW_SUM_W     = ROW_W + 1;
 
   typedef struct packed {
-    logic [DATA_W-1:0] data;
     logic [LANES-1:0]  flags;
     ingress_e          verdict;
     logic              last;
@@ -113,7 +127,7 @@ module tk_ingress_delay
   logic    result_ready;
   logic    result_pop;
   logic    result_in_ready;
-  logic [$clog2(FRAME_DEPTH + 1)-1:0] result_count;
+  logic [FRAME_COUNT_W-1:0] result_count;
 
   assign result_in.beats = frame_beats(result_prof_i.rows, result_prof_i.length);
   assign result_in.fixed = result_fixed_i;
@@ -139,29 +153,33 @@ module tk_ingress_delay
   // Beat and frame buffers
   // ---------------------------------------------------------------------------
   // Both fall through when empty, so a committed-profile frame behind an empty
-  // buffer reaches the syndrome unit in the clock it would without it.
-  entry_t                   entry_in;
-  entry_t                   entry_mem_q   [DEPTH];
-  logic   [      PTR_W-1:0] entry_wr_q;
-  logic   [      PTR_W-1:0] entry_rd_q;
-  logic   [    COUNT_W-1:0] entry_count_q;
-  frame_t                   frame_in;
-  frame_t                   frame_mem_q   [FRAME_DEPTH];
-  logic   [FRAME_PTR_W-1:0] frame_wr_q;
-  logic   [FRAME_PTR_W-1:0] frame_rd_q;
-  logic   [FRAME_PTR_W:0]   frame_count_q;
+  // buffer reaches the syndrome unit in the clock it would without it. Beat
+  // data is kept in the data banks, and the flags and control of an entry in
+  // flops, 3,784 bits at the shipped size.
+  entry_t                     entry_in;
+  entry_t                     entry_mem_q   [DEPTH];
+  logic   [        PTR_W-1:0] entry_wr_q;
+  logic   [        PTR_W-1:0] entry_rd_q;
+  logic   [      COUNT_W-1:0] entry_count_q;
+  frame_t                     frame_in;
+  frame_t                     frame_mem_q   [FRAME_DEPTH];
+  logic   [  FRAME_PTR_W-1:0] frame_wr_q;
+  logic   [  FRAME_PTR_W-1:0] frame_rd_q;
+  logic   [FRAME_COUNT_W-1:0] frame_count_q;
+  logic   [FRAME_COUNT_W-1:0] reserved_q;
 
   logic   head_valid;
   entry_t head;
   frame_t head_frame;
+  logic   set_ready;
   logic   head_ready;
   logic   pop;
   logic   bypass;
   logic   entry_write;
   logic   frame_write;
   logic   frame_pop;
+  logic   beat_first_q;
 
-  assign entry_in.data    = push_data_i;
   assign entry_in.flags   = push_flags_i;
   assign entry_in.verdict = push_verdict_i;
   assign entry_in.last    = push_last_i;
@@ -175,8 +193,12 @@ module tk_ingress_delay
   assign head       = (entry_count_q != '0) ? entry_mem_q[entry_rd_q] : entry_in;
   assign head_frame = (frame_count_q != '0) ? frame_mem_q[frame_rd_q] : frame_in;
 
-  // The first beat of a decoded header waits for its result
-  assign head_ready  = !(head.first && head_frame.decoded) || result_ready;
+  // A first entry waits for its header's result, and a first beat for an
+  // accumulator set. A start in the output register holds one of the two
+  // sets, which the syndrome unit counts from the next clock on.
+  assign set_ready   = beat_first_q ? start_pair_ready_i : start_ready_i;
+  assign head_ready  = !head.first || ((!head_frame.decoded || result_ready)
+                                       && (!head.beat || set_ready));
   assign pop         = head_valid && head_ready;
   assign bypass      = pop && (entry_count_q == '0);
   assign entry_write = push_valid_i && !bypass;
@@ -201,13 +223,13 @@ module tk_ingress_delay
       end
       entry_count_q <= entry_count_q + COUNT_W'(entry_write) - COUNT_W'(pop && !bypass);
       if (frame_write) begin
-        frame_wr_q <= frame_wr_q + 1'b1;
+        frame_wr_q <= (frame_wr_q == FRAME_PTR_W'(FRAME_DEPTH - 1)) ? '0 : frame_wr_q + 1'b1;
       end
       if (frame_pop && (frame_count_q != '0)) begin
-        frame_rd_q <= frame_rd_q + 1'b1;
+        frame_rd_q <= (frame_rd_q == FRAME_PTR_W'(FRAME_DEPTH - 1)) ? '0 : frame_rd_q + 1'b1;
       end
-      frame_count_q <= frame_count_q + (FRAME_PTR_W + 1)'(frame_write)
-                       - (FRAME_PTR_W + 1)'(frame_pop && (frame_count_q != '0));
+      frame_count_q <= frame_count_q + FRAME_COUNT_W'(frame_write)
+                       - FRAME_COUNT_W'(frame_pop && (frame_count_q != '0));
     end
   end
 
@@ -220,22 +242,22 @@ module tk_ingress_delay
     end
   end
 
-  // Frames whose start waits here, counted until the syndrome unit has seen it
-  logic [FLIGHT_W-1:0] waiting_q;
-  logic                popped_first_q;
-
+  // ---------------------------------------------------------------------------
+  // Room for the next frame
+  // ---------------------------------------------------------------------------
+  // A frame holds its place from its first accepted beat until its first
+  // entry leaves, so the frame buffer cannot overflow. The entry count is
+  // checked against the most one frame can push.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      waiting_q      <= '0;
-      popped_first_q <= 1'b0;
+      reserved_q <= '0;
     end else begin
-      waiting_q      <= waiting_q + FLIGHT_W'(push_valid_i && push_first_i && !bypass)
-                        - FLIGHT_W'(frame_pop && !bypass);
-      popped_first_q <= frame_pop && !bypass;
+      reserved_q <= reserved_q + FRAME_COUNT_W'(reserve_i) - FRAME_COUNT_W'(frame_pop);
     end
   end
 
-  assign flight_o = waiting_q + FLIGHT_W'(popped_first_q);
+  assign room_o = (entry_count_q <= COUNT_W'(ROOM_LIMIT))
+                  && (reserved_q < FRAME_COUNT_W'(FRAME_DEPTH));
 
   // ---------------------------------------------------------------------------
   // Frame control
@@ -384,11 +406,76 @@ module tk_ingress_delay
   end
 
   // ---------------------------------------------------------------------------
+  // Data banks
+  // ---------------------------------------------------------------------------
+  // Even entries are kept in bank 0 and odd ones in bank 1. A popped entry is
+  // read in the clock of its pop, and a push that meets a read of its own bank
+  // is written from a hold register on the next clock. Pops and pushes both
+  // step through the banks in turn, so the bank is free on that clock and the
+  // held entry is not the next one read.
+  logic [BANKS-1:0]                  bank_read;
+  logic [BANKS-1:0]                  bank_push;
+  logic [BANKS-1:0]                  bank_write;
+  logic [BANKS-1:0]                  hold_valid_q;
+  logic [BANKS-1:0][BANK_ADDR_W-1:0] hold_addr_q;
+  logic [BANKS-1:0][     DATA_W-1:0] hold_data_q;
+  logic [BANKS-1:0][     DATA_W-1:0] bank_data;
+  logic [BANK_ADDR_W-1:0]            read_addr;
+  logic [BANK_ADDR_W-1:0]            push_addr;
+  logic                              ram_pop;
+
+  assign ram_pop   = pop && !bypass;
+  assign read_addr = BANK_ADDR_W'(entry_rd_q[PTR_W-1:1]);
+  assign push_addr = BANK_ADDR_W'(entry_wr_q[PTR_W-1:1]);
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic [BANK_ADDR_W-1:0] bank_addr;
+    logic [     DATA_W-1:0] bank_wdata;
+
+    assign bank_read[bank]  = ram_pop && (entry_rd_q[0] == 1'(bank));
+    assign bank_push[bank]  = entry_write && (entry_wr_q[0] == 1'(bank));
+    assign bank_write[bank] = hold_valid_q[bank] || (bank_push[bank] && !bank_read[bank]);
+    assign bank_addr        = bank_read[bank] ? read_addr
+                              : (hold_valid_q[bank] ? hold_addr_q[bank] : push_addr);
+    assign bank_wdata       = hold_valid_q[bank] ? hold_data_q[bank] : push_data_i;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hold_valid_q[bank] <= 1'b0;
+      end else begin
+        hold_valid_q[bank] <= bank_push[bank] && bank_read[bank];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (bank_push[bank] && bank_read[bank]) begin
+        hold_addr_q[bank] <= push_addr;
+        hold_data_q[bank] <= push_data_i;
+      end
+    end
+
+    tk_ram_1p #(
+      .DEPTH(BANK_WORDS),
+      .WIDTH(DATA_W)
+    ) u_ram (
+      .clk_i  (clk_i),
+      .ce_i   (bank_read[bank] || bank_write[bank]),
+      .we_i   (bank_write[bank]),
+      .addr_i (bank_addr),
+      .wdata_i(bank_wdata),
+      .rdata_o(bank_data[bank])
+    );
+
+    `TK_ASSERT(HoldDrains_A, hold_valid_q[bank] |-> !bank_read[bank] && !bank_push[bank])
+  end
+
+  // ---------------------------------------------------------------------------
   // Beat outputs
   // ---------------------------------------------------------------------------
   logic                 beat_valid_q;
-  logic                 beat_first_q;
   logic                 close_valid_q;
+  logic                 from_bank_q;
+  logic                 read_bank_q;
   logic  [DATA_W-1:0]   data_q;
   logic  [ LANES-1:0]   flags_q;
   lane_t [ LANES-1:0]   lane_q;
@@ -415,6 +502,8 @@ module tk_ingress_delay
       beat_valid_q  <= 1'b0;
       beat_first_q  <= 1'b0;
       close_valid_q <= 1'b0;
+      from_bank_q   <= 1'b0;
+      read_bank_q   <= 1'b0;
       flags_q       <= '0;
       lane_q        <= '0;
     end else begin
@@ -422,22 +511,25 @@ module tk_ingress_delay
       beat_first_q  <= send && head.first;
       close_valid_q <= close;
       if (send) begin
-        flags_q <= flags;
-        lane_q  <= lanes;
+        from_bank_q <= !bypass;
+        read_bank_q <= entry_rd_q[0];
+        flags_q     <= flags;
+        lane_q      <= lanes;
       end
     end
   end
 
+  // A beat that passed the empty buffer is taken from the push
   always_ff @(posedge clk_i) begin
-    if (send) begin
-      data_q <= head.data;
+    if (send && bypass) begin
+      data_q <= push_data_i;
     end
   end
 
   assign beat_valid_o  = beat_valid_q;
   assign beat_first_o  = beat_first_q;
   assign beat_desc_o   = desc_q;
-  assign beat_data_o   = data_q;
+  assign beat_data_o   = from_bank_q ? bank_data[read_bank_q] : data_q;
   assign beat_flags_o  = flags_q;
   assign beat_lane_o   = lane_q;
   assign close_valid_o = close_valid_q;
@@ -447,7 +539,11 @@ module tk_ingress_delay
   // Assertions
   // ---------------------------------------------------------------------------
   `TK_ASSERT(EntryNoOverflow_A, entry_write |-> entry_count_q != COUNT_W'(DEPTH))
-  `TK_ASSERT(FrameNoOverflow_A, frame_write |-> frame_count_q != (FRAME_PTR_W + 1)'(FRAME_DEPTH))
+  `TK_ASSERT(FrameNoOverflow_A, frame_write |-> frame_count_q != FRAME_COUNT_W'(FRAME_DEPTH))
+  `TK_ASSERT(FramesReserved_A, frame_count_q <= reserved_q)
+  `TK_ASSERT(ReserveBounded_A, reserve_i |-> reserved_q < FRAME_COUNT_W'(FRAME_DEPTH))
+  `TK_ASSERT(ReserveWithRoom_A, reserve_i |-> entry_count_q <= COUNT_W'(ROOM_LIMIT))
+  `TK_ASSERT(StartWithSet_A, send && head.first |-> set_ready)
   `TK_ASSERT(ResultNoOverflow_A, result_valid_i |-> result_in_ready)
   `TK_ASSERT(FrameWithFirst_A, pop && head.first |-> (frame_count_q != '0) || push_valid_i)
   `TK_ASSERT(HeaderFirstIsBeatOrClose_A, pop && head.first && head_frame.header
@@ -456,10 +552,13 @@ module tk_ingress_delay
              send && head.first && frame_header |-> (frame_rows != '0)
                                                     && (frame_length >= COL_W'(MIN_LENGTH)))
   `TK_ASSERT(BeatsInsideMax_A, send |-> frame_count < BEATS_W'(MAX_BEATS))
-  `TK_ASSERT_KNOWN(ControlKnown_A, {beat_valid_o, beat_first_o, close_valid_o, flight_o})
+  `TK_ASSERT_KNOWN(ControlKnown_A, {beat_valid_o, beat_first_o, close_valid_o, room_o})
   `TK_ASSERT(HeadKnown_A, head_valid |-> !$isunknown({head.first, head.beat, head.last}))
   `TK_ASSERT(ResultCountSane_A, 32'(result_count) <= FRAME_DEPTH)
   `TK_COVER(HeaderWaits_C, head_valid && !head_ready)
   `TK_COVER(BufferDeep_C, entry_count_q >= COUNT_W'(HDR_LATENCY))
+  `TK_COVER(WaitForSet_C, head_valid && head.first && head.beat && !set_ready)
+  `TK_COVER(NoRoom_C, !room_o)
+  `TK_COVER(HoldWrite_C, hold_valid_q != '0)
 
 endmodule

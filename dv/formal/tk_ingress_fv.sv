@@ -69,7 +69,7 @@ module tk_ingress_fv
   logic       source_open_q;
   logic       first_accepted;
   logic       last_accepted;
-  logic       first_accepted_q;
+  logic [1:0] first_accepted_q;
   logic [1:0] last_accepted_q;
   logic       ready_kept_q;
   logic       pair_kept_q;
@@ -83,7 +83,7 @@ module tk_ingress_fv
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       source_open_q    <= 1'b0;
-      first_accepted_q <= 1'b0;
+      first_accepted_q <= '0;
       last_accepted_q  <= '0;
       ready_kept_q     <= 1'b0;
       pair_kept_q      <= 1'b0;
@@ -91,7 +91,7 @@ module tk_ingress_fv
       if (in_fire) begin
         source_open_q <= !dec_in_tlast_i;
       end
-      first_accepted_q <= first_accepted;
+      first_accepted_q <= {first_accepted_q[0], first_accepted};
       last_accepted_q  <= {last_accepted_q[0], last_accepted};
       // A free accumulator set stays free until a frame starts, and with
       // both free one is left after a start
@@ -138,6 +138,18 @@ module tk_ingress_fv
         claim_base_q   <= alloc_base_i;
         claim_open_q   <= 1'b1;
       end
+    end
+  end
+
+  // Frames closed at the store and not yet towards the syndrome unit, which
+  // the delay buffer can hold back
+  logic [PTR_W:0] store_ahead_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_ahead_q <= '0;
+    end else begin
+      store_ahead_q <= store_ahead_q + (PTR_W + 1)'(store_close_o) - (PTR_W + 1)'(close_valid_o);
     end
   end
 
@@ -242,23 +254,23 @@ module tk_ingress_fv
   `TK_FV_RESTRICT(ProfileInScope_R, 1'b1, &entry_in_scope)
   // Header frames are left to simulation, and the header decoder is cut
   `TK_FV_RESTRICT(CommittedOnly_R, first_accepted, !dec_in_tuser_i[HEADER_BIT])
+`ifdef TK_FV_READY_START
+  // The three-row proof leaves the waits for an accumulator set to the
+  // two-row proof, so frames pass the delay buffer without stopping
+  `TK_FV_RESTRICT(ReadyStart_R, 1'b1, start_ready_i && start_pair_ready_i)
+`endif
 
   // ---------------------------------------------------------------------------
   // Takes and writes, as the store assumes them
   // ---------------------------------------------------------------------------
-  logic [STORE_W-1:0] beat_offset;
-
-  assign beat_offset = wr_pos_o - beat_desc_o.base;
-
   `TK_FV_ASSERT(TakeOffered_A, alloc_take_o, alloc_valid_i)
-  `TK_FV_ASSERT(TakeAfterFirstBeat_A, 1'b1, alloc_take_o == first_accepted_q)
+  `TK_FV_ASSERT(TakeAfterFirstBeat_A, 1'b1, alloc_take_o == first_accepted_q[0])
   `TK_FV_ASSERT(ClaimAtMostFrame_A, alloc_take_o, alloc_beats_o <= BEATS_W'(MAX_BEATS))
   `TK_FV_ASSERT(WriteConsecutive_A, wr_valid_o, wr_pos_o == next_pos_q)
   `TK_FV_ASSERT(WriteOpenFrame_A, wr_valid_o, claim_open_q)
   `TK_FV_ASSERT(WriteInsideClaim_A, wr_valid_o, newest_beats_q < claim_beats_q)
   `TK_FV_ASSERT(FirstWriteAtBase_A, wr_valid_o && (newest_beats_q == '0), wr_pos_o == claim_base_q)
-  `TK_FV_ASSERT(BeatInsideFrame_A, beat_valid_o, beat_offset < STORE_W'(MAX_BEATS))
-  `TK_FV_ASSERT(FirstBeatAtBase_A, beat_first_o, wr_pos_o == beat_desc_o.base)
+  `TK_FV_ASSERT(StoreCloseOpenFrame_A, store_close_o, claim_open_q)
 
   // ---------------------------------------------------------------------------
   // Starts, beats and closes, as the syndrome unit assumes them
@@ -279,9 +291,9 @@ module tk_ingress_fv
   `TK_FV_ASSERT(CloseInTakeOrder_A, close_valid_o,
                 (count_q != '0) && (close_desc_o.slot == taken_q[head_q].slot))
   `TK_FV_ASSERT(CloseNumbered_A, close_valid_o, close_desc_o.seq[NUMBER_W-1:0] == closes_q)
-  `TK_FV_ASSERT(CloseAfterLastBeat_A, 1'b1, close_valid_o == last_accepted_q[1])
   `TK_FV_ASSERT(StoreCloseAfterLastBeat_A, 1'b1, store_close_o == last_accepted_q[1])
-  `TK_FV_ASSERT(OneFrameOpen_A, 1'b1, count_q <= CNT_W'(1))
+  `TK_FV_ASSERT(CloseAfterStoreClose_A, close_valid_o, (store_ahead_q != '0) || store_close_o)
+  `TK_FV_ASSERT(StoreAheadOfTakes_A, 1'b1, CNT_W'(store_ahead_q) <= count_q)
   `TK_FV_ASSERT(FirstBeatOfTake_A, frame_start,
                 (count_q != '0) && !started_q && (beat_desc_o.slot == taken_q[head_q].slot)
                 && (beat_desc_o.base == taken_q[head_q].base))
@@ -301,6 +313,8 @@ module tk_ingress_fv
                && (close_desc_o.prof.rows == ROWS_W'(2)))
   `TK_FV_COVER(RingWrap_C, wr_valid_o && (wr_pos_o == '1))
   `TK_FV_COVER(SecondTurn_C, close_valid_o && (turns_q == 2'd1) && (head_q == '1))
+  `TK_FV_COVER(CloseHeldBack_C, close_valid_o && !last_accepted_q[1])
+  `TK_FV_COVER(StartHeldBack_C, frame_start && !first_accepted_q[1])
 
   // Three rows do not divide the 16 lanes, so lane rows wrap between beats
   if (MAX_ROWS > 2) begin : g_row_wrap

@@ -51,9 +51,9 @@ run_tb() {
 }
 
 store_sources="$rtl/tk_pkg.sv $rtl/tk_gf_pkg.sv $rtl/macros/fakeram7_256x256.sv
-  $rtl/macros/fakeram7_256x32.sv $rtl/tk_ram_1p.sv $rtl/tk_fifo.sv $rtl/tk_frame_store.sv
-  $rtl/tk_profile_check.sv $rtl/tk_hdr_bm.sv $rtl/tk_hdr_correct.sv $rtl/tk_hdr_profile.sv
-  $rtl/tk_hdr_decoder.sv $rtl/tk_ingress_delay.sv $rtl/tk_ingress.sv $here/tb_ingress_store.sv"
+  $rtl/macros/fakeram7_256x32.sv $rtl/macros/fakeram_256x128.sv $rtl/tk_ram_1p.sv
+  $rtl/tk_fifo.sv $rtl/tk_frame_store.sv $rtl/tk_profile_check.sv $rtl/tk_hdr_bm.sv
+  $rtl/tk_hdr_correct.sv $rtl/tk_hdr_profile.sv $rtl/tk_hdr_decoder.sv $rtl/tk_ingress_delay.sv $rtl/tk_ingress.sv $here/tb_ingress_store.sv"
 wrapper_sources="$rtl/tk_pkg.sv $rtl/macros/fakeram7_256x256.sv $rtl/macros/fakeram7_256x32.sv
   $rtl/tk_ram_1p.sv $rtl/tk_fifo.sv $rtl/tk_reset_sync.sv $here/tb_wrappers.sv"
 

@@ -51,6 +51,7 @@ module tb_ingress_store
   logic        [      DATA_W-1:0] wr_data;
   logic        [       LANES-1:0] wr_flags;
   logic                           start_ready;
+  logic                           start_pair_ready;
   logic                           store_close;
   logic                           beat_valid;
   logic                           beat_first;
@@ -95,7 +96,7 @@ module tb_ingress_store
     .store_close_o  (store_close),
     .hdr_cfg_i      ('0),
     .start_ready_i  (start_ready),
-    .start_pair_ready_i(start_ready),
+    .start_pair_ready_i(start_pair_ready),
     .beat_valid_o   (beat_valid),
     .beat_first_o   (beat_first),
     .beat_desc_o    (beat_desc),
@@ -147,6 +148,7 @@ module tb_ingress_store
   int unsigned         f_mode     [         FRAMES];
   int unsigned         f_delay    [         FRAMES];
   int unsigned         f_hold     [         FRAMES];
+  int unsigned         f_set_hold [         FRAMES];
   logic        [127:0] f_data     [FRAMES * MAX_TX];
   logic        [ 15:0] f_flags    [FRAMES * MAX_TX];
 
@@ -293,6 +295,14 @@ module tb_ingress_store
       end else begin
         f_hold[frame] = 300 + $urandom_range(600);
       end
+      // Clocks from the close to the release of the accumulator set. Long
+      // holds fill the delay buffer until it refuses a frame.
+      pick = $urandom_range(99);
+      if ((segment == SEG_SPOT) && (pick < 30)) begin
+        f_set_hold[frame] = 40 + $urandom_range(80);
+      end else begin
+        f_set_hold[frame] = 3 + $urandom_range(10);
+      end
       for (int beat = 0; beat < f_tx[frame]; beat++) begin
         f_data[key(frame, beat)]  = {$urandom, $urandom, $urandom, $urandom};
         f_flags[key(frame, beat)] = 16'($urandom);
@@ -330,7 +340,6 @@ module tb_ingress_store
     dec_in_tdata  = '0;
     dec_in_tuser  = '0;
     dec_in_tlast  = 1'b0;
-    start_ready   = 1'b1;
   end
 
   always @(posedge clk) begin
@@ -339,7 +348,6 @@ module tb_ingress_store
 
   always @(negedge clk) begin
     if (rst_n) begin
-      start_ready <= ($urandom_range(9) != 0);
       if (in_fire) begin
         drv_beat = drv_beat + 1;
         if (drv_beat == f_tx[drv_frame]) begin
@@ -358,6 +366,58 @@ module tb_ingress_store
         dec_in_tvalid <= 1'b0;
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Syndrome unit accumulator sets
+  // ---------------------------------------------------------------------------
+  // A first beat takes one of the two sets, which comes back some clocks after
+  // the frame's close, in close order. The readies follow the free sets one
+  // clock late, as the syndrome unit's do.
+  localparam int unsigned SETS = 2;
+
+  int unsigned sets_free = SETS;
+  int unsigned set_back_at[$];
+  int unsigned set_waits = 0;
+  int unsigned set_frame = 0;
+  bit          set_held = 1'b0;
+
+  initial begin
+    start_ready      = 1'b1;
+    start_pair_ready = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (beat_valid && beat_first) begin
+        if (sets_free == 0) begin
+          fail($sformatf("frame %0d starts without a free accumulator set", set_frame));
+        end else begin
+          sets_free = sets_free - 1;
+        end
+        set_held = 1'b1;
+      end
+      if (close_valid) begin
+        if (set_held && (set_frame < FRAMES)) begin
+          set_back_at.push_back(cycle + f_set_hold[set_frame]);
+        end
+        set_held  = 1'b0;
+        set_frame = set_frame + 1;
+      end
+      if ((set_back_at.size() != 0) && (set_back_at[0] <= cycle)) begin
+        void'(set_back_at.pop_front());
+        sets_free = sets_free + 1;
+      end
+      if (u_ingress.u_delay.head_valid && u_ingress.u_delay.head.first &&
+          u_ingress.u_delay.head.beat && !u_ingress.u_delay.set_ready) begin
+        set_waits++;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    start_ready      <= (sets_free >= 1);
+    start_pair_ready <= (sets_free >= 2);
   end
 
   // ---------------------------------------------------------------------------
@@ -393,9 +453,33 @@ module tb_ingress_store
 
   always @(posedge clk) begin
     logic [SLOTS-1:0] busy_next;
-    int unsigned tail, written_next, queued_next, claim_next;
+    int unsigned tail, written_next, queued_next, claim_next, store_frame, beat;
 
     if (rst_n) begin
+      // A write or a close in the clock of a take belongs to the frame before
+      store_frame = take_count - 1;
+      if (wr_valid) begin
+        beat = written_beats[store_frame];
+        if ((take_count == 0) || (beat >= f_sent[store_frame])) begin
+          fail($sformatf("store write without a beat to send, frame %0d", store_frame));
+        end else if ((int'(wr_pos) != (f_base[store_frame] + beat) % STORE_BEATS) ||
+                     (wr_data != f_data[key(store_frame, beat)]) ||
+                     (wr_flags != stored_flags(store_frame, beat))) begin
+          fail($sformatf("store write wrong, frame %0d beat %0d at %0d", store_frame, beat,
+                         wr_pos));
+        end
+        written_beats[store_frame] = beat + 1;
+      end
+      if (frame_event != store_close) begin
+        fail("frame_event apart from the store close");
+      end
+      if (store_close) begin
+        if ((take_count == 0) || (written_beats[store_frame] != f_sent[store_frame])) begin
+          fail($sformatf("store close of frame %0d after %0d writes", store_frame,
+                         written_beats[store_frame]));
+        end
+      end
+
       if (alloc_valid != expect_alloc) begin
         fail($sformatf("alloc_valid %0d, expected %0d", alloc_valid, expect_alloc));
       end
@@ -412,7 +496,7 @@ module tb_ingress_store
       tail         = model_tail();
       written_next = written + int'(wr_valid);
       busy_next    = tb_busy;
-      claim_next   = close_valid ? written_next : claim;
+      claim_next   = store_close ? written_next : claim;
 
       if (alloc_take) begin
         if (take_count >= FRAMES) begin
@@ -521,16 +605,14 @@ module tb_ingress_store
                  ));
           end
         end
-        if (!wr_valid || (int'(wr_pos) != (f_base[mon_frame] + mon_beat) % STORE_BEATS) ||
-            (wr_data != beat_data) || (wr_flags != beat_flags)) begin
-          fail($sformatf("store write wrong, frame %0d beat %0d at %0d", mon_frame, mon_beat, wr_pos
+        // The beat is in the ring by now, written in this clock at the latest
+        if ((written_beats[mon_frame] <= mon_beat) &&
+            !(wr_valid && (int'(wr_pos) == (f_base[mon_frame] + mon_beat) % STORE_BEATS))) begin
+          fail($sformatf("beat ahead of its store write, frame %0d beat %0d", mon_frame, mon_beat
                ));
         end
-        written_beats[mon_frame] = mon_beat + 1;
       end
       mon_beat = mon_beat + 1;
-    end else if (rst_n && wr_valid) begin
-      fail("store write without a beat");
     end
 
     if (rst_n && close_valid) begin
@@ -553,9 +635,6 @@ module tb_ingress_store
         end
         f_closed[mon_frame]   = 1'b1;
         f_close_at[mon_frame] = cycle;
-      end
-      if (!frame_event) begin
-        fail("frame_event missing at close");
       end
       mon_frame   = mon_frame + 1;
       mon_beat    = 0;
@@ -735,6 +814,9 @@ module tb_ingress_store
   int unsigned word_reads = 0;
   int unsigned buffer_reads = 0;
   int unsigned tag_drops = 0;
+  int unsigned bank_beats = 0;
+  int unsigned held_writes = 0;
+  int unsigned room_refusals = 0;
 
   always @(posedge clk) begin
     if (rst_n && u_store.req_go) begin
@@ -752,6 +834,15 @@ module tb_ingress_store
     if (rst_n && u_store.buffer_valid_q && !u_store.buffer_valid_d) begin
       tag_drops++;
     end
+    if (rst_n && beat_valid && u_ingress.u_delay.from_bank_q) begin
+      bank_beats++;
+    end
+    if (rst_n && (u_ingress.u_delay.hold_valid_q != '0)) begin
+      held_writes++;
+    end
+    if (rst_n && dec_in_tvalid && !dec_in_tready && !u_ingress.delay_room && alloc_valid) begin
+      room_refusals++;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -765,9 +856,13 @@ module tb_ingress_store
                hold_reads, paired_reads, word_reads, buffer_reads, tag_drops);
       $display("clocks without allocation: %0d for room or queue, %0d for slots", room_stalls,
                slot_stalls);
+      $display("delay buffer: %0d beats from the banks, %0d held writes, %0d clocks waiting for",
+               bank_beats, held_writes, set_waits);
+      $display("a set, %0d first beats refused for room", room_refusals);
       if (written / STORE_BEATS < 3 || max_used <= ROOM_LIMIT || room_stalls == 0 ||
           slot_stalls == 0 || hold_reads == 0 || paired_reads == 0 || word_reads == 0 ||
-          buffer_reads == 0 || tag_drops == 0) begin
+          buffer_reads == 0 || tag_drops == 0 || bank_beats == 0 || held_writes == 0 ||
+          set_waits == 0 || room_refusals == 0) begin
         fail("a ring case was not reached");
       end
       if (errors == 0 && take_count == FRAMES) begin
