@@ -160,6 +160,7 @@ module tk_ingress_delay
   entry_t                     entry_mem_q   [DEPTH];
   logic   [        PTR_W-1:0] entry_wr_q;
   logic   [        PTR_W-1:0] entry_rd_q;
+  logic   [        PTR_W-1:0] entry_rd_index;
   logic   [      COUNT_W-1:0] entry_count_q;
   frame_t                     frame_in;
   frame_t                     frame_mem_q   [FRAME_DEPTH];
@@ -190,7 +191,11 @@ module tk_ingress_delay
   assign frame_in.desc    = push_desc_i;
 
   assign head_valid = (entry_count_q != '0) || push_valid_i;
-  assign head       = (entry_count_q != '0) ? entry_mem_q[entry_rd_q] : entry_in;
+  // Pointer values past the last entry are never reached. Reading entry 0 for
+  // them keeps every read inside the array, so no netlist reads an undefined
+  // word.
+  assign entry_rd_index = (32'(entry_rd_q) < DEPTH) ? entry_rd_q : '0;
+  assign head       = (entry_count_q != '0) ? entry_mem_q[entry_rd_index] : entry_in;
   assign head_frame = (frame_count_q != '0) ? frame_mem_q[frame_rd_q] : frame_in;
 
   // A first entry waits for its header's result, and a first beat for an
@@ -538,6 +543,7 @@ module tk_ingress_delay
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
+  `TK_ASSERT(EntryPointersInRange_A, (32'(entry_rd_q) < DEPTH) && (32'(entry_wr_q) < DEPTH))
   `TK_ASSERT(EntryNoOverflow_A, entry_write |-> entry_count_q != COUNT_W'(DEPTH))
   `TK_ASSERT(FrameNoOverflow_A, frame_write |-> frame_count_q != FRAME_COUNT_W'(FRAME_DEPTH))
   `TK_ASSERT(FramesReserved_A, frame_count_q <= reserved_q)
