@@ -70,6 +70,15 @@ export PRE_FLOORPLAN_TCL = $(LAYOUT_DIR)/floorplan_timing.tcl
 # came out 0.5 ps short of the estimate that the repair had used.
 export HOLD_SLACK_MARGIN = 10
 
+# The egress loads its verdict hold register of about 4,400 bits straight
+# from an input port, so that many endpoints need hold buffers against the
+# clock tree. The repair after the clock tree may then add more buffers than
+# its default share of the instance count, and the repair after global
+# routing starts from a clean hold.
+ifeq ($(DESIGN_NAME),tk_egress)
+  export POST_CTS_TCL = $(LAYOUT_DIR)/hold_repair.tcl
+endif
+
 # Slack of each corner and the routed nets, for the report check
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/corner_report.tcl
 
