@@ -59,26 +59,32 @@ positions by 6.0 to 76.0 ps, and then the packer's beat decision by
 14.6 ps. The packer now registers the row and padding of every lane for the
 coming beat and the room left by each compacted beat, and the ingress looks
 up a starting frame's profile with the accepted beat, a clock ahead of its
-use. Each of these paths
-was pipelined or moved to registered operands, and the figures below are
-from the run on the design as it stands.
+use. Once every egress register was a state bit, the packer's fill decision
+(from ``u_pack.carry_count_q``) missed by 29.0 ps at the write enables of
+its output FIFO ``u_pack.out_mem_q`` on 101 endpoints, and the packer now
+writes the entries held free by the beat's credits on every merge beat and
+moves only the write pointer on the decision. Each of these paths was
+pipelined, moved to registered operands or taken off the write enables, and
+the figures below are from the run on the design as it stands, the RTL of
+release 1.0 with the egress register changes.
 
 ==============================  ==========================================
 Figure                          Value
 ==============================  ==========================================
-cells                           953,872
-registers                       119,492
-total area                      144,539.0 um²
-worst negative slack (WNS)      0 ps (worst slack +149.2 ps)
+cells                           946,189
+registers                       119,355
+total area                      143,573.1 um²
+worst negative slack (WNS)      0 ps (worst slack +61.7 ps)
 total negative slack (TNS)      0 ps
 failing endpoints               none
-slack by the layout estimate    +1 ps
-run time, memory                334 s of CPU, 2.3 GB
+slack by the layout estimate    +5.9 ps
+run time, memory                190 s of CPU, 2.3 GB
 ==============================  ==========================================
 
 The layout estimate counts a clock tree and buffers at the ports. Its
-latest path runs in the encoder's lookahead LFSR (``u_lfsr.state_q`` to
-``u_lfsr.state_q``).
+latest path runs in the synthesis engine (``disc_q[7]`` to
+``aux_q[1][860]``, +5.9 ps), followed by the encoder's lookahead LFSR
+(``u_lfsr.state_q`` to ``u_lfsr.state_q``, +6.6 ps).
 
 2.1 Worst path by unit
 ----------------------
@@ -89,20 +95,20 @@ counts the cells between the start and the end flop or port.
 ==========================  ==========  =====  ================================================================
 Unit                        Slack (ps)  Depth  Start, end
 ==========================  ==========  =====  ================================================================
-``u_error_eval``            +149.2      23     ``u_locator.quad_valid_q``, ``u_locator.omega_half_q[60]``
-``u_syndrome``              +203.4      27     ``s1_log_q[12][0]``, ``s2_slot_q[6][2][4]``
-``u_ingress``               +206.4      27     ``in_frame_q``, ``discard_q``
-``u_root_search``           +217.8      27     ``job_q[47]``, ``count_q[8]``
-encoder                     +236.7      17     ``u_lfsr.s1_select_q[1346]``, ``u_lfsr.state_q[1219]``
-``u_egress``                +276.2      25     ``u_pack.win_row_q[3]``, ``u_pack.fixed_count_q[3]``
-``u_stats``                 +289.3      32     ``count_q[192]``, ``count_q[196]``
-engines (each)              +314.5      22     ``disc_q[0]``, ``aux_q[0][1987]``
-top level                   +413.5      16     ``u_intake.frame_prof_q[1]``, ``enc_in_tready_o``
-``u_frame_tracker``         +554.6      17     ``u_syndrome/queue_head_q[3]``, ``u_job_queue.mem_q[15][10]``
-``u_ctx_store``             +634.9      15     ``u_syndrome/drain_row_q[0]``, ``modified_q[2]``
-``u_regs``                  +673.2      10     ``apb_penable_i``, ``rdata_q[13]``
-``u_frame_store``           +676.8      23     ``u_ingress/entry_q[6]``, ``claim_q[9]``
-generator table             +1,301.1    7      ``u_regs/check_id_q[0]``, macro ``addr_in[7]``
+``u_error_eval``            +61.7       26     ``u_locator.build_state_q[0]``, ``u_locator.item_q[160]``
+encoder                     +70.7       23     ``u_lfsr.state_q[503]``, ``u_lfsr.state_q[874]``
+``u_syndrome``              +74.4       25     ``s1_log_q[5][0]``, ``s2_slot_q[6][2][3]``
+``u_egress``                +146.2      26     ``u_pack.win_row_q[1]``, ``u_pack.fixed_count_q[3]``
+``u_root_search``           +169.9      27     ``job_q[46]``, ``count_q[8]``
+engines (each)              +183.3      22     ``disc_q[0]``, ``aux_q[0][1979]``
+``u_stats``                 +362.0      31     ``count_q[224]``, ``count_q[229]``
+``u_ingress``               +414.8      23     ``in_frame_q``, ``pos_q[43]``
+``u_regs``                  +421.3      10     ``apb_penable_i``, ``rdata_q[31]``
+``u_frame_tracker``         +427.4      20     ``u_syndrome/drain_row_q[1]``, ``u_job_queue.count_q[4]``
+top level                   +429.4      14     ``u_intake.frame_prof_q[1]``, ``enc_in_tready_o``
+``u_ctx_store``             +791.4      13     ``u_syndrome/drain_row_q[1]``, ``wdata_q[54]``
+``u_frame_store``           +860.4      23     ``u_ingress/entry_q[7]``, ``claim_q[10]``
+generator table             +1,363.2    7      ``u_regs/u_gen_expand.state_q[0]``, macro ``addr_in[7]``
 ``u_reset_sync``            +2,164.0    1      ``sync_q[0]``, ``sync_q[1]``
 ==========================  ==========  =====  ================================================================
 
@@ -110,26 +116,27 @@ generator table             +1,301.1    7      ``u_regs/check_id_q[0]``, macro `
 --------------------------
 
 The cells and area of each unit are listed in the next table. The engine row
-is one of three identical instances.
+is one of three identical instances, and the total also counts the two
+inverters of the top level.
 
 ==========================  =========  ============  ======
 Unit                        Cells      Area (um²)    Macros
 ==========================  =========  ============  ======
-encoder                     272,556    36,774.9      0
-``u_syndrome``              174,746    23,287.5      0
-``u_error_eval``            162,496    20,543.2      0
-``u_egress``                99,241     13,985.9      0
-``u_frame_store``           5,473      7,014.6       4
-``u_synth_engine`` (each)   47,732     6,945.9       0
-``u_ctx_store``             2,148      5,796.0       2
-``u_frame_tracker``         35,698     5,352.7       0
-``u_root_search``           25,822     3,570.1       0
+encoder                     267,783    36,254.1      0
+``u_syndrome``              175,160    23,300.0      0
+``u_error_eval``            161,777    20,440.5      0
+``u_egress``                94,896     13,585.1      0
+``u_frame_store``           5,549      7,014.7       4
+``u_synth_engine`` (each)   48,084     6,978.4       0
+``u_ctx_store``             2,228      5,799.1       2
+``u_frame_tracker``         36,088     5,319.1       0
+``u_root_search``           26,195     3,592.4       0
 generator table             30         2,754.8       2
-``u_regs``                  16,038     2,270.5       0
-``u_stats``                 11,391     1,602.8       0
-``u_ingress``               5,030      747.3         0
+``u_regs``                  15,775     2,224.9       0
+``u_stats``                 11,337     1,603.5       0
+``u_ingress``               5,112      748.6         0
 ``u_reset_sync``            5          0.9           0
-**total**                   953,872    144,539.0     8
+**total**                   946,189    143,573.1     8
 ==========================  =========  ============  ======
 
 The encoder is the largest unit. Its 16 lanes of lookahead multipliers for
@@ -165,7 +172,7 @@ listed with their ports in the memory report (``build/synth/memories.rpt``).
 Some arrays, such as the encoder's lookahead vectors (a packed array) and
 the tracker's descriptor table, are built as plain registers and are found
 in the netlist only. The engine row is one of three identical instances, and
-the counts add up to the 119,492 registers of Section 2.
+the counts add up to the 119,355 registers of Section 2.
 
 ==========================  =========  ===========================================================
 Unit                        Registers  Largest groups (bits)
@@ -175,23 +182,24 @@ encoder                     22,957     ``u_lookahead.vectors_q`` 10,752, ``u_lfs
 ``u_syndrome``              18,405     ``u_capture.list_q`` 4,096, ``acc_q`` 4,096, ``queue_q``
                                        2,736, ``u_erasure.job_columns_q`` 2,048,
                                        ``u_erasure.job_syndromes_q`` 2,048
-``u_egress``                17,911     ``held_start_q`` 4,446, ``buffer_q`` 3,456,
-                                       ``u_pack.list_fix_q`` 2,304, ``u_pack.values_q`` 2,048
+``u_egress``                17,891     ``held_start_q`` 4,445, ``buffer_q`` 3,456,
+                                       ``u_pack.list_fix_q`` 2,304,
+                                       ``u_pack.u_erasure.values_q`` 2,048
 ``u_error_eval``            14,190     ``u_values.fixes_q`` 2,304, ``u_values.erasure_values_q``
                                        2,048, ``u_locator.frame_q`` 1,418, ``u_locator.fifo_q``
                                        1,024
 ``u_synth_engine`` (each)   9,575      ``aux_q`` 4,096, ``window_q`` 4,096, ``lambda_q`` 512
 ``u_frame_tracker``         9,124      ``lambda_table_q`` 4,096, ``desc_table_q`` 2,880,
                                        ``u_job_queue.mem_q`` 896
-``u_regs``                  2,177      ``profiles_q`` 1,360, ``u_gen_expand.poly_q`` 256
+``u_regs``                  2,059      ``profiles_q`` 1,360, ``u_gen_expand.poly_q`` 256
 ``u_stats``                 1,885      ``count_q`` 1,728
 ``u_frame_store``           1,447      ``base_q`` 320, ``word_data_q`` 256, ``buffer_data_q`` 256
-``u_root_search``           1,348      ``job_q`` 453, ``chien_q`` 264, ``cols_q`` 256
+``u_root_search``           1,349      ``job_q`` 453, ``chien_q`` 264, ``cols_q`` 256
 ``u_ingress``               920        ``pos_q`` 192, ``lane_q`` 192, ``stage_q`` 149
 ``u_ctx_store``             400        ``wdata_q`` 256, ``modified_q`` 128
 generator table             1          response valid
 ``u_reset_sync``            2          ``sync_q`` 2
-**total**                   119,492
+**total**                   119,355
 ==========================  =========  ===========================================================
 
 The one array over 4,096 bits held in flops is the encoder's
@@ -236,19 +244,21 @@ descriptor table (5,760 bits) behind ``tk_ram_1p``, because arrays over
 ======================
 
 No latch, combinational loop or multiply driven net was reported, and every
-macro name resolved to its Liberty cell. The run reported the following.
+macro name resolved to its Liberty cell. The run reported no warning, and
+its log and reports give the following.
 
-- One read can pass the end of its array, where the netlist may return any
-  value: ``buffer_q`` in ``rtl/tk_egress.sv``. The warning follows from the
-  5-bit pointer of a 24-entry buffer and does not describe a reachable
-  state. Both pointers are reset to 0 and wrap from 23 to 0, and assertions
-  check that every read and write index stays below 24 and that both
-  pointers wrap there. The buffer is now kept in three blocks of 8 entries,
-  read with the low pointer bits and chosen by the high ones, so no read
-  can pass an end without the 1,152 flops of a 32-entry buffer. The
-  elaboration check and the reference of the equivalence check no longer
-  report the read. The changed buffer has not been through synthesis yet.
-- 7,135 nets exceed the slew limit and 235 the capacitance limit before
+- The read past the end of ``buffer_q`` in ``rtl/tk_egress.sv``, which
+  the previous run reported, is gone. The 24-entry buffer is now kept in
+  three blocks of 8 entries, read with the low pointer bits and chosen by
+  the high ones, and the memory report lists it as three words of 1,152
+  bits. Assertions still check that every read and write index stays below
+  24 and that both pointers wrap from 23 to 0.
+- 3,130 register bits are constant in the netlist, such as
+  ``sort_flag_q[100]`` of the syndrome unit's erasure capture, and a
+  constant register that no reset sets is taken to power up at its
+  constant. The log names no other bit, so the units that hold them are
+  not known.
+- 9,345 nets exceed the slew limit and 241 the capacitance limit before
   buffering. The worst is the synchronized reset, which fans out to every
   unit and is buffered during layout.
 - The synthesis netlist itself was not proved against the RTL. The routed
@@ -257,14 +267,17 @@ macro name resolved to its Liberty cell. The run reported the following.
 4. Timing
 =========
 
-The design meets 425 MHz at the slow corner after synthesis, with +149.2 ps
+The design meets 425 MHz at the slow corner after synthesis, with +61.7 ps
 of worst slack and no failing endpoint, and the layout estimate meets it with
-+1 ps. No timing exception is used and the clock was not relaxed. Margins of
-unchanged paths moved by up to 250 ps between runs after changes elsewhere in
-the design, because the whole netlist is optimized again, so a path under
-about +250 ps (the evaluator's Omega stage, the syndrome unit's slot stage,
-the root search count and the encoder's lookahead LFSR, which sets the
-layout estimate) is one to watch.
++5.9 ps. No timing exception is used and the clock was not relaxed. Margins of
+unchanged paths move between runs after changes elsewhere in the design,
+because the whole netlist is optimized again. In this run only the egress
+changed, yet ``u_regs`` lost 252 ps, the encoder 166 ps and the evaluator
+88 ps, and the ingress gained 208 ps. A path under about +250 ps is
+therefore one to watch: the evaluator's locator stage, the encoder's
+lookahead LFSR, the syndrome unit's slot stage, the egress packer's count,
+the root search count and the synthesis engine, which with the LFSR sets
+the layout estimate.
 
 5. Layout
 =========
@@ -296,7 +309,7 @@ Laying out the units leaves three things unchecked, as listed below.
 
 - Paths between units are timed against the port budgets of the SDC
   (700 ps of each period outside the unit), not against each other.
-- The 18 cells of ``tk_irs_top`` itself, outside the units, get no
+- The two cells of ``tk_irs_top`` itself, outside the units, get no
   layout.
 - The units are not placed beside each other, so wires between them and
   the top-level clock tree are not built.
@@ -348,7 +361,8 @@ A layout passes when every net with two or more pins has a wire, the
 router reports no DRC violation, and no setup or hold slack is negative at
 either corner. ``check_layout.py`` fails a layout whose reports, sections
 or lines are missing or cannot be read. The figures of each layout, as
-printed by ``make pnr``, are listed in the next table. Cells include the
+printed by ``make pnr`` (for ``tk_egress``, by ``make pnr-tk_egress`` and
+``check_layout.py``), are listed in the next table. Cells include the
 buffers, tap and fill cells of the layout, area is the area of all cells,
 and time is the sum of the flow's steps.
 
@@ -358,7 +372,7 @@ Layout                Cells    Area (um²)  Macros  Setup WC (ps)  Hold BC (ps) 
 ``tk_encoder``        651,486  40,491.5    0       +38.6          +20.6         0    316,522 of 316,522  19.4        PASS
 ``tk_syndrome``       408,812  25,222.5    0       +68.1          +20.4         0    198,153 of 198,153  5.6         PASS
 ``tk_error_eval``     373,663  22,962.5    0       +728.2         +12.1         0    191,923 of 191,923  16.7        PASS
-``tk_egress``         249,108  19,888.3    0       +676.1         +20.8         0    167,038 of 167,038  9.3         PASS
+``tk_egress``         235,798  20,031.5    0       +488.4         +23.4         0    170,338 of 170,338  4.4         PASS
 ``tk_synth_engine``   115,136  7,624.1     0       +714.7         +24.8         0    55,656 of 55,656    3.8         PASS
 ``tk_frame_tracker``  90,158   6,371.5     0       +767.0         +16.5         0    48,367 of 48,367    2.6         PASS
 ``tk_root_search``    65,040   4,199.9     0       +615.9         +22.2         0    35,427 of 35,427    3.1         PASS
@@ -371,12 +385,30 @@ Layout                Cells    Area (um²)  Macros  Setup WC (ps)  Hold BC (ps) 
 ``tk_reset_sync``     1,950    6.3         0       +1442.8        +10.9         0    12 of 12            0.2         PASS
 ====================  =======  ==========  ======  =============  ============  ===  ==================  ==========  ======
 
-The 14 layouts ran two at a time with two cores each, from 02:22 to 02:59
+The ``tk_egress`` row is of the netlist of Section 2, the RTL of release
+1.0 with the egress register changes, laid out on its own by ``make
+pnr-tk_egress`` in 4.4 minutes of the flow's steps. The other 13 rows are of the run of
+``make pnr`` before it, on the netlist of the release RTL before those
+changes (953,872 cells), whose units have the same RTL as in Section 2.
+Those 13 layouts ran two at a time with two cores each, from 02:22 to 02:59
 on the eight-core build machine, which other jobs kept at a load of 9 to
-18, so ``make pnr`` took 38 minutes with synthesis. The netlist is that of
-Section 2, the RTL of release 1.0. Every layout was made with
-``HOLD_SLACK_MARGIN = 10``. The thinnest hold slack is that of
-``tk_ctx_store`` (+6.6 ps at ``BC``).
+18, so ``make pnr`` took 38 minutes with synthesis. Every layout was made
+with ``HOLD_SLACK_MARGIN = 10``.
+
+The first layout of ``tk_egress`` on this RTL failed on hold, with
+-80.5 ps at ``BC`` and -151.5 ps at ``WC``. The worst hold path ran from the
+input port ``verdict_i[837]``, which carries the 50 ps minimum input delay,
+to ``held_start_q[722]``, whose clock arrives after about 245 ps. The verdict
+hold register loads about 4,400 bits straight from that port, so 13,396
+endpoints missed hold after clock tree synthesis, and hold repair stopped at
+its limit on inserted buffers, a share of the instance count that the
+smaller netlist had lowered below what the previous layout (249,108 cells,
++20.8 ps) had used. ``syn/pnr/config.mk`` now gives ``tk_egress`` a second
+hold repair after the clock tree with a limit of 40% of the instances
+(``syn/pnr/hold_repair.tcl``), and the layout of the table passes with
++23.4 ps at ``BC`` and +63.3 ps at ``WC``. Constraints and budgets are
+unchanged, and no other unit uses the setting. Among all layouts, the
+thinnest hold slack is that of ``tk_ctx_store`` (+6.6 ps at ``BC``).
 
 The worst setup endpoints of each layout are listed in
 ``reports/asap7/<module>/base/6_worst_setup.rpt`` and the worst path in
@@ -402,7 +434,8 @@ the proofs cover the reset sequence but not the values of unreset registers
 before their first load, which rest on the simulations (Section 7.2). Only a
 proof counts as a pass, and a difference, an open result or a run past its
 one-hour budget fails. The results are listed in the next table, with the
-time of each proof on two threads, four proofs at a time.
+time of each proof. The proofs ran on two threads, four at a time, except
+that of ``tk_egress``, which ran alone on four threads.
 
 ====================  =======  ==========  ========
 Layout                Exit     Result      Time (s)
@@ -410,7 +443,7 @@ Layout                Exit     Result      Time (s)
 ``tk_encoder``        0        equivalent  208
 ``tk_syndrome``       0        equivalent  132
 ``tk_error_eval``     0        equivalent  475
-``tk_egress``         2        no answer   2,972
+``tk_egress``         0        equivalent  20
 ``tk_synth_engine``   0        equivalent  14
 ``tk_frame_tracker``  0        equivalent  12
 ``tk_root_search``    0        equivalent  35
@@ -423,45 +456,29 @@ Layout                Exit     Result      Time (s)
 ``tk_reset_sync``     0        equivalent  1
 ====================  =======  ==========  ========
 
-The check of ``tk_egress`` ended with no answer (exit 2), which fails. Its
-search for a relation between the registers used up the budget after
-2,972 s, and a second run with the reset held for eight clocks and four
-threads ended the same way after 2,732 s. Both found no partner for 504
-registers of the RTL, of which 114 were merged by synthesis and 142 are
-constant in the netlist. Without the reset named, the check of the previous
-layout had ended the same way. The other 13 routed netlists are proved equal
-to their RTL.
+All 14 routed netlists are proved equal to their RTL. The ``tk_egress`` row
+was measured by ``make equivalence-tk_egress`` on the routed netlist of
+Section 5.4, with the egress register changes, and the other 13 rows on the
+layouts of the release RTL before them.
 
-The register record of a synthesis run with its inner stages written names
-the unpaired bits. Most are registers without a reset whose values are
-constants or copies only by their loads: 244 bits of the packer's
-``same_row_q`` (loaded from the row count, with its upper triangle 0 and
-its other bits equal in groups by lane distance), the reserved fields of
-the status record in ``event_q`` and in every entry of ``sts_mem_q``
-(221 bits), 31 bits of ``fixed_pos_q`` and ``win_rank_q`` bounded by the
-lane number, and a few plain copies (``row0_q`` of ``lane_row_q``,
-``slot_release_valid_q`` of ``event_valid_q``, the low bit of
-``compact_room_q``). Synthesis took the unreset ones to power up at their
-constant, as the synthesis log reports, and the check has to find each such
-invariant again. A trial with hints from the synthesis stages did not close,
-because the stages of the whole block cannot serve a check of one unit.
-
-These registers have since been taken out of the RTL. The packer compares
-the registered rows of two lanes where it read ``same_row_q``, the status
-FIFO and the event register hold the status words without the reserved
-fields, each lane keeps only the position and rank bits that its lane number
-needs, and every copy or constant bit is replaced by the register or value
-it repeated. The layout and this check have not been run on this RTL yet.
+The first two checks of ``tk_egress``, on the RTL before the register
+changes, ended with no answer after 2,972 s and, with the reset held for
+eight clocks, after 2,732 s. Both found no partner for 504 registers of the
+RTL, most of them registers without a reset that were constants or copies
+only by their loads (the packer's ``same_row_q``, the reserved fields of
+the stored status words and position and rank bits beyond a lane's need),
+which the RTL no longer has.
 
 7. Gate-Level Simulation
 ========================
 
-The netlist of Section 2 (``build/synth/synth.v``, 953,872 cells with the
-eight macros, units kept as modules) is simulated with the ASAP7 RVT cell
-models of the PDK platform and with the project's own models of the three
-fakeram macros (``rtl/macros/``). Path delays and timing checks are off, so
-the runs check function and reset, not timing. Both runs are made outside
-CI, and the simulator commands are kept in ``tools/gls.mk``.
+The netlist of the release RTL before the egress register changes
+(953,872 cells with the eight macros, units kept as modules) is simulated
+with the ASAP7 RVT cell models of the PDK platform and with the project's
+own models of the three fakeram macros (``rtl/macros/``). Path delays and
+timing checks are off, so the runs check function and reset, not timing.
+Both runs are made outside CI, and the simulator commands are kept in
+``tools/gls.mk``.
 
 7.1 Top-level test
 ------------------
@@ -483,7 +500,7 @@ Each run took 3.6 GB, of which loading the model takes about 8 s. The runs
 are listed in the next table, each with seed 1. Only ``store_wrap`` is run
 by ``make gls``, and the others were run with ``GLS_TEST``. The table is
 from the netlist of 943,848 cells before the review changes of the store,
-encoder, egress packer and ingress. On the netlist of Section 2,
+encoder, egress packer and ingress. On the netlist of 953,872 cells,
 ``store_wrap`` was run again and passed with the same outcome counts in
 45,452 cycles (121 s), and the other tests of the table were not run
 again.
@@ -549,4 +566,5 @@ No delay annotation or timing check was run, and no routed netlist has been
 simulated. The locator checks of the testbench, which need the internal
 probes, the top-level tests not in the table (the erasure, generator,
 statistics and reset tests among them) and the three option builds were not
-run on the netlist.
+run on the netlist. The netlist of Section 2, with the egress register
+changes, has not been simulated.
