@@ -472,8 +472,8 @@ which the RTL no longer has.
 7. Gate-Level Simulation
 ========================
 
-The netlist of the release RTL before the egress register changes
-(953,872 cells with the eight macros, units kept as modules) is simulated
+The netlist of Section 2 (946,189 cells with the eight macros, units kept
+as modules) is simulated
 with the ASAP7 RVT cell models of the PDK platform and with the project's
 own models of the three fakeram macros (``rtl/macros/``). Path delays and
 timing checks are off, so the runs check function and reset, not timing.
@@ -500,9 +500,9 @@ Each run took 3.6 GB, of which loading the model takes about 8 s. The runs
 are listed in the next table, each with seed 1. Only ``store_wrap`` is run
 by ``make gls``, and the others were run with ``GLS_TEST``. The table is
 from the netlist of 943,848 cells before the review changes of the store,
-encoder, egress packer and ingress. On the netlist of 953,872 cells,
+encoder, egress packer and ingress. On the netlist of Section 2,
 ``store_wrap`` was run again and passed with the same outcome counts in
-45,452 cycles (121 s), and the other tests of the table were not run
+45,452 cycles (103 s), and the other tests of the table were not run
 again.
 
 ================  ===========================================  =======  =========  ======
@@ -545,7 +545,7 @@ in the next table.
 =======  =====================  =========  ======  ==========================================
 Run      Clocks                 Wall time  Memory  Result
 =======  =====================  =========  ======  ==========================================
-netlist  8 in reset, 203 after  8 s        1.4 GB  pass
+netlist  8 in reset, 203 after  3 s        1.4 GB  pass
 RTL      8 in reset, 203 after  2 s        0.1 GB  pass
 =======  =====================  =========  ======  ==========================================
 
@@ -566,5 +566,4 @@ No delay annotation or timing check was run, and no routed netlist has been
 simulated. The locator checks of the testbench, which need the internal
 probes, the top-level tests not in the table (the erasure, generator,
 statistics and reset tests among them) and the three option builds were not
-run on the netlist. The netlist of Section 2, with the egress register
-changes, has not been simulated.
+run on the netlist.

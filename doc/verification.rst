@@ -1000,8 +1000,9 @@ have no row.
 Unit                   Lines         Branches        Cover points
 =====================  ============  ==============  ============
 tk_ctx_store.sv        12 of 12      30 of 30        5 of 5
-tk_egress.sv           32 of 32      91 of 91        4 of 4
-tk_egress_pack.sv      86 of 86      65 of 65        1 of 1
+tk_egress.sv           37 of 37      91 of 91        4 of 4
+tk_egress_erasure.sv   27 of 27      16 of 16        0 of 0
+tk_egress_pack.sv      59 of 59      55 of 55        1 of 1
 tk_enc_intake.sv       21 of 21      53 of 53        0 of 0
 tk_enc_lfsr.sv         33 of 33      53 of 53        2 of 2
 tk_enc_lookahead.sv    16 of 16      51 of 51        2 of 2
@@ -1028,13 +1029,14 @@ tk_root_search.sv      44 of 44      44 of 44        0 of 0
 tk_stats.sv            14 of 14      20 of 20        0 of 0
 tk_syndrome.sv         42 of 42      105 of 105      5 of 5
 tk_synth_engine.sv     49 of 49      88 of 88        4 of 4
-block                  756 of 756    1254 of 1254    49 of 49
+block                  761 of 761    1260 of 1260    49 of 49
 =====================  ============  ==============  ============
 
-All 756 line points and all 1254 branch points outside the exclusions are
+All 761 line points and all 1260 branch points outside the exclusions are
 reached (targets 90% each), with all 49 cover points and all 80
-covergroup bins. The figures are from the CI run of this tree, in which the
-commit rules moved from ``tk_regs`` into ``tk_profile_check``. An earlier run found one branch
+covergroup bins. The figures are from the CI run of this tree, after the egress registers
+were reduced to real state bits and its erasure values moved into
+``tk_egress_erasure``. An earlier run found one branch
 never taken, in the ingress, where a commit that switched the entry of a
 profile in the clock that accepts the first beat of a frame on that profile
 was forwarded to the frame. The test commit_at_start written for it found

@@ -10,7 +10,7 @@ corrected past half the minimum distance of the rows (up to 28 columns for
 eight rows of RS(255,223)). A systematic encoder on its own pair of streams
 produces the frames that the decoder takes.
 
-`BUILD.VERSION` reads 0x0100. Release 1.0 is not tagged yet, because one of its checks is open (see the known issues).
+This is release 1.0 (`BUILD.VERSION` reads 0x0100, tag `v1.0`).
 
 ```
  dec_in ─► ingress ─┬─► syndrome and erasure ─► frame tracker ─► synthesis engine ─► frame tracker ─► root search ─► error evaluator ─► egress ─► dec_out
@@ -39,7 +39,7 @@ produces the frames that the decoder takes.
 | Three synthesis engines of two frame contexts each, full rate at N = 255 | built |
 | Systematic encoder, lookahead LFSR per row, 16 output symbols per clock | built (`ENCODER_EN`) |
 | Commit rules defined once (`tk_profile_check`), for the register unit and later the header decoder | built |
-| In-band profile headers (header frames, `doc/interface.rst`, section 9) | specified, not built |
+| In-band profile headers (header frames, `doc/interface.rst`, section 9) | later release (`BUILD.VERSION` 0x0101), specified only |
 
 The build options `ENCODER_EN` and `ERASURE_EN` are set by the file lists
 (`rtl/tk_irs.f` has both, `rtl/tk_irs_enc0_era1.f`, `rtl/tk_irs_enc1_era0.f`
@@ -89,12 +89,12 @@ the make targets named in the table.
 | l = 4, RS(255,223), cap 25, decoded at each t from 17 to 25, 1,000 frames per t | ≥ 99% | 1,000 of 1,000 at every t | measure-decode-full |
 | same profile, miscorrections at each t from 26 to 32, 20,000 frames per t | < 1 in 20,000 | 0 at every t (every frame failed) | measure-decode-full |
 | mutants killed | 30, at most 2 waived | 42 rows: 40 killed, 2 waived (a reset value that every load writes first, and a queue bound that one entry per decode slot leaves unreachable) | mutants |
-| frame order and count, and the engine bound, by SymbiYosys at l ≤ 2 and N − K ≤ 4 | proved | order and count proved link by link from ingress to egress (ingress, store, syndrome unit, tracker, root search, evaluator, egress), with the engine bound and context ownership. 14 of 15 proofs are unbounded, and the tracker's run at four slots is bounded at 10 clocks (`doc/verification.rst`, section 7) | formal |
-| line and branch coverage of rtl/ | ≥ 90% each | 756 of 756 line points and 1,254 of 1,254 branch points after the exclusions of `doc/verification.rst` (section 8.4), every cover point (49) and covergroup bin (80) hit | coverage |
-| clock at the slow corner, ASAP7, after synthesis | 425 MHz (2,353 ps) | met, worst slack +149.2 ps, no failing endpoint, 953,872 cells, 144,539 um² (+1 ps by the layout estimate) | synth |
-| layout at WC and BC with every net routed and no DRC violation | no negative setup or hold slack | met in all 14 unit layouts of the release RTL, worst setup +38.6 ps at WC (encoder intake), worst hold +6.6 ps at BC (context store), 0 DRC | pnr |
-| each routed netlist equal to its RTL | proved | 13 of 14 units proved with the reset named, the egress with no answer (exit 2) after 2,972 s | equivalence |
-| synthesized netlist passes a top-level test with every outcome and backpressure | pass | pass, store_wrap (640 frames of every outcome, 45,452 cycles in 121 s) | gls |
+| frame order and count, and the engine bound, by SymbiYosys at l ≤ 2 and N − K ≤ 4 | proved | order and count proved link by link from ingress to egress (ingress, store, syndrome unit, tracker, root search, evaluator, egress), with the engine bound and context ownership. 14 of 15 proofs are unbounded, and the tracker's run at four slots is bounded at 10 clocks (`doc/verification.rst`, section 7). What the reduced sizes leave to simulation (progress through the erasure build of the syndrome unit, the evaluator and the egress, a few neighbour assumptions, the ring at the shipped base queue of 32) is listed in section 7.5 | formal |
+| line and branch coverage of rtl/ | ≥ 90% each | 761 of 761 line points and 1,260 of 1,260 branch points after the exclusions of `doc/verification.rst` (section 8.4), every cover point (49) and covergroup bin (80) hit | coverage |
+| clock at the slow corner, ASAP7, after synthesis | 425 MHz (2,353 ps) | met, worst slack +61.7 ps, no failing endpoint, 946,189 cells, 143,573 um² (+5.9 ps by the layout estimate) | synth |
+| layout at WC and BC with every net routed and no DRC violation | no negative setup or hold slack | met in all 14 unit layouts of the release RTL, worst setup +38.6 ps at WC (encoder intake), worst hold +6.6 ps at BC (context store), 0 DRC; the egress was laid out again by make pnr-tk_egress after its register changes (`doc/synthesis.rst`, section 5.4) | pnr |
+| each routed netlist equal to its RTL | proved | 14 of 14 units proved with the reset named (the egress in 20 s) | equivalence |
+| synthesized netlist passes a top-level test with every outcome and backpressure | pass | pass, store_wrap (640 frames of every outcome, 45,452 cycles in 103 s) | gls |
 | netlist from unknown state leaves reset with every control output known | pass | pass, every tvalid, tready and tlast, pready, pslverr and irq_o known from the first clock | reset-x |
 
 `measure-decode-full` (149,000 frames in 74 shards) runs outside CI. It was
@@ -126,10 +126,9 @@ any of these runs:
 | frame period of shorter frames against the formula of `doc/architecture.rst` (section 6) | within 10% at l = 8 and l = 4, N = 128, and l = 2 and l = 1, N = 64 (84.9, 42.8, 22.5 and 11.8 cycles) | test-measure-rate-l8_n128 and others |
 
 CI (`.ci/run` on a clean clone with an empty HOME) took 24 minutes on eight
-cores with a compiler cache that served 26% of the compiles: 643 s for
-`make -k -j8 test lint elab formal` (the egress and engine proofs, up to
-about 280 s each, run beside the tests), 505 s for `make coverage` and 292 s
-for the mutants. All 152 checks passed. `.ci/run` installs ccache
+cores shared with other jobs: 782 s for `make -k -j8 test lint elab formal`
+(the proofs run beside the tests), 439 s for `make coverage` and 214 s for
+the mutants. All 152 checks passed. `.ci/run` installs ccache
 and keeps its cache in `/tmp/tackle-irs-ccache`, so a later run on the same
 machine recompiles only changed sources, and each mutant copy recompiles
 only the files its fault
@@ -147,9 +146,6 @@ there stays in the suite and does not fail CI. The open items are these.
 | Item | Reason |
 |---|---|
 | Deep frames followed by many shallow ones | one l = 8 and five l = 1 frames in turn at N = 255 stall the ingress 27% of clocks (47.2 clocks per frame against 34.7 beats, 7,543 stall cycles in 600 frames, test-measure-depths-l8_5l1), because a frame keeps its decode slot until the verdicts ahead of it are taken. 32 slots clear it but cost 7.4% more area by make synth (`doc/synthesis.rst`, section 2.5), more than the 5% allowed for the change |
-| Formal scope | the proofs are of safety at reduced sizes (two slots, frames of at most 4 beats, one or two rows, N − K ≤ 4). Progress through the erasure build of the syndrome unit, the evaluator and the egress, a few neighbour assumptions and the ring at the shipped base queue of 32 are checked in simulation only (`doc/verification.rst`, section 7.5) |
 | Layout | unit by unit, because the whole block had not started global placement after 7 minutes and would run well past an hour. Paths between units are timed only against the port budgets, the top level's own cells and clock tree are not laid out, and the fakeram Liberty files have one corner, used at WC and BC |
-| Equivalence of the egress layout | no answer (exit 2) in two runs with the reset named (held 2 clocks, 2,972 s, and 8 clocks, 2,732 s). 504 registers of the RTL stay unpaired, mostly unreset registers of the packer and the status store that hold constants or copies by their loads (`doc/synthesis.rst`, section 6, which names them and the RTL change that would remove them). Release 1.0 is not tagged while it is open |
 | Failure causes capacity and zero | not reachable at the ports as far as coverage and a model probe found (no capacity in 820,000 sequence sets, no zero column in 60,000 frames with erasures), so both are reached only in the unit tests (test-root-search, test-eval) |
 | Counter saturation | reached in the statistics unit test only; 2^32 events are out of reach at the top level |
-| In-band profile headers | specified in `doc/interface.rst` (section 9) and `doc/architecture.rst` (section 9), with their constants and types in `tk_pkg`. No unit takes header frames yet, the tuser ports have their release widths, and HDR_CFG is not mapped |
