@@ -47,7 +47,8 @@ Module                 Job
 tk_reset_sync          synchronized release of the reset
 tk_regs                APB4 slave, profile staging, commit and validation, IRQ
 tk_stats               statistics counters and histogram of t
-tk_ingress             beat intake, profile capture, length check, lane steering
+tk_ingress             beat intake, admission, profile capture, store writes
+tk_ingress_delay       delay buffer for the header result, lane map (Section 9.2)
 tk_hdr_decoder         header correction, checks and applied profile (Section 9.1)
 tk_hdr_bm              header error locator, two iterations per clock
 tk_hdr_correct         header root search and information correction
@@ -133,13 +134,13 @@ are taken with the staged first beat, one clock after the beat was
 accepted. By then every beat of the frame before has left the stage and is
 at most in the write register, whose write ``alloc_base`` already counts.
 No beat of an earlier frame is written after a later frame's base is
-fixed. Each beat sent to the syndrome unit is written to the store in the
-same clock, at most one per clock and without backpressure, at the store's
-write pointer (``wr_pos`` is the base plus the beat index modulo 1,024,
-which the store checks against its pointer). The writes of all frames
-therefore fill consecutive ring positions. A short frame ends early and the
-next frame's base follows its last beat. The discarded beats of a long frame
-and the beats of a profile-error frame are not written.
+fixed. Beats are written to the store from the stage, two clocks after they
+were accepted, at most one per clock and without backpressure, at the
+store's write pointer (``wr_pos`` is the base plus the beat index modulo
+1,024, which the store checks against its pointer). The writes of all
+frames therefore fill consecutive ring positions. A short frame ends early
+and the next frame's base follows its last beat. The discarded beats of a
+long frame and the beats of a profile-error frame are not written.
 
 A frame claims ``ceil(l*N/16)`` beats of its profile with ``alloc_take``,
 and none for a profile error. The beats that are still between the ingress
@@ -150,10 +151,17 @@ space, which runs from the oldest frame not released to the end of the
 newest claim, and requires room for 128 beats (``MAX_BEATS``) beyond it,
 because the next frame's profile is not known before its first beat is
 accepted. A take or a release reaches ``alloc_valid`` one clock later, and
-``alloc_valid`` is low on the clock after a take. The ingress starts a frame
-only when ``alloc_valid`` is high and the syndrome unit can start a frame
-(``start_ready``), which needs a free accumulator set and a free entry in
-its frame queue, and it refuses a start for two clocks after another.
+``alloc_valid`` is low on the clock after a take.
+
+The ingress accepts the first beat of a frame only when ``alloc_valid`` is
+high, no first beat is in the stage, the header decoder can start a header
+(Section 9.1) and the delay buffer has room for the frame (Section 9.2). A
+first beat is therefore refused for two clocks after another. The accepted
+beat reserves a place in the frame queue of the delay buffer (the reserved
+start), which the frame holds until its first entry leaves the buffer. The
+syndrome unit is not asked at this point. Its own frame queue has an entry
+for every decode slot, and the frame already holds a slot. The frame takes
+its accumulator set only when its first beat leaves the delay buffer.
 
 Towards the syndrome unit it drives one beat per clock without backpressure:
 ``beat_valid``, ``beat_first`` (with ``beat_desc``, the frame descriptor),
@@ -166,6 +174,15 @@ with its last beat. A short frame closes with its ``tlast`` beat, a long frame
 with its ``tlast`` beat (the discarded beats are not sent), and a
 profile-error frame sends only the close. Only beats of the expected count
 are sent.
+
+These outputs leave through the delay buffer of Section 9.2, in order, so a
+beat reaches the syndrome unit in the clock of its store write or later. A
+first beat leaves the buffer only while ``start_ready`` is high, or
+``start_pair_ready`` when the previous start is still in the buffer's
+output register, because the syndrome unit counts a start from the clock
+after it sees it. A frame that finds no free accumulator set waits in the
+buffer with the frames behind it, and the ingress goes on accepting frames
+while the buffer has room.
 
 3.2 Syndrome unit to tracker and context store
 ----------------------------------------------
@@ -746,11 +763,13 @@ frame store erasure flags        fakeram7_256x32        2       ring of 512 word
 per-slot syndromes               fakeram7_256x256       1       CTX_SYN and CTX_MOD, 128 words each
 per-slot erased columns          fakeram7_256x256       1       CTX_ERASED in the lower 128 words
 generator coefficients           fakeram_256x128        2       low and high words of both banks
+ingress delay buffer data        fakeram_256x128        2       even and odd entries, 86 words each
 ===============================  =====================  ======  =====================================
 
 A build without erasures leaves out the two flag macros and the
 CTX_ERASED macro, and a build without the encoder leaves out the generator
-macros.
+macros. The two banks of the delay buffer (Section 9.2) are in every
+build.
 
 Every other array is held in flops, and none of them is over 4,096 bits
 except the encoder's lookahead vectors (two buffers of 21 vectors of 256
@@ -1131,9 +1150,9 @@ HDR_CFG.CAP and the smallest row redundancy.
 9.2 Ingress and store
 ---------------------
 
-Every resource of a header frame is reserved at its first accepted beat,
-exactly as for a committed-profile frame: the decode slot, the store base,
-a claim of ``MAX_BEATS`` beats and the start of the syndrome unit. The
+Every resource of a header frame is reserved at its first accepted beat, as
+for a committed-profile frame: the decode slot, the store base, a claim of
+``MAX_BEATS`` beats and a place in the frame queue of the delay buffer. The
 header beats go to the header decoder and are not written to the ring. Data
 beats are written to the ring as they arrive, at most ``MAX_BEATS`` of them,
 because a write needs no profile, and the close returns the part of the
@@ -1142,13 +1161,59 @@ counts a frame that waits for its header, and eight frames of l = 8,
 N = 255 still fit the ring.
 
 Only the path to the syndrome unit waits for the header. The data beats,
-their flags and the frame's end are delayed by ``HDR_LATENCY + 2`` clocks in
-a delay buffer, which is held in flops because its 24 entries of 150 bits
-(3,600 bits) stay below 4,096 bits, and leave it with the lane map of the
-decoded profile. The frame is closed towards the syndrome unit with the
-outcome of Interface Section 9.4. A header error, a short header and a
-profile error close the frame with no beats sent, as a profile error does
-today.
+their flags and the frame's end pass through a delay buffer
+(``tk_ingress_delay``) and leave it with the lane map of the decoded
+profile. The buffer holds one entry per beat or end, and beside it a frame
+queue that holds each frame's descriptor. Data beats past ``MAX_BEATS`` are
+not pushed, only the frame's end, so a frame pushes at most
+``MAX_BEATS + 1`` entries. Both queues fall through when they are empty, and
+a committed-profile frame behind an empty buffer reaches the syndrome unit
+in the clock it would without the buffer. The first entry of a frame whose
+header went to the decoder waits until the decoder's result is ready, and
+the first beat of any frame waits for a free accumulator set (Section 3.1).
+Entries leave in order, so the frames behind a waiting frame wait too. A
+busy syndrome unit therefore holds off the source only through the room
+rule below.
+
+The frame is closed towards the syndrome unit with the outcome of Interface
+Section 9.4. A header error, a short header and a profile error close the
+frame with no beats sent, as for a profile-error frame without a header.
+
+A first beat is accepted only while the buffer has room for everything the
+frame can push and for the last entry of the frame ahead, and while a place
+in the frame queue is free. That place is the frame's reserved start. It is
+held from the first beat until the frame's first entry leaves the buffer,
+and the frame queue cannot overflow. The shortest header frames come every
+``HDR_GAP`` clocks and hold a place for about ``HDR_LATENCY + 4`` clocks,
+so they use six of the eight places. The spare entries hold twice the beats
+that wait for a header result, so header frames back to back are not
+refused. The sizes are listed in the next table.
+
+===========================  ==========  =================================================
+Quantity                     Value       Rule
+===========================  ==========  =================================================
+entries                      172         ``MAX_BEATS + 1`` for a frame, 1 for the last
+                                         entry of the frame ahead, ``DELAY_SPARE``,
+                                         rounded up to an even count
+spare entries                42          ``DELAY_SPARE`` of ``tk_ingress``,
+                                         ``2 (HDR_LATENCY + 2)`` as shipped
+room limit                   42 entries  most entries held when a first beat is accepted
+frame queue                  8 places    ``SLOTS``, at most 8
+header results               8           FIFO of decoder results, one per place
+===========================  ==========  =================================================
+
+The beat data of the entries is held in two ``fakeram_256x128`` behind
+``tk_ram_1p``, even entries in one bank and odd entries in the other, and
+uses 86 of the 256 words of each. The entry count is even, so the banks
+alternate across the wrap. An entry is read in the clock it leaves, and its
+data arrives with the buffer's output register. A push that meets a read of
+its own bank is written one clock later from a hold register. Pushes and
+reads both alternate between the banks, so the bank is free in that clock
+and the held entry is not the next one read. A beat that passes the empty
+buffer is taken from the push and does not use the banks. The flags and
+control of each entry (16 flags, the verdict, and the first, beat and last
+bits) stay in flops, 3,784 bits for the 172 entries, below the limit of
+4,096 bits.
 
 9.3 Rate and latency
 --------------------

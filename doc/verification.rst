@@ -84,8 +84,16 @@ test-eval              tk_error_eval                    3,000 jobs against the m
                                                         verdict field, bypass outcomes, budget
 test-engine-smoke      tk_synth_engine                  designer test against a software copy of
                                                         the algorithm
-test-ingress           tk_ingress, tk_frame_store       steering of every lane, length errors,
-                                                        store read-back, wrappers
+test-ingress           tk_ingress, tk_ingress_delay,    steering of every lane, length errors,
+                       tk_frame_store                   store writes, store close and
+                                                        frame_event against the frame plan,
+                                                        every beat in the ring by the clock it
+                                                        reaches the syndrome unit, a model of
+                                                        the two accumulator sets that fails a
+                                                        start without a free set, store
+                                                        read-back, wrappers. The run must
+                                                        reach held bank writes, waits for a
+                                                        set and first beats refused for room.
 test-syndrome          tk_syndrome, tk_ctx_store        syndromes of every row at l 1 to 8, N 32,
                                                         250, 255, against a direct evaluation
 test-root-search       tk_root_search                   roots, every cause, root beyond N
@@ -268,8 +276,7 @@ frames for t from 26 to 32                                  measure-decode-full
 no ingress stall with header frames at l = 8 and l = 1,     test-measure-hdr-rate-l8,
 RS(255,223), 28 column errors, header symbols in error at   test-measure-hdr-rate-l1,
 28/255, 2,000 frames (500 at l = 8 in ``make test``),       measure-hdr-rate
-egress always ready, latency at most 1,000 cycles (the
-l = 1 run is listed in ``dv/known_issues.txt``)
+egress always ready, latency at most 1,000 cycles
 header frame period within 10% of the formula of the        test-measure-hdr-period-random,
 architecture specification (Section 9.3), 400 frames of a   test-measure-hdr-period-l1_n32,
 random code each, or of l = 1 at N = 32 and 64 with         test-measure-hdr-period-l1_n64
@@ -558,18 +565,18 @@ sizes of the next table into ``build/formal`` and stops when a named
 constant is missing, so a renamed constant cannot leave a proof at full size.
 A constant that the table does not name keeps its shipped value.
 
-==============  =====  ======  ===========  =======  =========  ===================  ====================================
+==============  =====  ======  ===========  =======  =========  ===================  ==============================================
 Package         SLOTS  SLOT_W  STORE_BEATS  STORE_W  MAX_BEATS  Other                Used by
-==============  =====  ======  ===========  =======  =========  ===================  ====================================
+==============  =====  ======  ===========  =======  =========  ===================  ==============================================
 pkg             4      2       32           5        8                               store slots, tracker bounded run
 pkg_two         2      1       32           5        8                               tracker, root search
 pkg_ring        4      2       8            3        4                               store ring
 pkg_syndrome    2      1       32           5        4          MAX_PARITY = 4       syndrome unit
-pkg_two_rows    2      1       8            3        4          MAX_ROWS = 2         ingress, error evaluator
-pkg_three_rows  2      1       8            3        6          MAX_ROWS = 3         ingress, wide run
+pkg_two_rows    2      1       8            3        4          MAX_ROWS = 2         ingress (``DELAY_SPARE`` = 0), error evaluator
+pkg_three_rows  2      1       8            3        6          MAX_ROWS = 3         ingress wide run (``DELAY_SPARE`` = 0)
 pkg_egress      2      1       8            3        4          STATUS_DEPTH = 4     egress
 shipped         16     4       1,024        10       128                             engine
-==============  =====  ======  ===========  =======  =========  ===================  ====================================
+==============  =====  ======  ===========  =======  =========  ===================  ==============================================
 
 The ring proof and its cover run the store with a base queue of four entries
 (parameter ``QUEUE_DEPTH``, 32 as shipped). Four frames of ``MAX_BEATS`` = 4
@@ -586,10 +593,18 @@ syndrome unit does not read ``MAX_BEATS``, so its frames have any length.
 The ingress proofs limit every committed profile to ``MAX_BEATS`` beats
 (ProfileInScope_R), which gives one or two rows, and up to three in the wide
 run, where the rows of a three-row frame wrap between beats. At one or two
-rows no row wraps, so the wide run is the one that checks the wrap. The
-egress proofs restrict frames to one or two rows, N - K <= 4 and at most
-``MAX_BEATS`` beats (ProfileInScope_R), and reduce the status FIFO to four
-entries, which they fill (StatusFull_C). The egress keeps ``MAX_ROWS = 8``,
+rows no row wraps, so the wide run is the one that checks the wrap. Header
+frames are out of scope (CommittedOnly_R). The ingress proofs also set the
+parameter ``DELAY_SPARE`` of ``tk_ingress`` to 0 (42 as shipped), which
+sizes the delay buffer for one frame and the end of the frame ahead, so a
+frame is taken only while the buffer is empty. With the shipped spare
+entries a PDR run was stopped unfinished after 1,200 s. The wide run holds
+``start_ready`` and ``start_pair_ready`` high (ReadyStart_R), because with
+frames waiting in the delay buffer for a set it ran close to the same
+limit. Frames that wait for a set are proved in the two-row run and reached
+in both cover tasks. The egress proofs restrict frames to one or two rows,
+N - K <= 4 and at most ``MAX_BEATS`` beats (ProfileInScope_R), and reduce
+the status FIFO to four entries, which they fill (StatusFull_C). The egress keeps ``MAX_ROWS = 8``,
 because its intake reads fixed row indices past the second.
 
 Datapaths that no property reads are cut to free inputs or left without a
@@ -615,7 +630,9 @@ tk_syndrome        context word, row and kind and the descriptor fields other th
                    job may take any number of factor groups
 tk_ingress         write and beat data, flags and lane map and the frame event left
                    without a load, which removes the data path and the positions of
-                   every lane but lane 0
+                   every lane but lane 0. The header decoder and the two data banks
+                   of the delay buffer are read as black boxes, so their outputs are
+                   free values
 tk_root_search     the job at the evaluator port other than slot and decode flag
                    left without a load, which removes the root search, the rank
                    and count stages and the validity checks
@@ -646,7 +663,10 @@ The proofs are listed in the next table. Times are wall times of one
 ``make -j8 formal`` from an empty ``build/formal`` on the eight-core build
 machine at a load average of 10 to 18 from other jobs. The whole run took
 403 s with the four simulator runs of Section 7.6, and was set by the
-engine proof and the evaluator's rows proof (289 s each).
+engine proof and the evaluator's rows proof (289 s each). The ingress rows
+are from a later run of the ingress tasks, after the change to the delay
+buffer (architecture specification, Section 9.2). In that run
+formal-ingress-cover took 7 s and formal-ingress-wide-cover 13 s.
 
 =========================  ==================================================  ===============  ========
 Target                     Properties                                          Kind             Time
@@ -661,15 +681,20 @@ formal-store-ring          no live beat of the ring is overwritten             k
                            an offer stays until taken (OfferHeld_A), the
                            claim inside the ring (ClaimInRing_I) and over
                            every written beat (ClaimCoversWrites_I)
-formal-ingress             closes in the order of takes, each once, with the   unbounded (PDR)  145 s
+formal-ingress             closes in the order of takes, each once, with the   unbounded (PDR)  258 s
                            slot of the take (CloseInTakeOrder_A,
                            FirstBeatOfTake_A, BeatOfTake_A), numbered from
-                           reset (CloseNumbered_A), two clocks after the
-                           last beat (CloseAfterLastBeat_A), one frame open
-                           (OneFrameOpen_A), and what the store and the
-                           syndrome unit assume of the ingress
-                           (Section 7.4), at one or two rows
-formal-ingress-wide        the same at up to three rows                        unbounded (PDR)  180 s
+                           reset (CloseNumbered_A), the store close two
+                           clocks after the last beat and inside the open
+                           claim (StoreCloseAfterLastBeat_A,
+                           StoreCloseOpenFrame_A), each close to the
+                           syndrome unit at or after its store close, with
+                           no more frames between the two than taken
+                           (CloseAfterStoreClose_A, StoreAheadOfTakes_A),
+                           and what the store and the syndrome unit assume
+                           of the ingress (Section 7.4), at one or two rows
+formal-ingress-wide        the same at up to three rows, with the              unbounded (PDR)  75 s
+                           accumulator sets always ready (ReadyStart_R)
 formal-syndrome            every context write, raw or from the erasure        k-induction,     46 s
                            unit, names a slot held by a frame in the unit      depth 4
                            (WriteOwnSlot_A) and closed there
@@ -743,13 +768,17 @@ RingWrap_C              a write at the last ring position                   11
 ProfileErrorClosed_C    a profile-error frame closed by the ingress         5, 5
 OneBeatFrame_C          first beat and close in one clock                   5, 5
 ShortClaimClosed_C      an ingress close that gives back unwritten beats    5, 5
-CloseWithTake_C         last write, close and next take in one clock        7, 7
+CloseWithTake_C         last write, close and next take in one clock        6, 6
+CloseHeldBack_C         a close to the syndrome unit later than two clocks  6, 6
+                        after the last beat
+StartHeldBack_C         a first beat to the syndrome unit later than two    6, 6
+                        clocks after its accept
 LongFrameClosed_C       a long frame closed                                 7, 7
 FullFrameClosed_C       a frame of ``MAX_BEATS`` beats                      8, 10
 TwoRowsClosed_C         a two-row frame closed                              8, 8
 RowWrapClosed_C         a three-row frame, rows wrapping between beats      10
+SecondTurn_C (ingress)  the take queue wraps twice                          11, 11
 RingWrap_C (ingress)    a write at the last ring position                   12, 12
-SecondTurn_C (ingress)  the take queue wraps twice                          14, 14
 AllSlotsOwned_C         both slots held by frames in the syndrome unit      4
 WriteAfterReuse_C       a context write after the close queue wraps         6
 DescWaitsOnErasure_C    a drained head frame held back by erasure writes    6
@@ -812,10 +841,12 @@ Link                What the proof gives the next link                   Proof
 ==================  ===================================================  =========================
 store slots         a slot is offered and taken only while free          formal-store-slots
 ingress             closes leave in the order of takes, each exactly     formal-ingress,
-                    once, with the slot of the take, numbered from       formal-ingress-wide
-                    reset, two clocks after the last beat; one frame
-                    open at a time; every first beat and write inside
-                    its frame and claim
+                    once, with the slot of the take and numbered from    formal-ingress-wide
+                    reset. The store close comes two clocks after the
+                    last beat, and the close to the syndrome unit in
+                    that clock or later. Writes stay inside the claim
+                    from its base, and beats to the syndrome unit
+                    inside the claim of their take
 store ring          no live beat is overwritten, a frame's base follows  formal-store-ring
                     the last beat written
 syndrome unit       descriptors leave in close order, never more than    formal-syndrome,
@@ -860,7 +891,14 @@ The neighbour assumptions of each link are proved as follows.
   CloseFirstSlot_M, CloseSaneProfile_M). It assumes of the store that an
   offer stays until it is taken (OfferHeld_M, proved as OfferHeld_A in
   formal-store-ring) and that the base is the position after the last write
-  (BaseAtNextWrite_M, proved as BaseAfterLastWrite_A).
+  (BaseAtNextWrite_M, proved as BaseAfterLastWrite_A). It assumes of the
+  syndrome unit that ``start_pair_ready`` comes only with ``start_ready``
+  (PairReadyWithReady_M, proved as PairReadyWithReady_A in formal-syndrome).
+  The delay buffer can hold several frames between their take and their
+  close to the syndrome unit. A slot is offered only while fewer than
+  ``SLOTS`` frames are in that span (SlotHeldToClose_M), which follows from
+  OfferFreeSlot_A in the store and the slot release after the verdict
+  (SlotReleaseHeld_A in formal-egress).
 - The store's StartFreeSlot_M and CloseFreeSlot_M of the syndrome unit follow
   from FirstBeatOfTake_A and CloseInTakeOrder_A in the ingress, TakeFreeSlot_A
   in the store, and the slot staying held until the egress releases it after
@@ -895,10 +933,15 @@ every property of the checkers runs as an assertion (Section 7.6):
 
 * the register unit's profiles passing the commit checks (ProfileSane_M of
   the ingress and OrderProfileLegal_M of the egress);
-* the syndrome unit keeping ``start_ready`` from the accept of a frame's
-  first beat until that beat arrives (StartReadyKept_M of the ingress),
-  which holds because every frame in the unit holds a store slot, and its
-  room for a close without beats (CloseOnlyRoom_M of the syndrome unit);
+* the syndrome unit keeping ``start_ready`` high until a frame starts, and
+  after a start when ``start_pair_ready`` was high (StartReadyKept_M of the
+  ingress), which holds because only a start takes an accumulator set and
+  every frame in the unit holds a decode slot, and its room for a close
+  without beats (CloseOnlyRoom_M of the syndrome unit);
+* the ingress with the shipped spare entries of its delay buffer
+  (``DELAY_SPARE`` = 42), where several frames wait in the buffer at once,
+  frames that wait for an accumulator set at three rows (ReadyStart_R), and
+  header frames (CommittedOnly_R);
 * the context store answering only requests (ResponseRequested_M of the
   tracker and the evaluator), the store answering each read once and in
   order (ResponseRequested_M of the egress), and the outcome of a verdict
@@ -968,7 +1011,8 @@ With ``MAX_BEATS`` = 2 the store's room fault passed the ring proof,
 because four frames could not claim more than the ring, and the lane-row
 fault of the ingress passes at one or two rows, because those rows divide
 the 16 lanes. The ring and wide ingress runs use the larger frames for this
-reason.
+reason. The ingress faults were planted before the change to the delay
+buffer, while FirstBeatAtBase_A was still in the proof.
 
 8. Coverage
 ===========
