@@ -95,7 +95,7 @@ TB_TESTS     := regs_reset regs_rw regs_commit irq clean below_tg galois galois_
                 backpressure_l1 status_held status_first switch switch_inflight stats erasures \
                 erasure_overflow random_erasures hetero hetero_erasures reset_mid reset_first_cycle encoder random_s1 random_s2 \
                  random_s3 outcomes store_wrap slot_pressure deep_then_shallow ring_full egress_held \
-                enc_codeword enc_loopback enc_rate enc_backpressure enc_length enc_reset \
+                enc_codeword enc_loopback enc_rate enc_backpressure enc_length enc_reset enc_reuse \
                 regs_fields regs_refuse regs_staging commit_live stats_model stats_clear \
                 irq_all build_options enc_selfcheck commit_at_end commit_at_start parity_one \
                 $(TB_HDR_TESTS)
@@ -249,7 +249,7 @@ TB_OPTION_HDR_TESTS := hdr_random hdr_correct hdr_rules hdr_short hdr_bad_then_g
                        hdr_disabled hdr_cap hdr_switch hdr_slots hdr_reset hdr_rows_past \
                        hdr_cfg_fields
 TB_OPTION_TESTS   := build_options commit_live random store_wrap $(TB_OPTION_HDR_TESTS)
-TB_OPTION_TESTS_enc1_era0 := enc_loopback enc_length enc_header
+TB_OPTION_TESTS_enc1_era0 := enc_loopback enc_length enc_header enc_reuse
 TB_OPTION_BIN      = $(TB_BUILD)/obj_$(1)/tb_top
 TB_OPTION_VFLAGS   = $(subst --Mdir $(TB_OBJ),--Mdir $(TB_BUILD)/obj_$(1),$(subst \
                      -f $(TB_FILELIST),-f $(TB_ROOT)/rtl/tk_irs_$(1).f,$(TB_VFLAGS)))

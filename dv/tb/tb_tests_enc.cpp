@@ -1137,6 +1137,180 @@ void test_enc_length(Env& env, const EncOptions& options) {
   traffic.detach(env);
 }
 
+// Clocks from a frame's first accepted input beat to its first output beat,
+// with one frame in the encoder at a time
+struct FrameLatency {
+  bool             in_open = false;
+  bool             out_due = false;
+  uint64_t         first_in = 0;
+  std::vector<int> clocks;
+
+  void attach(Env& env, Traffic& traffic) {
+    traffic.extra = [this, &env](const PinsOut& out) {
+      const PinsIn& in = env.pins_in();
+      if (in.enc_in_tvalid && out.enc_in_tready) {
+        if (!in_open) {
+          first_in = env.cycles;
+          out_due = true;
+        }
+        in_open = !in.enc_in_tlast;
+      }
+      if (out_due && out.enc_out_tvalid && in.enc_out_tready) {
+        clocks.push_back(int(env.cycles - first_in));
+        out_due = false;
+      }
+    };
+  }
+};
+
+// Two profiles of different l in turn, each frame sent once the previous one
+// has left, so both vector buffers are unused at every admission. Only the
+// first frame of a profile after its commit may read the generator table.
+void test_enc_reuse(Env& env, const EncOptions& options) {
+  if (skip_without_encoder(env, options)) return;
+  EncBoard board;
+  tkm::Model model(env.field_poly);
+  board.model = &model;
+  Traffic traffic;
+  traffic.attach(env, board);
+  FrameLatency latency;
+  latency.attach(env, traffic);
+  env.enc_out_ready.hold(true);
+
+  struct Code {
+    int          id;
+    tkm::Profile prof;
+  };
+  struct Pair {
+    Code a;
+    Code b;
+  };
+  const std::vector<Pair> pairs = {
+      {{1, make_profile(8, 32, {24, 30, 16, 28, 31, 20, 26, 22}, -1, 0)},
+       {2, make_profile(1, 64, {32}, -1, 0)}},
+      {{3, make_profile(5, 40, {30, 38, 20, 35, 25}, -1, 0)},
+       {4, make_profile(3, 48, {40, 30, 47}, -1, 0)}},
+  };
+  const int turns = options.count > 0 ? options.count : 14;
+  uint64_t frames = 0;
+  int first_offset = -1;
+  std::vector<std::string> wrong;
+
+  auto commit = [&](const Code& code) {
+    commit_ok(env, code.id, code.prof);
+    model.commit(code.id, code.prof);
+  };
+
+  // The idle clocks after the drain let the last frame release its buffer
+  auto send = [&](const Code& code) {
+    const size_t before = latency.clocks.size();
+    push(env, board, enc_frame(env.rng, code.id, code.prof, true));
+    enc_drain(env, board);
+    env.run(4);
+    ++frames;
+    require(env, latency.clocks.size() == before + 1,
+            "no first output beat seen for a frame of profile " + std::to_string(code.id));
+    return latency.clocks.back();
+  };
+
+  for (const Pair& pair : pairs) {
+    const Code* codes[2] = {&pair.a, &pair.b};
+    const char* label[2] = {"A", "B"};
+    int miss[2] = {};
+    int hit[2] = {};
+    auto name = [&](int p) {
+      return "profile " + std::to_string(codes[p]->id) + " (l " +
+             std::to_string(codes[p]->prof.rows) + ")";
+    };
+    auto expect = [&](int p, int seen, bool derives, const std::string& where) {
+      const int want = derives ? miss[p] : hit[p];
+      if (seen == want) return;
+      wrong.push_back(name(p) + " " + where + ": " + std::to_string(seen) + " clocks, expected " +
+                      std::to_string(want) + (derives ? " (derives)" : " (tag hit)"));
+    };
+
+    // Reference latencies, the first frame derives and the second hits
+    commit(pair.a);
+    commit(pair.b);
+    for (int p = 0; p < 2; ++p) {
+      miss[p] = send(*codes[p]);
+      hit[p] = send(*codes[p]);
+      const int derive = enc_derive_clocks(codes[p]->prof.rows);
+      std::printf("ENC_REUSE %s N %d: derive %d clocks, hit %d, saved %d, T(l) %d\n",
+                  name(p).c_str(), codes[p]->prof.length, miss[p], hit[p], miss[p] - hit[p],
+                  derive);
+
+      // Architecture 8.3 gives the derivation time but no latency of a hit,
+      // whose intake stages overlap what a derivation waits for. A hit must
+      // be faster, and every later frame of the profile must repeat it.
+      if (hit[p] >= miss[p]) {
+        wrong.push_back(name(p) + ": a tag hit takes " + std::to_string(hit[p]) +
+                        " clocks, not less than the " + std::to_string(miss[p]) +
+                        " of a derived frame");
+      }
+
+      // A derived frame waits T(l) plus a fixed path, the same at every l
+      const int offset = miss[p] - derive;
+      if (first_offset < 0) first_offset = offset;
+      if (offset != first_offset) {
+        wrong.push_back(name(p) + ": a derived frame takes T(l) + " + std::to_string(offset) +
+                        " clocks, T(l) + " + std::to_string(first_offset) + " at the first l");
+      }
+    }
+
+    // Alternation after both tags die on commit
+    commit(pair.a);
+    commit(pair.b);
+    std::string series;
+    for (int i = 0; i < turns; ++i) {
+      const int p = i % 2;
+      const int seen = send(*codes[p]);
+      series += (i == 0 ? "" : " ") + std::to_string(seen);
+      expect(p, seen, i < 2, "frame " + std::to_string(i) + " in turn");
+    }
+    std::printf("ENC_REUSE in turn, l %d and %d: %s\n", pair.a.prof.rows, pair.b.prof.rows,
+                series.c_str());
+
+    // Commits of A between frames. No B frame follows the last A frames,
+    // because with both buffers unused A may derive into the one that holds
+    // the live tag of B.
+    struct Step {
+      int  p;
+      bool commit;
+      bool derives;
+    };
+    const std::vector<Step> steps = {
+        {0, false, false}, {0, true, false}, {1, false, false}, {0, false, true},
+        {1, false, false}, {0, false, false}, {0, true, false}, {0, false, true},
+        {0, false, false},
+    };
+    series.clear();
+    for (size_t i = 0; i < steps.size(); ++i) {
+      const Step& step = steps[i];
+      series += std::string(i == 0 ? "" : ", ") + (step.commit ? "commit " : "") + label[step.p];
+      if (step.commit) {
+        commit(*codes[step.p]);
+        continue;
+      }
+      const int seen = send(*codes[step.p]);
+      series += " " + std::to_string(seen);
+      expect(step.p, seen, step.derives, "step " + std::to_string(i) + " around commits");
+    }
+    std::printf("ENC_REUSE around commits, A l %d, B l %d: %s\n", pair.a.prof.rows,
+                pair.b.prof.rows, series.c_str());
+  }
+
+  traffic.detach(env);
+  expect_enc_counters(env, frames, 0, "after the reuse frames");
+  std::printf("enc_reuse: %llu frames on %zu pairs of profiles, %zu latencies off\n",
+              (unsigned long long)frames, pairs.size(), wrong.size());
+  if (!wrong.empty()) {
+    std::string list;
+    for (const auto& line : wrong) list += "\n  " + line;
+    env.fail(std::to_string(wrong.size()) + " frame latencies off, first " + wrong.front() + list);
+  }
+}
+
 // -----------------------------------------------------------------------------
 // Register tests
 // -----------------------------------------------------------------------------
@@ -1958,6 +2132,7 @@ const std::map<std::string, EncTestFn>& enc_registry() {
       {"enc_backpressure", test_enc_backpressure},
       {"enc_reset", test_enc_reset},
       {"enc_length", test_enc_length},
+      {"enc_reuse", test_enc_reuse},
       {"regs_fields", test_regs_fields},
       {"regs_refuse", test_regs_refuse},
       {"regs_staging", test_regs_staging},
