@@ -10,7 +10,10 @@ corrected past half the minimum distance of the rows (up to 28 columns for
 eight rows of RS(255,223)). A systematic encoder on its own pair of streams
 produces the frames that the decoder takes.
 
-This is release 1.0 (`BUILD.VERSION` reads 0x0100, tag `v1.0`).
+Release 1.0 is the tag `v1.0` (`BUILD.VERSION` 0x0100). This tree adds
+in-band profile headers, the feature of release 1.1, and reads
+`BUILD.VERSION` 0x0101. Release 1.1 is not tagged, because parts of its
+sign-off have not been run (see the known issues).
 
 ```
  dec_in ─► ingress ─┬─► syndrome and erasure ─► frame tracker ─► synthesis engine ─► frame tracker ─► root search ─► error evaluator ─► egress ─► dec_out
@@ -39,7 +42,7 @@ This is release 1.0 (`BUILD.VERSION` reads 0x0100, tag `v1.0`).
 | Three synthesis engines of two frame contexts each, full rate at N = 255 | built |
 | Systematic encoder, lookahead LFSR per row, 16 output symbols per clock | built (`ENCODER_EN`) |
 | Commit rules defined once (`tk_profile_check`), for the register unit and later the header decoder | built |
-| In-band profile headers (header frames, `doc/interface.rst`, section 9) | later release (`BUILD.VERSION` 0x0101), specified only |
+| In-band profile headers: a two-beat RS(32,8) header per frame, corrected up to 12 symbol errors in the ingress, checked by the commit rules, receiver settings in HDR_CFG, the profile sent as one egress beat ahead of the data, headers emitted by the encoder (`doc/interface.rst`, section 9) | built, tested at the top level in all four builds |
 
 The build options `ENCODER_EN` and `ERASURE_EN` are set by the file lists
 (`rtl/tk_irs.f` has both, `rtl/tk_irs_enc0_era1.f`, `rtl/tk_irs_enc1_era0.f`
@@ -78,7 +81,10 @@ on four top-level tests and the netlist runs.
 ## Measured results
 
 Figures are from the default build (three synthesis engines), measured by
-the make targets named in the table.
+the make targets named in the table. The rows of synthesis, layout,
+equivalence, netlist runs, coverage, mutants and formal were measured on
+release 1.0 (tag `v1.0`); the header frames and the figures measured on
+this tree follow in the second table.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
@@ -96,6 +102,18 @@ the make targets named in the table.
 | each routed netlist equal to its RTL | proved | 14 of 14 units proved with the reset named (the egress in 20 s) | equivalence |
 | synthesized netlist passes a top-level test with every outcome and backpressure | pass | pass, store_wrap (640 frames of every outcome, 45,452 cycles in 103 s) | gls |
 | netlist from unknown state leaves reset with every control output known | pass | pass, every tvalid, tready and tlast, pready, pslverr and irq_o known from the first clock | reset-x |
+
+Header frames were measured on this tree by the targets in the next table.
+
+| Target | Required | Measured | Make target |
+|---|---|---|---|
+| ingress stall, 2,000 header frames of l = 8, RS(255,223), 28 column errors, header symbols in error at 28/255, egress ready | none | none, worst latency 766 cycles (500 frames in make test) | measure-hdr-rate, test-measure-hdr-rate-l8 |
+| the same at l = 1 (18 beats per frame) | none | none, worst latency 136 cycles | test-measure-hdr-rate-l1 |
+| header correction | every header with up to 12 symbol errors corrected | 6,700 headers against galois, every error count to 32, corrected up to 12 and detected or decoded as the model predicts past it | test-hdr_decoder, test-top-hdr_correct |
+| header loss at a symbol error rate of 32/255 | stated from the code, confirmed by a run | 6.42e-5 from the code (more than 12 of 32 symbols in error); 9 of 100,000 headers lost, a count with probability 0.20 of being reached or passed | measure-hdr-loss |
+| a new random code on every header frame (l 1 to 8, N 32 to 255, K per row), alone and mixed with committed-profile frames | every frame matches the model, period within 10% of the formula | every frame matches; 41.15 cycles per frame against 41.20 alone, 39.8 against 36.9 mixed (+8%) | test-measure-hdr-period-random, test-measure-hdr-period-mixed |
+| encoder with HEADER on every frame, all 16 profiles in turn at N = 255 | no empty output clock | no empty output clock | test-top-enc_header |
+| clock at the slow corner after synthesis, this tree | 425 MHz (2,353 ps) | met, worst slack +18.4 ps (delay buffer of the ingress), no failing endpoint, 1,080,916 cells, 163,774 um², ten macros | synth |
 
 `measure-decode-full` (149,000 frames in 74 shards) runs outside CI. It was
 run again on the RTL of this release and gave the figures above, in about
