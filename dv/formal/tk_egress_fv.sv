@@ -5,7 +5,9 @@
 
 module tk_egress_fv
   import tk_pkg::*;
-(
+#(
+  parameter bit ERASURE_EN = 1
+) (
   input logic                                clk_i,
   input logic                                rst_ni,
   input logic                                order_valid_i,
@@ -24,6 +26,8 @@ module tk_egress_fv
   input logic                                dec_out_tvalid_o,
   input logic                                dec_out_tready_i,
   input logic                                dec_out_tlast_o,
+  input logic [DATA_W-1:0]                   dec_out_tdata_o,
+  input logic [LANES+1:0]                    dec_out_tuser_o,
   input logic                                sts_tvalid_o,
   input logic                                sts_tready_i,
   input logic [$bits(status_t)-1:0]          sts_tdata_o,
@@ -69,15 +73,17 @@ module tk_egress_fv
   input logic                                consume_active_q,
   input logic                                consume_emit_q,
   input logic                                header_due_q,
+  input logic                                header_send,
   input logic [BEATS_W-1:0]                  beats_left_q,
   input logic                                held_valid_q,
   input logic                                held_emit,
   input logic [BEATS_W-1:0]                  held_beats,
   input logic                                held_header,
-  input logic [ROWS_W-1:0]                   held_rows,
-  input logic [MAX_ROWS-1:0][COL_W-1:0]      held_dims,
+  input profile_t                            held_prof,
+  input profile_t                            start_prof,
   input logic                                pop,
   input logic                                pack_start,
+  input logic                                pack_ready,
   input logic [ROWS_W-1:0]                   pack_rows_q,
   input logic [MAX_ROWS-1:0][COL_W-1:0]      pack_dims_q,
   input logic [ROW_W-1:0]                    pack_row0_q,
@@ -88,18 +94,22 @@ module tk_egress_fv
   input logic [LANES-1:0][COL_W:0]           pack_win_index_q,
   input logic [LANES-1:0][ROW_W-1:0]         pack_win_row_q,
   input logic [MAX_ROWS-1:0][COL_W-1:0]      pack_win_dims_q,
+  input logic                                pack_win_header_q,
   input logic [4:0]                          pack_keep_count,
   input logic                                pack_fixed_valid_q,
   input logic                                pack_fixed_last_q,
   input logic [4:0]                          pack_fixed_count_q,
+  input logic                                pack_fixed_header_q,
   input logic                                pack_compact_valid_q,
   input logic                                pack_compact_last_q,
   input logic [4:0]                          pack_compact_count_q,
   input logic [4:0]                          pack_compact_room_q,
+  input logic                                pack_compact_header_q,
   input logic [3:0]                          pack_carry_count_q,
   input logic                                pack_write_first,
   input logic                                pack_write_second,
   input logic [7:0]                          pack_out_last,
+  input logic [7:0]                          pack_out_header,
   input logic [2:0]                          pack_out_wr_ptr_q,
   input logic [2:0]                          pack_out_rd_ptr_q,
   input logic [3:0]                          pack_out_count_q,
@@ -116,6 +126,21 @@ module tk_egress_fv
   localparam int unsigned SYMBOLS_W  = $clog2(MAX_ROWS * (MAX_LENGTH + 1));
   localparam int unsigned LANE_SHIFT = $clog2(LANES);
   localparam int unsigned DATA_DEPTH = 16;
+  // Egress tuser bits
+  localparam int unsigned USER_MARK   = LANES;
+  localparam int unsigned USER_HEADER = LANES + 1;
+  // Header beat, in the layouts of PROF_CFG and PROF_DIM0/1
+  localparam int unsigned CFG_ROWS_LSB    = 0;
+  localparam int unsigned CFG_LENGTH_LSB  = 8;
+  localparam int unsigned CFG_CAP_LSB     = 16;
+  localparam int unsigned CFG_ERASURE_BIT = 24;
+  localparam int unsigned CFG_POLICY_LSB  = 25;
+  localparam int unsigned CFG_VALID_BIT   = 31;
+  localparam int unsigned DIM_LSB         = 32;
+  // Status record fields of header frames
+  localparam int unsigned RECORD_HEADER_BIT = 23;
+  localparam int unsigned RECORD_FIXED_LSB  = 57;
+  localparam int unsigned RECORD_FIXED_W    = 7;
 `ifdef FORMAL
   // The proof reads two rows, and restricts the frames to them
   localparam int unsigned CHECK_ROWS = 2;
@@ -128,6 +153,26 @@ module tk_egress_fv
   typedef logic [FRAME_W-1:0] frame_t;
   typedef logic [COUNT_W-1:0] beat_count_t;
   typedef logic [CHECK_ROWS-1:0][COL_W-1:0] dims_t;
+  typedef logic [HDR_FIXED_W-1:0] fixed_t;
+
+  // Profile fields of a frame besides its rows and dimensions
+  typedef struct packed {
+    logic [COL_W-1:0] length;
+    logic [LEN_W-1:0] cap;
+    logic             erasure_en;
+    policy_e          policy;
+  } fields_t;
+
+  // The proof has at most two rows, where the product is a sum of two terms
+  // and no multiplier enters the solver
+  function automatic logic [POSITION_W-1:0] times_rows(input logic [POSITION_W-1:0] value,
+                                                       input logic [ROWS_W-1:0] rows);
+`ifdef FORMAL
+    return (rows[0] ? value : '0) + (rows[1] ? (value << 1) : '0);
+`else
+    return value * POSITION_W'(rows);
+`endif
+  endfunction
 
   // Information symbol c of row r sits at stream position c * l + r, so the
   // store beats up to the last such position hold every one of them
@@ -138,7 +183,7 @@ module tk_egress_fv
     last = '0;
     for (int r = 0; r < CHECK_ROWS; r++) begin
       if (ROWS_W'(r) < rows) begin
-        position = (POSITION_W'(dims[r]) - 1'b1) * POSITION_W'(rows) + POSITION_W'(r);
+        position = times_rows(POSITION_W'(dims[r]) - 1'b1, rows) + POSITION_W'(r);
         if (position > last) begin
           last = position;
         end
@@ -162,6 +207,42 @@ module tk_egress_fv
       end
     end
     return beat_count_t'((symbols + SYMBOLS_W'(LANES - 1)) >> LANE_SHIFT);
+  endfunction
+
+  function automatic fields_t profile_fields(input profile_t prof);
+    return '{length: prof.length, cap: prof.cap, erasure_en: prof.erasure_en,
+             policy: prof.policy};
+  endfunction
+
+  function automatic logic rows_past_clear(input profile_t prof);
+    logic clear;
+    clear = 1'b1;
+    for (int r = 0; r < MAX_ROWS; r++) begin
+      if (ROWS_W'(r) >= prof.rows) begin
+        clear = clear && (prof.dim[r] == '0);
+      end
+    end
+    return clear;
+  endfunction
+
+  // The header beat of a frame, with K at 0 for the rows at and past l
+  function automatic logic [DATA_W-1:0] header_word(input logic [ROWS_W-1:0] rows,
+                                                    input dims_t dims,
+                                                    input fields_t fields);
+    logic [DATA_W-1:0] word;
+    word                                  = '0;
+    word[CFG_ROWS_LSB+:ROWS_W]            = rows;
+    word[CFG_LENGTH_LSB+:COL_W]           = fields.length;
+    word[CFG_CAP_LSB+:LEN_W]              = fields.cap;
+    word[CFG_ERASURE_BIT]                 = fields.erasure_en;
+    word[CFG_POLICY_LSB+:$bits(policy_e)] = fields.policy;
+    word[CFG_VALID_BIT]                   = 1'b1;
+    for (int r = 0; r < CHECK_ROWS; r++) begin
+      if (ROWS_W'(r) < rows) begin
+        word[DIM_LSB+r*COL_W+:COL_W] = dims[r];
+      end
+    end
+    return word;
   endfunction
 
   logic order_take;
@@ -232,6 +313,9 @@ module tk_egress_fv
   beat_count_t [SLOTS-1:0]              frame_requested_q;
   beat_count_t [SLOTS-1:0]              frame_received_q;
   logic        [SLOTS-1:0]              frame_verdict_q;
+  logic        [SLOTS-1:0]              frame_header_q;
+  fixed_t      [SLOTS-1:0]              frame_fixed_q;
+  fields_t     [SLOTS-1:0]              frame_fields_q;
 
   logic   read_found;
   frame_t read_frame;
@@ -271,6 +355,9 @@ module tk_egress_fv
       frame_requested_q <= '0;
       frame_received_q  <= '0;
       frame_verdict_q   <= '0;
+      frame_header_q    <= '0;
+      frame_fixed_q     <= '0;
+      frame_fields_q    <= '0;
     end else begin
       if (read_fire) begin
         frame_requested_q[read_frame] <= frame_requested_q[read_frame] + 1'b1;
@@ -293,6 +380,9 @@ module tk_egress_fv
         frame_requested_q[newest] <= '0;
         frame_received_q[newest]  <= '0;
         frame_verdict_q[newest]   <= 1'b0;
+        frame_header_q[newest]    <= order_i.desc.header;
+        frame_fixed_q[newest]     <= order_i.desc.hdr_fixed;
+        frame_fields_q[newest]    <= profile_fields(order_i.desc.prof);
       end
     end
   end
@@ -319,41 +409,81 @@ module tk_egress_fv
   // Data frames
   // ---------------------------------------------------------------------------
   // Profile of every data frame from its verdict to its last beat, in order.
-  // The head counts whole frames, one bit beyond the queue.
+  // The head counts whole frames, one bit beyond the queue. A header frame
+  // sends its header beat first, so its beats are one more than its data.
   typedef logic [DATA_PTR_W:0] data_number_t;
 
   logic                      sends_data;
   logic         [ROWS_W-1:0] data_rows_q[DATA_DEPTH];
   dims_t                     data_dims_q[DATA_DEPTH];
+  logic                      data_header_q[DATA_DEPTH];
+  logic                      data_mark_q[DATA_DEPTH];
+  fields_t                   data_fields_q[DATA_DEPTH];
   data_number_t              data_head_q;
   data_number_t              data_count_q;
   data_number_t              data_tail;
   beat_count_t               out_beat_q;
   beat_count_t               head_beats;
+  logic                      head_header;
+  logic                      head_mark;
+  logic         [DATA_W-1:0] head_word;
+  fields_t                   take_fields;
   logic                      data_push;
   logic                      data_pop;
 
-  assign sends_data = (frame_ingress_q[verdict_frame] == ING_OK)
-                      && ((verdict_i.outcome == OUT_CLEAN) || (verdict_i.outcome == OUT_CORRECTED)
-                          || ((verdict_i.outcome == OUT_FAILED)
-                              && (verdict_i.sd.desc.prof.policy != POLICY_DROP)));
-  assign data_push  = verdict_take && sends_data;
-  assign data_pop   = out_fire && dec_out_tlast_o;
-  assign data_tail  = data_head_q + data_count_q;
-  assign head_beats = out_beats(data_rows_q[DATA_PTR_W'(data_head_q)],
-                                data_dims_q[DATA_PTR_W'(data_head_q)]);
+  // Header flag, mark and header beat of a data frame by its number
+  function automatic logic header_of(input data_number_t number);
+    return data_header_q[DATA_PTR_W'(number)];
+  endfunction
+
+  function automatic logic mark_of(input data_number_t number);
+    return data_mark_q[DATA_PTR_W'(number)];
+  endfunction
+
+  function automatic logic [DATA_W-1:0] word_of(input data_number_t number);
+    return header_word(data_rows_q[DATA_PTR_W'(number)], data_dims_q[DATA_PTR_W'(number)],
+                       data_fields_q[DATA_PTR_W'(number)]);
+  endfunction
+
+  assign sends_data  = (frame_ingress_q[verdict_frame] == ING_OK)
+                       && ((verdict_i.outcome == OUT_CLEAN) || (verdict_i.outcome == OUT_CORRECTED)
+                           || ((verdict_i.outcome == OUT_FAILED)
+                               && (verdict_i.sd.desc.prof.policy != POLICY_DROP)));
+  assign data_push   = verdict_take && sends_data;
+  assign data_pop    = out_fire && dec_out_tlast_o;
+  assign data_tail   = data_head_q + data_count_q;
+  assign head_header = header_of(data_head_q);
+  assign head_mark   = mark_of(data_head_q);
+  assign head_word   = word_of(data_head_q);
+  assign head_beats  = out_beats(data_rows_q[DATA_PTR_W'(data_head_q)],
+                                 data_dims_q[DATA_PTR_W'(data_head_q)])
+                       + beat_count_t'(head_header);
+
+  // A build without erasures sends ERASURE_EN at 0
+  always_comb begin
+    take_fields            = profile_fields(verdict_i.sd.desc.prof);
+    take_fields.erasure_en = ERASURE_EN && verdict_i.sd.desc.prof.erasure_en;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      data_rows_q  <= '{default: '0};
-      data_dims_q  <= '{default: '0};
-      data_head_q  <= '0;
-      data_count_q <= '0;
-      out_beat_q   <= '0;
+      data_rows_q   <= '{default: '0};
+      data_dims_q   <= '{default: '0};
+      data_header_q <= '{default: '0};
+      data_mark_q   <= '{default: '0};
+      data_fields_q <= '{default: fields_t'('0)};
+      data_head_q   <= '0;
+      data_count_q  <= '0;
+      out_beat_q    <= '0;
     end else begin
       if (data_push) begin
-        data_rows_q[DATA_PTR_W'(data_tail)] <= verdict_i.sd.desc.prof.rows;
-        data_dims_q[DATA_PTR_W'(data_tail)] <= verdict_i.sd.desc.prof.dim[CHECK_ROWS-1:0];
+        data_rows_q[DATA_PTR_W'(data_tail)]   <= verdict_i.sd.desc.prof.rows;
+        data_dims_q[DATA_PTR_W'(data_tail)]   <= verdict_i.sd.desc.prof.dim[CHECK_ROWS-1:0];
+        data_header_q[DATA_PTR_W'(data_tail)] <= verdict_i.sd.desc.header;
+        data_mark_q[DATA_PTR_W'(data_tail)]   <= (verdict_i.outcome == OUT_FAILED)
+                                                 && (verdict_i.sd.desc.prof.policy
+                                                     == POLICY_MARKED);
+        data_fields_q[DATA_PTR_W'(data_tail)] <= take_fields;
       end
       if (data_pop) begin
         data_head_q <= data_head_q + 1'b1;
@@ -362,6 +492,32 @@ module tk_egress_fv
         out_beat_q <= out_beat_q + 1'b1;
       end
       data_count_q <= data_count_q + data_number_t'(data_push) - data_number_t'(data_pop);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Status records of header frames
+  // ---------------------------------------------------------------------------
+  // Header flag and fixed count of every record, at its place in the FIFO
+  typedef logic [$clog2(STATUS_DEPTH)-1:0] record_ptr_t;
+
+  logic   [STATUS_DEPTH-1:0]   record_header_q;
+  fixed_t [STATUS_DEPTH-1:0]   record_fixed_q;
+  record_ptr_t                 record_head;
+  logic                        record_header;
+  logic   [RECORD_FIXED_W-1:0] record_fixed;
+
+  assign record_head   = record_ptr_t'(records_q);
+  assign record_header = sts_tdata_o[RECORD_HEADER_BIT];
+  assign record_fixed  = sts_tdata_o[RECORD_FIXED_LSB+:RECORD_FIXED_W];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_header_q <= '0;
+      record_fixed_q  <= '0;
+    end else if (verdict_take) begin
+      record_header_q[record_ptr_t'(verdicts_q)] <= frame_header_q[verdict_frame];
+      record_fixed_q[record_ptr_t'(verdicts_q)]  <= frame_fixed_q[verdict_frame];
     end
   end
 
@@ -406,7 +562,10 @@ module tk_egress_fv
                       && (verdict_i.sd.desc.slot == frame_slot_q[verdict_frame])
                       && (verdict_i.sd.desc.base == frame_base_q[verdict_frame])
                       && (verdict_i.sd.desc.verdict == frame_ingress_q[verdict_frame])
-                      && (verdict_i.sd.desc.prof.rows == frame_rows_q[verdict_frame]);
+                      && (verdict_i.sd.desc.prof.rows == frame_rows_q[verdict_frame])
+                      && (profile_fields(verdict_i.sd.desc.prof) == frame_fields_q[verdict_frame])
+                      && (verdict_i.sd.desc.header == frame_header_q[verdict_frame])
+                      && (verdict_i.sd.desc.hdr_fixed == frame_fixed_q[verdict_frame]);
     for (int r = 0; r < CHECK_ROWS; r++) begin
       if (ROWS_W'(r) < frame_rows_q[verdict_frame]) begin
         verdict_matches = verdict_matches
@@ -428,6 +587,11 @@ module tk_egress_fv
 
   `TK_FV_ASSUME(VerdictInOrder_M, verdict_valid_i && awaiting, verdict_matches)
   `TK_FV_ASSUME(VerdictOutcome_M, verdict_valid_i && awaiting, outcome_legal)
+
+  // The header decoder gives K = 0 to the rows at and past l
+  `TK_FV_ASSUME(HeaderRowsClear_M, verdict_valid_i && awaiting && verdict_i.sd.desc.header
+                                   && (verdict_i.sd.desc.verdict == ING_OK),
+                rows_past_clear(verdict_i.sd.desc.prof))
 
   // The store answers every read it accepted once, in order
   `TK_FV_ASSUME(ResponseRequested_M, rsp_valid_i, receive_found)
@@ -452,9 +616,6 @@ module tk_egress_fv
   end
 
   `TK_FV_RESTRICT(ProfileInScope_R, 1'b1, profile_in_scope)
-  // Header frames, with their header beat, are left to simulation
-  `TK_FV_RESTRICT(OrderCommitted_R, order_valid_i, !order_i.desc.header)
-  `TK_FV_RESTRICT(VerdictCommitted_R, verdict_valid_i, !verdict_i.sd.desc.header)
 
   // The order proof cuts the packer away and leaves out the data properties
   // (TK_FV_ORDER). The data proof and the simulator check all of them.
@@ -479,6 +640,9 @@ module tk_egress_fv
                 (slots_freed_q != verdicts_q) && (slot_release_o == frame_slot_q[slot_frame]))
   `TK_FV_ASSERT(StatusPending_A, 1'b1, sts_tvalid_o == (records_q != verdicts_q))
   `TK_FV_ASSERT(StatusInOrder_A, sts_tvalid_o, status_record.seq[NUMBER_W-1:0] == records_q)
+  `TK_FV_ASSERT(RecordHeader_A, sts_tvalid_o,
+                (record_header == record_header_q[record_head])
+                && (record_fixed == RECORD_FIXED_W'(record_fixed_q[record_head])))
 
   // ---------------------------------------------------------------------------
   // Invariants
@@ -551,7 +715,10 @@ module tk_egress_fv
     assign offset = ($clog2(STATUS_DEPTH))'(entry) - sts_rd_ptr_q;
 
     `TK_FV_ASSERT(RecordNumber_I, ($clog2(STATUS_DEPTH + 1))'(offset) < sts_count_q,
-                  sts_mem_q[entry].seq[NUMBER_W-1:0] == records_q + NUMBER_W'(offset))
+                  (sts_mem_q[entry].seq[NUMBER_W-1:0] == records_q + NUMBER_W'(offset))
+                  && (sts_mem_q[entry][RECORD_HEADER_BIT] == record_header_q[entry])
+                  && (sts_mem_q[entry][RECORD_FIXED_LSB+:RECORD_FIXED_W]
+                      == RECORD_FIXED_W'(record_fixed_q[entry])))
   end
 
   // Intake stages
@@ -706,19 +873,35 @@ module tk_egress_fv
   // ---------------------------------------------------------------------------
   // Data frames
   // ---------------------------------------------------------------------------
+  // The beat count includes the header beat, so a header frame sends its data
+  // in the beats after its first
   `TK_FV_ASSERT(DataFrameAhead_A, dec_out_tvalid_o, data_count_q != '0)
   `TK_FV_ASSERT(DataBeatCount_A, dec_out_tvalid_o,
                 (out_beat_q < head_beats) && (dec_out_tlast_o == (out_beat_q + 1'b1 == head_beats)))
   `TK_FV_ASSERT(DataQueueBounded_A, data_push, data_count_q < data_number_t'(DATA_DEPTH))
+
+  // Header beats
+  `TK_FV_ASSERT(HeaderBeatFirst_A, dec_out_tvalid_o,
+                dec_out_tuser_o[USER_HEADER] == (head_header && (out_beat_q == '0)))
+  // The proofs take the header content in two parts, joined at the packer's
+  // input (HeaderWordSent_A here and HeaderWord_A of the packer), and MARK
+  // only as kept over a frame (MarkKept_A of the packer), so only the
+  // simulator checks them whole
+`ifndef FORMAL
+  `TK_FV_ASSERT(FrameMark_A, dec_out_tvalid_o, dec_out_tuser_o[USER_MARK] == head_mark)
+  `TK_FV_ASSERT(HeaderBeatContent_A, dec_out_tvalid_o && dec_out_tuser_o[USER_HEADER],
+                (dec_out_tdata_o == head_word) && (dec_out_tuser_o[LANES-1:0] == '0))
+`endif
 
 `ifdef FORMAL
 `ifndef TK_FV_COVER_RUN
   // ---------------------------------------------------------------------------
   // Data invariants
   // ---------------------------------------------------------------------------
-  // Every beat in the packer is tracked by its data frame and its beat in the
-  // frame. The invariants hold for one or two rows only, where lane k of a
-  // beat belongs to row k mod l, so the simulator leaves them out.
+  // Every beat in the packer is tracked by its data frame and its place in
+  // the frame. The header beat of a header frame takes place 0, ahead of the
+  // store beats. The invariants hold for one or two rows only, where lane k
+  // of a beat belongs to row k mod l, so the simulator leaves them out.
   typedef struct packed {
     data_number_t number;
     beat_count_t  beat;
@@ -726,6 +909,13 @@ module tk_egress_fv
 
   function automatic logic [4:0] row_lanes(input logic [ROWS_W-1:0] rows);
     return (rows == ROWS_W'(1)) ? 5'(LANES) : 5'(LANES / 2);
+  endfunction
+
+  // Columns of a row in a number of beats
+  function automatic logic [SYMBOLS_W-1:0] beat_columns(input logic [ROWS_W-1:0] rows,
+                                                        input beat_count_t beats);
+    return (rows == ROWS_W'(1)) ? (SYMBOLS_W'(beats) << LANE_SHIFT)
+                                : (SYMBOLS_W'(beats) << (LANE_SHIFT - 1));
   endfunction
 
   function automatic logic [ROW_W-1:0] lane_row(input logic [ROWS_W-1:0] rows, input int k);
@@ -742,7 +932,7 @@ module tk_egress_fv
                                                        input beat_count_t beats);
     logic [SYMBOLS_W-1:0] columns;
     logic [SYMBOLS_W-1:0] symbols;
-    columns = SYMBOLS_W'(beats) * SYMBOLS_W'(row_lanes(rows));
+    columns = beat_columns(rows, beats);
     symbols = '0;
     for (int r = 0; r < CHECK_ROWS; r++) begin
       if (ROWS_W'(r) < rows) begin
@@ -758,10 +948,11 @@ module tk_egress_fv
     return kept_before(rows, dims, beat + 1'b1) - kept_before(rows, dims, beat);
   endfunction
 
+  logic         place_valid;
   logic         beat_valid;
   logic         beat_last;
   data_number_t started_q;
-  beat_count_t  input_beat_q;
+  beat_count_t  input_place_q;
   logic         input_done_q;
   place_t       win_place_q;
   place_t       fixed_place_q;
@@ -770,13 +961,14 @@ module tk_egress_fv
   beat_count_t  merge_beats_q;
   beat_count_t  merge_written_q;
 
-  assign beat_valid = pop && consume_emit_q;
-  assign beat_last  = (beats_left_q == BEATS_W'(1));
+  assign beat_valid  = pop && consume_emit_q;
+  assign place_valid = beat_valid || header_send;
+  assign beat_last   = (beats_left_q == BEATS_W'(1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       started_q       <= '0;
-      input_beat_q    <= '0;
+      input_place_q   <= '0;
       input_done_q    <= 1'b1;
       win_place_q     <= '0;
       fixed_place_q   <= '0;
@@ -785,8 +977,8 @@ module tk_egress_fv
       merge_beats_q   <= '0;
       merge_written_q <= '0;
     end else begin
-      if (beat_valid) begin
-        win_place_q <= '{number: started_q - 1'b1, beat: input_beat_q};
+      if (place_valid) begin
+        win_place_q <= '{number: started_q - 1'b1, beat: input_place_q};
       end
       if (pack_win_valid_q) begin
         fixed_place_q <= win_place_q;
@@ -796,12 +988,12 @@ module tk_egress_fv
       end
 
       if (pack_start) begin
-        started_q    <= started_q + 1'b1;
-        input_beat_q <= '0;
-        input_done_q <= 1'b0;
-      end else if (beat_valid) begin
-        input_beat_q <= input_beat_q + 1'b1;
-        input_done_q <= beat_last;
+        started_q     <= started_q + 1'b1;
+        input_place_q <= '0;
+        input_done_q  <= 1'b0;
+      end else if (place_valid) begin
+        input_place_q <= input_place_q + 1'b1;
+        input_done_q  <= beat_valid && beat_last;
       end
 
       if (pack_compact_valid_q && pack_compact_last_q) begin
@@ -816,7 +1008,7 @@ module tk_egress_fv
     end
   end
 
-  // Profile, stored beats and output beats of a data frame by its number
+  // Profile, stored beats and places of a data frame by its number
   function automatic logic [ROWS_W-1:0] rows_of(input data_number_t number);
     return data_rows_q[DATA_PTR_W'(number)];
   endfunction
@@ -825,12 +1017,43 @@ module tk_egress_fv
     return data_dims_q[DATA_PTR_W'(number)];
   endfunction
 
+  function automatic fields_t fields_of(input data_number_t number);
+    return data_fields_q[DATA_PTR_W'(number)];
+  endfunction
+
+  // Beat counts of every entry, worked out once and looked up by number
+  beat_count_t entry_info[DATA_DEPTH];
+  beat_count_t entry_places[DATA_DEPTH];
+  beat_count_t entry_out[DATA_DEPTH];
+
+  always_comb begin
+    for (int e = 0; e < DATA_DEPTH; e++) begin
+      entry_info[e]   = stored_beats(1'b1, data_rows_q[e], data_dims_q[e]);
+      entry_places[e] = entry_info[e] + beat_count_t'(data_header_q[e]);
+      entry_out[e]    = out_beats(data_rows_q[e], data_dims_q[e])
+                        + beat_count_t'(data_header_q[e]);
+    end
+  end
+
   function automatic beat_count_t info_of(input data_number_t number);
-    return stored_beats(1'b1, rows_of(number), dims_of(number));
+    return entry_info[DATA_PTR_W'(number)];
+  endfunction
+
+  function automatic beat_count_t places_of(input data_number_t number);
+    return entry_places[DATA_PTR_W'(number)];
+  endfunction
+
+  function automatic logic is_header(input place_t place);
+    return header_of(place.number) && (place.beat == '0);
+  endfunction
+
+  // Store beat of a place after the header
+  function automatic beat_count_t store_beat(input place_t place);
+    return place.beat - beat_count_t'(header_of(place.number));
   endfunction
 
   function automatic place_t next_place(input place_t place);
-    if (place.beat + 1'b1 == info_of(place.number)) begin
+    if (place.beat + 1'b1 == places_of(place.number)) begin
       return '{number: place.number + 1'b1, beat: '0};
     end
     return '{number: place.number, beat: place.beat + 1'b1};
@@ -853,16 +1076,25 @@ module tk_egress_fv
     return match;
   endfunction
 
+  // The profile of a header frame as it enters the packer, K at 0 past l
+  function automatic logic profile_match(input profile_t prof, input data_number_t number);
+    return dims_match(prof.rows, prof.dim, number) && (profile_fields(prof) == fields_of(number))
+           && rows_past_clear(prof);
+  endfunction
+
   function automatic logic stage_matches(input place_t place, input logic last,
                                          input logic [4:0] count);
-    return in_data(place.number) && (place.beat < info_of(place.number))
-           && (last == (place.beat + 1'b1 == info_of(place.number)))
-           && (SYMBOLS_W'(count) == kept_in(rows_of(place.number), dims_of(place.number),
-                                            place.beat));
+    return in_data(place.number) && (place.beat < places_of(place.number))
+           && (last == (place.beat + 1'b1 == places_of(place.number)))
+           && (is_header(place) ? (count == 5'(LANES))
+                                : (SYMBOLS_W'(count) == kept_in(rows_of(place.number),
+                                                                dims_of(place.number),
+                                                                store_beat(place))));
   endfunction
 
   data_number_t input_frame;
   data_number_t started_span;
+  beat_count_t  input_stored;
   place_t       input_next;
   place_t       after_win;
   place_t       after_fixed;
@@ -871,8 +1103,10 @@ module tk_egress_fv
 
   assign input_frame   = started_q - 1'b1;
   assign started_span  = started_q - data_head_q;
+  assign input_stored  = input_place_q - beat_count_t'(header_of(input_frame)
+                                                       && (input_place_q != '0));
   assign input_next    = input_done_q ? '{number: started_q, beat: '0}
-                                      : '{number: input_frame, beat: input_beat_q};
+                                      : '{number: input_frame, beat: input_place_q};
   assign after_win     = pack_win_valid_q ? win_place_q : input_next;
   assign after_fixed   = pack_fixed_valid_q ? fixed_place_q : after_win;
   assign after_compact = pack_compact_valid_q ? compact_place_q : after_fixed;
@@ -899,12 +1133,16 @@ module tk_egress_fv
   `TK_FV_ASSERT(DataPending_I, 1'b1,
                 data_count_q - started_span == data_number_t'(held_data))
   `TK_FV_ASSERT(HeldFrame_I, held_data,
-                (held_beats != '0) && dims_match(held_rows, held_dims, started_q)
-                && (held_beats == BEATS_W'(info_of(started_q))))
+                (held_beats != '0) && dims_match(held_prof.rows, held_prof.dim, started_q)
+                && (held_beats == BEATS_W'(info_of(started_q)))
+                && (held_header == header_of(started_q)))
+  `TK_FV_ASSERT(HeldHeader_I, held_data && held_header, profile_match(held_prof, started_q))
   `TK_FV_ASSERT(InputDone_I, 1'b1, input_done_q == !(consume_active_q && consume_emit_q))
   `TK_FV_ASSERT(InputFrame_I, !input_done_q,
-                (started_span != '0) && (input_beat_q < info_of(input_frame))
-                && (beats_left_q == BEATS_W'(info_of(input_frame) - input_beat_q)))
+                (started_span != '0) && (input_place_q < places_of(input_frame))
+                && (beats_left_q == BEATS_W'(info_of(input_frame) - input_stored)))
+  `TK_FV_ASSERT(HeaderDue_I, 1'b1,
+                header_due_q == (!input_done_q && header_of(input_frame) && (input_place_q == '0)))
 
   logic pack_lanes_match;
 
@@ -918,85 +1156,154 @@ module tk_egress_fv
 
   `TK_FV_ASSERT(PackFrame_I, started_span != '0,
                 dims_match(pack_rows_q, pack_dims_q, input_frame) && pack_lanes_match
-                && (pack_index0_q == COL_W'(input_beat_q) * COL_W'(row_lanes(pack_rows_q)))
-                && (!input_done_q || (input_beat_q == info_of(input_frame))))
+                && (pack_index0_q == COL_W'(beat_columns(pack_rows_q, input_stored)))
+                && (!input_done_q || (input_place_q == places_of(input_frame))))
+
+  // ---------------------------------------------------------------------------
+  // Packer input
+  // ---------------------------------------------------------------------------
+  // What the packer's proof assumes of the egress, under the same names
+  // ending in _M, and the header word of the profile given at the packer's
+  // last start when the egress sends the header beat
+  logic [DATA_W-1:0] pack_word_q;
+  logic              pack_after_last_q;
+  logic              pack_closed_q;
+  logic              pack_clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pack_word_q       <= '0;
+      pack_after_last_q <= 1'b1;
+      pack_closed_q     <= 1'b1;
+      pack_clear_q      <= 1'b0;
+    end else begin
+      if (pack_start) begin
+        pack_word_q  <= header_word(start_prof.rows, start_prof.dim[CHECK_ROWS-1:0],
+                                    profile_fields(start_prof));
+        pack_clear_q <= rows_past_clear(start_prof);
+      end
+      if (beat_valid) begin
+        pack_after_last_q <= beat_last;
+      end
+      if (place_valid) begin
+        pack_closed_q <= beat_valid && beat_last;
+      end
+    end
+  end
+
+  `TK_FV_ASSERT(PackAfterLast_I, 1'b1,
+                pack_after_last_q == (input_done_q || (input_stored == '0)))
+  `TK_FV_ASSERT(PackClosed_I, 1'b1, pack_closed_q == (input_done_q || (input_place_q == '0)))
+  `TK_FV_ASSERT(PackClear_I, header_due_q, pack_clear_q)
+  `TK_FV_ASSERT(PackWord_I, (started_span != '0) && header_of(input_frame),
+                pack_word_q == word_of(input_frame))
+
+  `TK_FV_ASSERT(StartClosed_A, pack_start, beat_valid ? beat_last : pack_closed_q)
+  `TK_FV_ASSERT(HeaderAlone_A, header_send, !pack_start && !beat_valid)
+  `TK_FV_ASSERT(HeaderAfterLast_A, header_send, pack_after_last_q)
+  `TK_FV_ASSERT(HeaderProfileClear_A, header_send, pack_clear_q)
+  `TK_FV_ASSERT(InputWithRoom_A, header_send || beat_valid, pack_ready)
+  `TK_FV_ASSERT(HeaderWordSent_A, header_send, pack_word_q == word_of(input_frame))
 
   // Packer stages, each one beat after the one before
   logic win_lanes_match;
 
   always_comb begin
     logic [ROWS_W-1:0] rows;
-    rows            = rows_of(win_place_q.number);
-    win_lanes_match = dims_match(rows, pack_win_dims_q, win_place_q.number);
-    for (int k = 0; k < LANES; k++) begin
-      win_lanes_match = win_lanes_match
-                        && (pack_win_row_q[k] == lane_row(rows, k))
-                        && (pack_win_index_q[k] == (COL_W + 1)'(win_place_q.beat)
-                                                   * (COL_W + 1)'(row_lanes(rows))
-                                                   + (COL_W + 1)'(lane_column(rows, k)));
+    logic [COL_W:0]    columns;
+    rows    = rows_of(win_place_q.number);
+    columns = '0;
+    if (is_header(win_place_q)) begin
+      win_lanes_match = (pack_win_dims_q == '1) && (pack_win_row_q == '0)
+                        && (pack_win_index_q == '0);
+    end else begin
+      win_lanes_match = dims_match(rows, pack_win_dims_q, win_place_q.number);
+      columns         = (COL_W + 1)'(beat_columns(rows, store_beat(win_place_q)));
+      for (int k = 0; k < LANES; k++) begin
+        win_lanes_match = win_lanes_match
+                          && (pack_win_row_q[k] == lane_row(rows, k))
+                          && (pack_win_index_q[k] == columns + (COL_W + 1)'(lane_column(rows, k)));
+      end
     end
   end
 
-  // No header beat is due, because header frames are out of scope
-  `TK_FV_ASSERT(NoHeaderDue_I, 1'b1, !header_due_q)
-  `TK_FV_ASSERT(HeldNoHeader_I, held_valid_q, !held_header)
   `TK_FV_ASSERT(WinStage_I, pack_win_valid_q,
                 stage_matches(win_place_q, pack_win_last_q, pack_keep_count) && win_lanes_match
-                && (next_place(win_place_q) == input_next))
+                && (next_place(win_place_q) == input_next)
+                && (pack_win_header_q == is_header(win_place_q)))
   `TK_FV_ASSERT(FixedStage_I, pack_fixed_valid_q,
                 stage_matches(fixed_place_q, pack_fixed_last_q, pack_fixed_count_q)
-                && (next_place(fixed_place_q) == after_win))
+                && (next_place(fixed_place_q) == after_win)
+                && (pack_fixed_header_q == is_header(fixed_place_q)))
   `TK_FV_ASSERT(CompactStage_I, pack_compact_valid_q,
                 stage_matches(compact_place_q, pack_compact_last_q, pack_compact_count_q)
-                && (next_place(compact_place_q) == after_fixed))
+                && (next_place(compact_place_q) == after_fixed)
+                && (pack_compact_header_q == is_header(compact_place_q)))
   `TK_FV_ASSERT(CompactRoom_I, 1'b1, pack_compact_room_q == 5'(LANES) - pack_compact_count_q)
 
-  // Carry merge and output FIFO
+  // Carry merge and output FIFO. The header beat is written alone, so the
+  // carry holds the store beats merged after it.
+  logic merge_header;
+
+  assign merge_header = header_of(merged_q) && (merge_beats_q != '0);
+
   `TK_FV_ASSERT(MergePlace_I, 1'b1,
                 (after_compact.number == merged_q) && (after_compact.beat == merge_beats_q))
   `TK_FV_ASSERT(MergeEmpty_I, merge_beats_q == '0,
                 (pack_carry_count_q == '0) && (merge_written_q == '0))
   `TK_FV_ASSERT(MergeCarry_I, merge_beats_q != '0,
                 in_data(merged_q)
-                && (SYMBOLS_W'(pack_carry_count_q) + (SYMBOLS_W'(merge_written_q) << LANE_SHIFT)
-                    == kept_before(rows_of(merged_q), dims_of(merged_q), merge_beats_q)))
+                && (merge_written_q >= beat_count_t'(merge_header))
+                && (SYMBOLS_W'(pack_carry_count_q)
+                    + (SYMBOLS_W'(merge_written_q - beat_count_t'(merge_header)) << LANE_SHIFT)
+                    == kept_before(rows_of(merged_q), dims_of(merged_q),
+                                   merge_beats_q - beat_count_t'(merge_header))))
 
   // Wide enough that no set of queued frames wraps the sum
-  logic [7:0] fifo_beats;
-  logic [7:0] fifo_last;
+  logic         [7:0] fifo_beats;
+  logic         [7:0] fifo_last;
+  logic         [7:0] fifo_header;
 
   always_comb begin
     data_number_t frame;
     beat_count_t  written;
     beat_count_t  waiting;
     logic [7:0]   offset;
-    fifo_beats = '0;
-    fifo_last  = '0;
-    offset     = '0;
+    fifo_beats  = '0;
+    fifo_last   = '0;
+    fifo_header = '0;
+    offset      = '0;
     for (int i = 0; i < DATA_DEPTH; i++) begin
       frame   = data_head_q + data_number_t'(i);
       written = '0;
       if (data_number_t'(i) < data_count_q) begin
         if (frame - data_head_q < merged_q - data_head_q) begin
-          written = out_beats(rows_of(frame), dims_of(frame));
+          written = entry_out[DATA_PTR_W'(frame)];
         end else if (frame == merged_q) begin
           written = merge_written_q;
         end
       end
       waiting = (i == 0) ? written - out_beat_q : written;
-      if ((waiting != '0) && (frame - data_head_q < merged_q - data_head_q)) begin
-        offset = fifo_beats + 8'(waiting) - 1'b1;
-        fifo_last[3'(offset)] = 1'b1;
+      if (waiting != '0) begin
+        if (frame - data_head_q < merged_q - data_head_q) begin
+          offset = fifo_beats + 8'(waiting) - 1'b1;
+          fifo_last[3'(offset)] = 1'b1;
+        end
+        if (header_of(frame) && ((i != 0) || (out_beat_q == '0))) begin
+          fifo_header[3'(fifo_beats)] = 1'b1;
+        end
       end
       fifo_beats = fifo_beats + 8'(waiting);
     end
   end
 
   logic [7:0] out_last_rotated;
+  logic [7:0] out_header_rotated;
 
   always_comb begin
     for (int j = 0; j < 8; j++) begin
-      out_last_rotated[j] = pack_out_last[3'(j) + pack_out_rd_ptr_q];
+      out_last_rotated[j]   = pack_out_last[3'(j) + pack_out_rd_ptr_q];
+      out_header_rotated[j] = pack_out_header[3'(j) + pack_out_rd_ptr_q];
     end
   end
 
@@ -1009,6 +1316,8 @@ module tk_egress_fv
 
   for (genvar j = 0; j < 8; j++) begin : g_out
     `TK_FV_ASSERT(OutFifoLast_I, 4'(j) < pack_out_count_q, out_last_rotated[j] == fifo_last[j])
+    `TK_FV_ASSERT(OutFifoHeader_I, 4'(j) < pack_out_count_q,
+                  out_header_rotated[j] == fifo_header[j])
   end
 
   `TK_FV_ASSERT(CreditsHeld_I, 1'b1,
@@ -1072,11 +1381,34 @@ module tk_egress_fv
   `TK_FV_COVER(OutputWrap_C, out_fire && (beats_out_q == TURN_W'(7)))
   `TK_FV_COVER(RingSecondTurn_C, ring_end && (ring_ends_q == 2'd1))
 
+  // Header frames. The first beat of a frame leaves straight after the last
+  // beat of the frame before.
+  logic after_last_q;
+  logic after_header_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      after_last_q   <= 1'b0;
+      after_header_q <= 1'b0;
+    end else begin
+      after_last_q   <= data_pop;
+      after_header_q <= head_header;
+    end
+  end
+
+  `TK_FV_COVER(HeaderBeatOut_C, out_fire && dec_out_tuser_o[USER_HEADER])
+  `TK_FV_COVER(HeaderThenCommitted_C, out_fire && after_last_q && after_header_q && !head_header)
+  `TK_FV_COVER(CommittedThenHeader_C, out_fire && after_last_q && !after_header_q && head_header)
+  `TK_FV_COVER(HeaderWithoutData_C, verdict_take && verdict_i.sd.desc.header && !sends_data
+                                    && (frame_ingress_q[verdict_frame] == ING_OK))
+  `TK_FV_COVER(HeaderErrorRecord_C, verdict_take && (frame_ingress_q[verdict_frame] == ING_HEADER))
+
 `ifndef FORMAL
   int unsigned frames_seen;
   int unsigned records_seen;
   int unsigned data_seen;
   int unsigned reads_seen;
+  int unsigned headers_seen;
 
   // Counted since the last reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -1085,17 +1417,20 @@ module tk_egress_fv
       records_seen <= 0;
       data_seen    <= 0;
       reads_seen   <= 0;
+      headers_seen <= 0;
     end else begin
       frames_seen  <= frames_seen + 32'(release_valid_o);
       records_seen <= records_seen + 32'(status_pop);
       data_seen    <= data_seen + 32'(data_pop);
       reads_seen   <= reads_seen + 32'(read_fire);
+      headers_seen <= headers_seen + 32'(out_fire && dec_out_tuser_o[USER_HEADER]);
     end
   end
 
   final begin
-    $display("%m: checked %0d frame releases, %0d status records, %0d data frames and %0d store reads",
-             frames_seen, records_seen, data_seen, reads_seen);
+    $write("%m: checked %0d frame releases, %0d status records, %0d data frames, ", frames_seen,
+           records_seen, data_seen);
+    $display("%0d header beats and %0d store reads", headers_seen, reads_seen);
   end
 `endif
 
@@ -1115,43 +1450,56 @@ module tk_egress_fv
 endmodule
 
 `ifdef FORMAL
-bind tk_egress tk_egress_fv u_egress_fv (
+bind tk_egress tk_egress_fv #(
+  .ERASURE_EN(ERASURE_EN)
+) u_egress_fv (
   .*,
-  .held_emit           (held_start_q.emit),
-  .held_beats          (held_start_q.beats),
-  .held_header         (held_start_q.header),
-  .held_rows           (held_start_q.prof.rows),
-  .held_dims           (held_start_q.prof.dim),
-  .pack_rows_q         (u_pack.rows_q),
-  .pack_dims_q         (u_pack.dims_q),
-  .pack_row0_q         (u_pack.row0_q),
-  .pack_index0_q       (u_pack.index0_q),
-  .pack_lane_row_q     (u_pack.lane_row_q),
-  .pack_win_valid_q    (u_pack.win_valid_q),
-  .pack_win_last_q     (u_pack.win_last_q),
-  .pack_win_index_q    (u_pack.win_index_q),
-  .pack_win_row_q      (u_pack.win_row_q),
-  .pack_win_dims_q     (u_pack.win_dims_q),
-  .pack_keep_count     (u_pack.keep_count),
-  .pack_fixed_valid_q  (u_pack.fixed_valid_q),
-  .pack_fixed_last_q   (u_pack.fixed_last_q),
-  .pack_fixed_count_q  (u_pack.fixed_count_q),
-  .pack_compact_valid_q(u_pack.compact_valid_q),
-  .pack_compact_last_q (u_pack.compact_last_q),
-  .pack_compact_count_q(u_pack.compact_count_q),
-  .pack_compact_room_q (u_pack.compact_room_q),
-  .pack_carry_count_q  (u_pack.carry_count_q),
-  .pack_write_first    (u_pack.write_first),
-  .pack_write_second   (u_pack.write_second),
-  .pack_out_last       ({u_pack.out_mem_q[7].last, u_pack.out_mem_q[6].last,
-                         u_pack.out_mem_q[5].last, u_pack.out_mem_q[4].last,
-                         u_pack.out_mem_q[3].last, u_pack.out_mem_q[2].last,
-                         u_pack.out_mem_q[1].last, u_pack.out_mem_q[0].last}),
-  .pack_out_wr_ptr_q   (u_pack.out_wr_ptr_q),
-  .pack_out_rd_ptr_q   (u_pack.out_rd_ptr_q),
-  .pack_out_count_q    (u_pack.out_count_q),
-  .pack_credits_q      (u_pack.credits_q)
+  .held_emit             (held_start_q.emit),
+  .held_beats            (held_start_q.beats),
+  .held_header           (held_start_q.header),
+  .held_prof             (held_start_q.prof),
+  .start_prof            (start.prof),
+  .pack_rows_q           (u_pack.rows_q),
+  .pack_dims_q           (u_pack.dims_q),
+  .pack_row0_q           (u_pack.row0_q),
+  .pack_index0_q         (u_pack.index0_q),
+  .pack_lane_row_q       (u_pack.lane_row_q),
+  .pack_win_valid_q      (u_pack.win_valid_q),
+  .pack_win_last_q       (u_pack.win_last_q),
+  .pack_win_index_q      (u_pack.win_index_q),
+  .pack_win_row_q        (u_pack.win_row_q),
+  .pack_win_dims_q       (u_pack.win_dims_q),
+  .pack_win_header_q     (u_pack.win_header_q),
+  .pack_keep_count       (u_pack.keep_count),
+  .pack_fixed_valid_q    (u_pack.fixed_valid_q),
+  .pack_fixed_last_q     (u_pack.fixed_last_q),
+  .pack_fixed_count_q    (u_pack.fixed_count_q),
+  .pack_fixed_header_q   (u_pack.fixed_header_q),
+  .pack_compact_valid_q  (u_pack.compact_valid_q),
+  .pack_compact_last_q   (u_pack.compact_last_q),
+  .pack_compact_count_q  (u_pack.compact_count_q),
+  .pack_compact_room_q   (u_pack.compact_room_q),
+  .pack_compact_header_q (u_pack.compact_header_q),
+  .pack_carry_count_q    (u_pack.carry_count_q),
+  .pack_write_first      (u_pack.write_first),
+  .pack_write_second     (u_pack.write_second),
+  .pack_out_last         ({u_pack.out_mem_q[7].last, u_pack.out_mem_q[6].last,
+                           u_pack.out_mem_q[5].last, u_pack.out_mem_q[4].last,
+                           u_pack.out_mem_q[3].last, u_pack.out_mem_q[2].last,
+                           u_pack.out_mem_q[1].last, u_pack.out_mem_q[0].last}),
+  .pack_out_header       ({u_pack.out_mem_q[7].user[LANES+1], u_pack.out_mem_q[6].user[LANES+1],
+                           u_pack.out_mem_q[5].user[LANES+1], u_pack.out_mem_q[4].user[LANES+1],
+                           u_pack.out_mem_q[3].user[LANES+1], u_pack.out_mem_q[2].user[LANES+1],
+                           u_pack.out_mem_q[1].user[LANES+1], u_pack.out_mem_q[0].user[LANES+1]}),
+  .pack_out_wr_ptr_q     (u_pack.out_wr_ptr_q),
+  .pack_out_rd_ptr_q     (u_pack.out_rd_ptr_q),
+  .pack_out_count_q      (u_pack.out_count_q),
+  .pack_credits_q        (u_pack.credits_q)
 );
 `else
-bind tk_egress tk_egress_fv u_egress_fv (.*);
+bind tk_egress tk_egress_fv #(
+  .ERASURE_EN(ERASURE_EN)
+) u_egress_fv (
+  .*
+);
 `endif

@@ -163,14 +163,16 @@ module tk_syndrome_fv
   // ---------------------------------------------------------------------------
   // Scope of the proof
   // ---------------------------------------------------------------------------
-  // One or two rows. The rows field of a frame that writes nothing is never
-  // read, so every close is held to it.
+  // One or two rows for a frame that writes its syndromes. Every other close
+  // keeps any rows, among them the zero profile of a header error or a short
+  // header.
   logic rows_in_scope;
 
   assign rows_in_scope = (close_desc_i.prof.rows == ROWS_W'(1))
                          || (close_desc_i.prof.rows == ROWS_W'(2));
 
-  `TK_FV_RESTRICT(RowsInScope_R, close_valid_i, rows_in_scope)
+  `TK_FV_RESTRICT(RowsInScope_R, close_valid_i && has_beats && (close_desc_i.verdict == ING_OK),
+                  rows_in_scope)
 
   // ---------------------------------------------------------------------------
   // Ownership and order
@@ -187,6 +189,9 @@ module tk_syndrome_fv
                && (waiting_q == COUNT_W'(1)))
   `TK_FV_COVER(DescWaitsOnErasure_C, (queue_count_q != '0) && written_q[queue_head_q]
                && pending_q[queue_head_q])
+  `TK_FV_COVER(HeaderErrorLeaves_C, desc_fire && desc_o.desc.header
+                                    && (desc_o.desc.verdict == ING_HEADER)
+                                    && (desc_o.desc.prof.rows == '0))
 
   // ---------------------------------------------------------------------------
   // Descriptor bound
