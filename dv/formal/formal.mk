@@ -31,7 +31,8 @@ FORMAL_PROOFS  := store-slots:store.sby:slots store-ring:store.sby:ring \
                   root-search:root_search.sby:prove root-search-cover:root_search.sby:cover \
                   error-eval-rows:error_eval.sby:rows error-eval-verdict:error_eval.sby:verdict \
                   error-eval-cover:error_eval.sby:cover \
-                  egress:egress.sby:prove egress-data:egress.sby:data egress-cover:egress.sby:cover
+                  egress:egress.sby:prove egress-data:egress.sby:data egress-cover:egress.sby:cover \
+                  egress-header:egress.sby:header egress-header-cover:egress.sby:header_cover
 FORMAL_TARGETS := $(foreach proof,$(FORMAL_PROOFS),formal-$(word 1,$(subst :, ,$(proof))))
 
 .PHONY: formal $(FORMAL_TARGETS)
