@@ -574,7 +574,7 @@ pkg_ring        4      2       8            3        4                          
 pkg_syndrome    2      1       32           5        4          MAX_PARITY = 4       syndrome unit
 pkg_two_rows    2      1       8            3        4          MAX_ROWS = 2         ingress (``DELAY_SPARE`` = 0), error evaluator
 pkg_three_rows  2      1       8            3        6          MAX_ROWS = 3         ingress wide run (``DELAY_SPARE`` = 0)
-pkg_egress      2      1       8            3        4          STATUS_DEPTH = 4     egress
+pkg_egress      2      1       8            3        4          STATUS_DEPTH = 4     egress, egress packer
 shipped         16     4       1,024        10       128                             engine
 ==============  =====  ======  ===========  =======  =========  ===================  ==============================================
 
@@ -590,6 +590,10 @@ its checker counters are 4 and 5 bits wide in the proof.
 ``MAX_PARITY = 4`` limits every row of the syndrome proofs to N - K <= 4 and
 takes the elaboration of the unit from about a minute to two seconds. The
 syndrome unit does not read ``MAX_BEATS``, so its frames have any length.
+A frame that writes syndromes, one with beats that passed the ingress, has
+one or two rows (RowsInScope_R). Every other close keeps any profile, so
+header error and short-header frames, whose profile is all zero, are in the
+syndrome proofs (HeaderErrorLeaves_C).
 The ingress proofs limit every committed profile to ``MAX_BEATS`` beats
 (ProfileInScope_R), which gives one or two rows, and up to three in the wide
 run, where the rows of a three-row frame wrap between beats. At one or two
@@ -605,7 +609,11 @@ limit. Frames that wait for a set are proved in the two-row run and reached
 in both cover tasks. The egress proofs restrict frames to one or two rows,
 N - K <= 4 and at most ``MAX_BEATS`` beats (ProfileInScope_R), and reduce
 the status FIFO to four entries, which they fill (StatusFull_C). The egress keeps ``MAX_ROWS = 8``,
-because its intake reads fixed row indices past the second.
+because its intake reads fixed row indices past the second. Header frames
+are in the egress proofs, header error frames included. The packer proof
+(formal-egress-header) has no restriction of its own on the profile given
+at a start, and only the egress assumptions of Section 7.4 constrain its
+inputs.
 
 Datapaths that no property reads are cut to free inputs or left without a
 load, so Yosys removes them. The cuts are listed in the next table.
@@ -643,13 +651,18 @@ tk_error_eval      the verdict other than its slot and the request's slot, row a
                    the value unit's row ready, which removes the value unit, and
                    the verdict task cuts the row handshake's valid and payload,
                    which removes the locator
-tk_egress          data, tuser, the event record and every status field but the
-                   sequence number left without a load, which removes the buffer
-                   contents, fixes, erasure values and the symbol path of the
-                   packer. formal-egress cuts the packer's beat ready to a free
-                   value, which removes the packer, and formal-egress-data cuts
-                   the buffer fill count, so a beat can leave the buffer at any
-                   time
+tk_egress          data, the event record, every status field but the sequence
+                   number, HEADER and HDR_FIXED, and every tuser bit but HEADER
+                   left without a load, which removes the buffer contents, fixes,
+                   erasure values and the symbol path of the packer.
+                   formal-egress cuts the packer's beat ready to a free value,
+                   which removes the packer, and formal-egress-data cuts the
+                   buffer fill count, so a beat can leave the buffer at any time
+tk_egress_pack     formal-egress-header proves the packer alone, its inputs free
+                   under the egress assumptions (Section 7.4). The window
+                   stage's fixes (``win_fix_q``) and the erasure values and ranks
+                   of ``u_erasure`` (``win_values_q``, ``win_rank_q``) are cut to
+                   free values, so a data beat may take any fix
 =================  ===================================================================
 
 Cutting ``disc_q`` lets the solver choose any discrepancy at any step, so the
@@ -663,10 +676,17 @@ The proofs are listed in the next table. Times are wall times of one
 ``make -j8 formal`` from an empty ``build/formal`` on the eight-core build
 machine at a load average of 10 to 18 from other jobs. The whole run took
 403 s with the four simulator runs of Section 7.6, and was set by the
-engine proof and the evaluator's rows proof (289 s each). The ingress rows
-are from a later run of the ingress tasks, after the change to the delay
+engine proof and the evaluator's rows proof (289 s each). That run had
+neither formal-egress-header nor formal-egress-header-cover, and the whole
+run has not been measured with them. The ingress rows are from a later run of the ingress tasks, after the change to the delay
 buffer (architecture specification, Section 9.2). In that run
-formal-ingress-cover took 7 s and formal-ingress-wide-cover 13 s.
+formal-ingress-cover took 7 s and formal-ingress-wide-cover 13 s. The
+egress rows are from a later run of the egress tasks, with header frames in
+the proofs. In that run formal-egress-cover took 130 s and
+formal-egress-header-cover 74 s. The syndrome rows are from the whole run.
+After the change to RowsInScope_R (Section 7.2) formal-syndrome,
+formal-syndrome-era0, formal-syndrome-bound and formal-syndrome-cover
+passed in 6 to 9 s each.
 
 =========================  ==================================================  ===============  ========
 Target                     Properties                                          Kind             Time
@@ -733,27 +753,46 @@ formal-error-eval-rows     every row item belongs to the oldest unfinished     u
 formal-error-eval-verdict  each verdict carries the slot of its frame's first  unbounded (PDR)  53 s
                            row, one frame at a time (VerdictInOrder_A,
                            ValuesBounded_A)
-formal-egress              one status record per frame of the order port, in   k-induction,     147 s
-                           arrival order (VerdictForFrame_A,                   depth 4
-                           StatusPending_A, StatusInOrder_A), store reads
-                           of each frame in order (ReadInOrder_A), one
+formal-egress              one status record per frame of the order port,      k-induction,     35 s
+                           header error frames included, in arrival order      depth 4
+                           (VerdictForFrame_A, StatusPending_A,
+                           StatusInOrder_A), with HEADER and HDR_FIXED of
+                           the frame's descriptor (RecordHeader_A), store
+                           reads of each frame in order (ReadInOrder_A), one
                            release per frame in order after its reads and
                            verdict (ReleaseInOrder_A), one slot release per
                            verdict while held (SlotReleaseHeld_A,
                            SlotReleaseInOrder_A), at most SLOTS frames
                            queued (OrderWithRoom_A)
-formal-egress-data         data frames in verdict order, each of               k-induction,     277 s
-                           ``ceil(sum K_r / 16)`` beats with tlast on the      depth 2
-                           last (DataFrameAhead_A, DataBeatCount_A), the
+formal-egress-data         data frames in verdict order (DataFrameAhead_A),    k-induction,     151 s
+                           each of ``ceil(sum K_r / 16)`` beats, after one     depth 2
+                           header beat for a header frame, with tlast on the
+                           last (DataBeatCount_A), HEADER on the first beat
+                           of a header frame and on no other beat
+                           (HeaderBeatFirst_A), at the header beat the
+                           profile given at the packer's last start is the
+                           frame's (HeaderWordSent_A), the packer's input
+                           assumptions (StartClosed_A, HeaderAlone_A,
+                           HeaderAfterLast_A, HeaderProfileClear_A,
+                           InputWithRoom_A, HeaderBeforeBeats_A), the
                            properties of formal-egress with the packer in
+formal-egress-header       each header beat leaves the packer once, in         k-induction,     102 s
+                           order, with the PROF_CFG, PROF_DIM0 and PROF_DIM1   depth 2
+                           layout of the profile of the packer's last start,
+                           K at 0 past l, ERASE at 0 and no tlast
+                           (HeaderWord_A), MARK kept over a frame
+                           (MarkKept_A), under the packer's input
+                           assumptions (StartClosed_M, HeaderAlone_M,
+                           HeaderAfterLast_M, HeaderProfileClear_M,
+                           InputWithRoom_M, HeaderBeforeBeats_M)
 =========================  ==================================================  ===============  ========
 
 The cover tasks (``formal-store-cover``, ``formal-ingress-cover``,
 ``formal-ingress-wide-cover``, ``formal-syndrome-cover``,
 ``formal-engine-cover``, ``formal-tracker-cover``,
-``formal-root-search-cover``, ``formal-error-eval-cover`` and
-``formal-egress-cover``) must reach every cover point of their checker, so a
-vacuous assumption fails the run. Their results are listed in the next
+``formal-root-search-cover``, ``formal-error-eval-cover``,
+``formal-egress-cover`` and ``formal-egress-header-cover``) must reach
+every cover point of their checker, so a vacuous assumption fails the run. Their results are listed in the next
 table, with the step at which each point was reached (ingress steps at one
 or two rows, then at three).
 
@@ -780,6 +819,8 @@ RowWrapClosed_C         a three-row frame, rows wrapping between beats      10
 SecondTurn_C (ingress)  the take queue wraps twice                          11, 11
 RingWrap_C (ingress)    a write at the last ring position                   12, 12
 AllSlotsOwned_C         both slots held by frames in the syndrome unit      4
+HeaderErrorLeaves_C     a header error frame with zero profile leaves the   4
+                        syndrome unit
 WriteAfterReuse_C       a context write after the close queue wraps         6
 DescWaitsOnErasure_C    a drained head frame held back by erasure writes    6
 BothContexts_C          both engine contexts past their last word           6
@@ -804,13 +845,24 @@ SecondTurn_C (eval)     a verdict leaves at the end of the checker queue's  29
 QueueFull_C             SLOTS frames between order and release (egress)     5
 ShortFrameRecord_C      verdict of a short, long or profile frame           7
 RecordWithoutData_C     verdict of an accepted frame without data (drop)    7
+HeaderErrorRecord_C     verdict of a header error frame at the egress       7
+HeaderWithoutData_C     verdict of a decoded header frame without data      7
+                        (drop)
 ReleaseBeforeData_C     store release while data frames still wait          9
 RingSecondTurn_C        second read at the last ring position               10
+HeaderBeatOut_C         a header beat leaves the egress                     12
 TwoDataFrames_C         a data frame ends with another one behind it        15
 QueueWrap_C (egress)    fourth release, the queue pointers wrap             16
 TagWrap_C (egress)      eighth response, the read tags wrap                 16
+HeaderThenCommitted_C   a committed frame's first beat right after a        16
+                        header frame's last
+CommittedThenHeader_C   a header beat right after a committed frame's last  16
+                        beat
 StatusFull_C            data held off while the status FIFO is full         18
 OutputWrap_C            eighth output beat, the output FIFO wraps           21
+TwoHeadersWaiting_C     two header beats in the packer                      5
+HeaderWordOut_C         a header beat leaves the packer                     7
+HeaderAfterLast_C       a header beat right after a frame's tlast           7
 ======================  ==================================================  =======
 
 Every proof but the tracker's bounded run is unbounded, so each holds over
@@ -821,12 +873,29 @@ unit's own pointers and queues: in the ring proof the beats written per
 frame and the newest frame's claim, in the syndrome proof the frame queue,
 drain pointer, row counter, accumulator sets and erasure job queue, and in
 the egress proofs the order queue, read tags, status FIFO and output FIFO.
+The egress checker takes the header beat of a header frame as beat 0 of the
+frame, ahead of its data beats. HeaderDue_I, HeldHeader_I and
+OutFifoHeader_I, with the header terms of the stage and merge invariants,
+tie ``header_due_q``, ``held_start_q.header`` and the header flag of the
+window, fix and compaction stages and of the output FIFO to this model, and
+PackFresh_I backs HeaderBeforeBeats_A. In the packer proof the invariants
+tie the header words, in order, to the window, fix and compaction stages
+and the output FIFO, the carry to the end of a frame and MARK to the beats
+in flight, and Fresh_I holds the packer's column index at 0 from a start to
+the frame's first data beat, the packer's side of HeaderBeforeBeats_M. The
+egress checker forms its products by l from shifts and sums at one or two
+rows, so no multiplier enters the solver. The restrictions that kept header
+frames out of the egress proofs (OrderCommitted_R, VerdictCommitted_R) and
+the invariants that held the packer free of header beats (NoHeaderDue_I,
+HeldNoHeader_I) are removed.
 A PDR run of the whole egress was still open at frame 45 after 265 s and a
 bounded run reached step 17 in 90 s, which is why the egress is proved by
 induction. The evaluator is proved in two parts joined at its row handshake,
 because one PDR run of the whole unit was open at frame 17 after 210 s. The
-bounded tracker run of 10 clocks covers one turn of its four-entry tag queue,
-which the cover at four slots reaches in 7 clocks.
+content of the header beat is proved in two parts in the same way, joined
+at the packer's input (Section 7.4). The bounded tracker run of 10 clocks
+covers one turn of its four-entry tag queue, which the cover at four slots
+reaches in 7 clocks.
 
 7.4 Composition
 ---------------
@@ -861,9 +930,12 @@ root search         each job leaves once, in acceptance order, with its  formal-
 error evaluator     each verdict once, in acceptance order, with the     formal-error-eval-rows,
                     slot of its frame                                    formal-error-eval-verdict
 egress              one status record per frame of the order port, in    formal-egress,
-                    arrival order; data frames in the same order with    formal-egress-data
-                    their beat counts; reads, store release and slot
-                    release once per frame, in order
+                    arrival order, header frames included, with HEADER   formal-egress-data,
+                    and HDR_FIXED of the frame; data frames in the same  formal-egress-header
+                    order with their beat counts, the header beat of a
+                    header frame first and in the layout of its
+                    profile; reads, store release and slot release once
+                    per frame, in order
 ==================  ===================================================  =========================
 
 The ingress numbers its closes from reset (CloseNumbered_A) in take order
@@ -881,6 +953,22 @@ of at most four beats, one or two rows, N - K <= 4), for safety: what
 leaves is an in-order prefix of what entered, with nothing lost or
 duplicated in between. That every frame eventually leaves is not proved for
 the whole chain (Section 7.5).
+
+The ingress proofs still leave header frames out (CommittedOnly_R), so for
+header frames the chain is complete only from the syndrome unit to the
+egress, and their passage through the ingress is checked in simulation
+only. The syndrome proofs take header error and short-header frames, whose
+profile is all zero (Section 7.2). The tracker, root search and evaluator
+proofs put no restriction on the header flag, which they leave without a
+load. At the egress, header frames are proved with the rest. The content of
+the header beat is proved in two parts joined at the packer's input, as the
+evaluator is joined at its row handshake. formal-egress-data proves that at
+each header beat the profile given at the packer's last start is the
+frame's (HeaderWordSent_A), and formal-egress-header that the packer sends
+the header word of that profile (HeaderWord_A). What the packer's proof
+assumes of the egress (StartClosed_M, HeaderAlone_M, HeaderAfterLast_M,
+HeaderProfileClear_M, InputWithRoom_M, HeaderBeforeBeats_M),
+formal-egress-data proves under the same names ending in ``_A``.
 
 The neighbour assumptions of each link are proved as follows.
 
@@ -922,6 +1010,18 @@ The neighbour assumptions of each link are proved as follows.
   as ReleaseHasFrame_M and SlotReleaseHeld_M, and holds at most ``SLOTS``
   frames from order to release (OrderWithRoom_A), the egress side of the
   store's FramesPerSlot_M.
+- The egress assumes frames on its order port in arrival order with free
+  slots (OrderInArrival_M, OrderSlotFree_M). VerdictInOrder_M takes its
+  order from the root search's LeaveInOrder_A and the evaluator's
+  VerdictInOrder_A. The descriptor fields that it compares with the order
+  port, the base, ingress verdict, l and K of each row, and now also the
+  header flag, HDR_FIXED, N, cap, erasure enable and policy, are carried
+  unchanged to the verdict, which no proof gives (Section 7.5). The outcome
+  following the ingress verdict (VerdictOutcome_M), ING_HEADER to
+  OUT_HEADER included, is open and checked in simulation. K = 0 at and past
+  l in a header frame's profile (HeaderRowsClear_M) is given by
+  ``tk_hdr_profile`` and checked only in simulation. OrderProfileLegal_M and
+  ResponseRequested_M are open (Section 7.5).
 
 A write or a close in the clock of a take belongs to the frame before.
 
@@ -941,11 +1041,24 @@ every property of the checkers runs as an assertion (Section 7.6):
 * the ingress with the shipped spare entries of its delay buffer
   (``DELAY_SPARE`` = 42), where several frames wait in the buffer at once,
   frames that wait for an accumulator set at three rows (ReadyStart_R), and
-  header frames (CommittedOnly_R);
+  header frames (CommittedOnly_R), so that the proofs of header frames begin
+  at the syndrome unit (Section 7.4);
 * the context store answering only requests (ResponseRequested_M of the
   tracker and the evaluator), the store answering each read once and in
   order (ResponseRequested_M of the egress), and the outcome of a verdict
-  following the ingress verdict (VerdictOutcome_M of the egress);
+  following the ingress verdict, header error frames included
+  (VerdictOutcome_M of the egress);
+* the descriptor fields of a verdict besides its order and slot carried
+  unchanged from the order port, which VerdictInOrder_M of the egress
+  compares: the base, ingress verdict, l and K of each row, and the header
+  flag, HDR_FIXED, N, cap, erasure enable and policy;
+* K = 0 at and past l in the profile of a header frame, given by
+  ``tk_hdr_profile`` (HeaderRowsClear_M of the egress);
+* the content of the header beat and the MARK of every beat at the egress
+  output, each as one property (HeaderBeatContent_A, FrameMark_A of the
+  egress checker). The proofs take the header beat's content in two parts
+  joined at the packer's input (HeaderWordSent_A, HeaderWord_A) and MARK
+  only as kept over a frame (MarkKept_A);
 * progress: that every frame leaves the syndrome unit in the erasure build
   (a PDR run of the 24-clock bound did not close in about 15 minutes, and a
   bounded run showed a frame at the head waiting more than 12 clocks behind
@@ -969,14 +1082,20 @@ concurrent SVA under the simulator on the tests contention, store_wrap,
 reorder and slot_pressure (``formal-sva-<test>``, part of ``make formal``).
 A failed assertion stops the test. Each checker prints at the end of the run
 how many slot takes, ring writes, context writes, results, verdicts, status
-records and frames it checked, and a run without these lines fails.
-Properties that read a unit's internal registers through hierarchical names
-(the erasure job queue of the syndrome unit, the data invariants of the
-egress) are compiled in the proofs only. The tool commands are in
-``tools/``. In the run of Section 7.3 the tests took 9 s (contention,
+records, header beats and frames it checked, and a run without these lines
+fails. Properties that read a unit's internal registers through
+hierarchical names (the erasure job queue of the syndrome unit, the data
+invariants of the egress, the invariants of the packer) are compiled in the
+proofs only. The tool commands are in ``tools/``. In the run of Section 7.3 the tests took 9 s (contention,
 60 frames), 7 s (reorder), 41 s (slot_pressure, 688 frames) and 69 s
 (store_wrap, 640 frames, 20,131 ring writes, 3,310 context writes and
-15,218 egress store reads checked).
+15,218 egress store reads checked). With the header checks in, the four
+tests passed in 2 s (contention), 19 s (store_wrap), 1 s (reorder) and
+9 s (slot_pressure) in a later run. These tests send no header frames, so
+the header properties are exercised by the proofs and by a run of 14
+header tests of the top level with the egress checkers bound, which is not
+a make target. Every test passed, with 3 to 270 header beats checked per
+test.
 
 Faults were planted in copies of the RTL, outside ``rtl/``, to show that
 the proofs catch them. They are listed in the next table and are not part of
@@ -1005,6 +1124,12 @@ evaluator frame register freed at the first row        LocatorBounded_A         
 evaluator descriptor copied on every row               VerdictInOrder_A                            6
 evaluator verdict dropped without ready                ValuesBounded_A                             7
 egress packer spills a beat one lane early             DataBeatCount_A (bounded run)               13
+egress header beat not shielded from the fix window    HeaderWord_A (formal-egress-header,         7
+                                                       bounded run without invariants),
+                                                       WinHeader_I (induction)
+egress header beat owed on every frame start, so a     HeaderBeatFirst_A (bounded run),            12
+dropped header frame sends one                         HeaderDue_I (induction)
+egress header beat given MARK 0                        MarkKept_A (bounded run)                    8
 =====================================================  ==========================================  ======
 
 With ``MAX_BEATS`` = 2 the store's room fault passed the ring proof,
