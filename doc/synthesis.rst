@@ -567,3 +567,54 @@ simulated. The locator checks of the testbench, which need the internal
 probes, the top-level tests not in the table (the erasure, generator,
 statistics and reset tests among them) and the three option builds were not
 run on the netlist.
+
+8. Header Frames
+================
+
+Sections 2 to 7 give the RTL of release 1.0. The RTL with header frames
+(``BUILD.VERSION`` 0x0101) adds the header decoder and the delay buffer to
+the ingress, whose beat data sit in two ``fakeram_256x128`` macros, and
+changes the egress, the encoder, the register and statistics units, the
+syndrome unit and the error evaluator. Its synthesis by ``make synth`` is
+summarized in the next table.
+
+==============================  ==========================================
+Figure                          Value
+==============================  ==========================================
+cells                           1,080,916
+registers                       130,016
+total area                      163,774.2 um²
+macros                          10
+worst negative slack (WNS)      0 ps (worst slack +18.4 ps)
+total negative slack (TNS)      0 ps
+slack by the layout estimate    +5 ps
+==============================  ==========================================
+
+The worst path runs in the delay buffer of the ingress, from its read
+pointer ``u_delay.entry_rd_q`` to the lane positions ``u_delay.pos_q``
+(depth 35). A first run missed the clock by 146.9 ps on the same path
+through a count compare of the earlier flop buffer, and the standalone
+synthesis of the header decoder once missed by 154 ps in its cap
+computation. Both were restructured, and the decoder alone now has
++245.1 ps. The read of the 172-entry buffer array is guarded, so no
+netlist reads an undefined word.
+
+The changed units were laid out one at a time by ``make pnr-<unit>`` from
+this netlist with the settings of Section 5, and each routed netlist was
+checked by ``make equivalence-<unit>``. The results are listed in the next
+table in the columns of Sections 5.4 and 6.
+
+====================  =======  ==========  ======  =============  ============  ===  ==================  ======  ===========
+Layout                Cells    Area (um²)  Macros  Setup WC (ps)  Hold BC (ps)  DRC  Routed nets         Result  Equivalence
+====================  =======  ==========  ======  =============  ============  ===  ==================  ======  ===========
+``tk_syndrome``       413,145  25,480.1    0       +115.4         +19.5         0    201,938 of 201,938  PASS    proved
+``tk_ingress``        317,148  21,791.7    2       +505.4         +20.6         0    152,651 of 152,651  PASS    proved
+``tk_egress``         237,492  19,275.5    0       +687.8         +19.6         0    163,255 of 163,255  PASS    proved
+``tk_regs``           39,826   2,509.8     0       +613.2         +17.5         0    19,462 of 19,462    PASS    proved
+``tk_stats``          26,065   1,720.4     0       +1,018.5       +31.5         0    12,425 of 12,425    PASS    proved
+====================  =======  ==========  ======  =============  ============  ===  ==================  ======  ===========
+
+The layouts of the encoder and the error evaluator were running when these
+figures were written, and the units whose RTL did not change keep their
+layouts of Section 5.4. The netlist of this section has not been simulated
+(``make gls``, ``make reset-x``).
