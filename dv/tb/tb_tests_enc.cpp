@@ -965,6 +965,32 @@ void test_enc_header(Env& env, const EncOptions& options) {
   traffic.detach(env);
   expect_enc_counters(env, uint64_t(16 * rounds + wrong), uint64_t(wrong),
                       "after header frames of the wrong length");
+
+  // Short header frames with a new profile on every frame. Each derives its
+  // vectors for longer than the previous frame lasts, so its header beats
+  // leave while the derivation still runs.
+  std::vector<tkm::Profile> short_cycle = {
+      make_profile(1, 32, {16}, -1, 0), make_profile(1, 64, {40}, -1, 0),
+      make_profile(2, 32, {20, 24}, -1, 0), make_profile(1, 48, {30}, -1, 0),
+  };
+  for (int p = 0; p < 4; ++p) {
+    commit_ok(env, p, short_cycle[size_t(p)]);
+    tkm::Profile taken = short_cycle[size_t(p)];
+    if (!env.erasure_built) taken.erasure_en = 0;
+    model.commit(p, taken);
+  }
+  traffic.attach(env, board);
+  const int short_frames = 24;
+  for (int i = 0; i < short_frames; ++i) {
+    EncFrame frame = enc_frame(env.rng, i % 4, short_cycle[size_t(i % 4)], true);
+    enc_add_header(frame);
+    push(env, board, frame);
+  }
+  enc_drain(env, board);
+  traffic.detach(env);
+  expect_enc_counters(env, uint64_t(16 * rounds + wrong + short_frames), uint64_t(wrong),
+                      "after short header frames");
+  std::printf("enc_header: %d short header frames, a new profile on every frame\n", short_frames);
 }
 
 void test_enc_backpressure(Env& env, const EncOptions& options) {
