@@ -527,6 +527,52 @@ quotient one short and a remainder of l, so the plan's phase leaves its
 range. The kills are assertion failures or mismatches, none a build failure
 or a time-out. The unit test passes on the unchanged tree in 32 s, and each
 row ran in 106 to 255 s, build included, with three rows in parallel.
+6.5 Rows Proved Equivalent
+--------------------------
+
+A row whose fault no test can observe is proved equivalent instead of
+waived. Its test column names ``mutant-equiv-<module>``, which runs
+``dv/mutants/prove_equiv.sh`` in the mutant's copy. The script elaborates
+the module from the copy and from the unchanged tree with the assertions
+compiled out (``TK_NO_SVA``, as in the proofs), the SRAM macros as black
+boxes and the arrays mapped to flops, and eqy proves the two equal. Only a
+passing proof handles the row. A difference, an undecided partition, an
+error, a missing tool or a run past ``MUTANT_EQUIV_TIMEOUT`` leaves it
+unhandled, and ``make mutants`` fails.
+
+Mutant 54 sets ``match`` to 1 in ``rows_by_distance`` of
+``tk_egress_pack``, a function that only the assertion
+``SameRowByDistance_A`` calls. With the assertions compiled out the two
+netlists are the same, and the proof passed in 548 s on a loaded machine.
+
+6.6 Header Frame Units
+----------------------
+
+Rows 44 to 66 were drawn with the seed ``header-units`` on the units that
+header frames added or changed, once their RTL was complete, with counts
+from their lines of logic. The table was committed before any of the rows
+was run. Rows 44 to 48 cover the header decoder and the commit rules,
+rows 49 to 66 the ingress and its delay buffer, the egress, the encoder, the
+register and statistics units, the error evaluator and the syndrome unit.
+Units whose header paths the unit tests do not reach are run with a
+top-level test (``mutant-top-hdr_random``, ``mutant-top-enc_header``).
+
+Two rows of earlier draws followed their lines. The line of mutant 17 (the
+depth index of the lane positions) moved unchanged from ``tk_ingress`` into
+``tk_ingress_delay``, and the line of mutant 31 (the ready of the decoder
+ingress) gained the terms of the header path, so the row moved to the new
+text with the same operator. Both are killed by ``test-ingress``.
+
+The first run killed 21 of the 23 new rows. Mutant 57 changes the choice of
+a free lookahead-vector buffer in the encoder intake, so that a frame
+derives into buffer 0 whenever both are unused and evicts the tag of the
+other profile. Every output stays correct and only the rate suffers, so the
+encoder tests passed. The new test ``enc_reuse`` sends two profiles in turn
+and requires every frame after the first two to start at the latency of a
+tag hit (8 clocks against 15 to 17 for a frame that derives), and it kills
+the row, whose test column now names it. Mutant 54 sits in a function that
+only an assertion calls and is proved equivalent (Section 6.5).
+
 7. Formal Proofs
 ================
 

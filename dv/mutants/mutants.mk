@@ -1,8 +1,9 @@
 # =============================================================================
-# mutants.mk : mutant runs and single top-level tests
+# mutants.mk : mutant runs, top-level tests and equivalence proofs
 # =============================================================================
-MUTANT_JOBS    ?= 4
-MUTANT_TIMEOUT ?= 1200
+MUTANT_JOBS          ?= 4
+MUTANT_TIMEOUT       ?= 1200
+MUTANT_EQUIV_TIMEOUT ?= 1200
 
 .PHONY: mutants
 mutants:
@@ -14,3 +15,9 @@ mutant-top-%: tb-build
 	@$(RUN_TEST) mutant-top-$* 900 $(TB_BIN) --test $(firstword $(subst _s, ,$*)) \
 	  $(if $(findstring _s,$*),--seed $(lastword $(subst _s, ,$*)),--seed 1) \
 	  +verilator+rand+reset+2 +verilator+seed+1
+
+# One unit of a mutant copy proved equal to the same unit of MUTANT_GOLD, for
+# rows whose fault no test can observe
+mutant-equiv-%:
+	@$(RUN_TEST) mutant-equiv-$* $(MUTANT_EQUIV_TIMEOUT) $(ROOT)/dv/mutants/prove_equiv.sh \
+	  mutant-equiv-$* $* "$(MUTANT_GOLD)" $(BUILD_DIR)/equiv/$*

@@ -7,8 +7,10 @@
 Each row is applied to its own copy of the working tree under
 build/mutants/<id>/ and the row's make target is run there. A failing test
 kills the mutant. A copy that does not build, or whose line no longer holds
-the old text, is no kill and is reported as such. The run passes when every
-mutant is killed or carries a waiver.
+the old text, is no kill and is reported as such. A row whose target is a
+mutant-equiv proof is handled when the proof passes, because no test can
+observe its fault. The run passes when every mutant is killed, proved
+equivalent or waived.
 """
 import argparse
 import concurrent.futures
@@ -19,6 +21,7 @@ import subprocess
 import sys
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+HANDLED = ("killed", "equivalent")
 BUILD_MARKERS = ("FAIL build", "build failed", "FAIL build,", "%Error")
 
 
@@ -63,7 +66,7 @@ def run_one(row, timeout):
     if not apply(copy, row):
         return row, "gone", "line no longer holds the old text"
     results = os.path.join(copy, "build", "results")
-    env = dict(os.environ, RESULTS_DIR=results, MUTANT_RUN="1")
+    env = dict(os.environ, RESULTS_DIR=results, MUTANT_RUN="1", MUTANT_GOLD=ROOT)
     try:
         subprocess.run(["make", "--no-print-directory", "-C", copy, row["test"],
                         f"RESULTS_DIR={results}"], env=env, capture_output=True,
@@ -94,6 +97,10 @@ def run_one(row, timeout):
     if known:
         return row, "known-issue", known[0]
     failed = [v for v in verdicts if v.startswith("FAIL")]
+    if row["test"].startswith("mutant-equiv-"):
+        if failed:
+            return row, "not-proved", failed[0]
+        return row, "equivalent", verdicts[-1]
     if not failed:
         return row, "survived", verdicts[-1]
     if any(marker in failed[0] for marker in BUILD_MARKERS):
@@ -136,12 +143,13 @@ def main():
         for row, outcome, detail in (done[r["id"]] for r in rows):
             waived = bool(row.get("waiver", "").strip())
             print(f"mutant {row['id']:>2} {row['file']}:{row['line']} {row['operator']:<18} "
-                  f"{outcome}{' (waived)' if waived and outcome != 'killed' else ''}  {detail}")
+                  f"{outcome}{' (waived)' if waived and outcome not in HANDLED else ''}  {detail}")
             outcomes.append((row, outcome, waived))
 
-    bad = [row["id"] for row, outcome, waived in outcomes if outcome != "killed" and not waived]
+    bad = [row["id"] for row, outcome, waived in outcomes if outcome not in HANDLED and not waived]
     killed = sum(1 for _, outcome, _ in outcomes if outcome == "killed")
-    print(f"{killed} of {len(outcomes)} mutants killed")
+    equivalent = sum(1 for _, outcome, _ in outcomes if outcome == "equivalent")
+    print(f"{killed} of {len(outcomes)} mutants killed, {equivalent} proved equivalent")
     if bad:
         print(f"TEST mutants: FAIL not killed: {' '.join(bad)}")
         return 1

@@ -113,6 +113,8 @@ Header frames were measured on this tree by the targets in the next table.
 | header loss at a symbol error rate of 32/255 | stated from the code, confirmed by a run | 6.42e-5 from the code (more than 12 of 32 symbols in error); 9 of 100,000 headers lost, a count with probability 0.20 of being reached or passed | measure-hdr-loss |
 | a new random code on every header frame (l 1 to 8, N 32 to 255, K per row), alone and mixed with committed-profile frames | every frame matches the model, period within 10% of the formula | every frame matches; 41.15 cycles per frame against 41.20 alone, 39.8 against 36.9 mixed (+8%) | test-measure-hdr-period-random, test-measure-hdr-period-mixed |
 | encoder with HEADER on every frame, all 16 profiles in turn at N = 255 | no empty output clock | no empty output clock | test-top-enc_header |
+| mutants, this tree | 30, at most 2 waived | 65 rows: 62 killed, 1 proved equivalent by eqy (a function that only an assertion calls), 2 waived as in release 1.0 (`doc/verification.rst`, sections 6.5 and 6.6) | mutants |
+| line and branch coverage of rtl/, this tree | ≥ 90% each | 889 of 889 line points and 1,496 of 1,496 branch points, 80 of 80 covergroup bins, 70 of 71 cover points in that run; the last (header beats issued while the encoder still derives vectors) is reached by the short header frames since added to test-top-enc_header, checked by a run with that cover turned into an assertion, not by a new coverage run | coverage |
 | clock at the slow corner after synthesis, this tree | 425 MHz (2,353 ps) | met, worst slack +18.4 ps (delay buffer of the ingress), no failing endpoint, 1,080,916 cells, 163,774 um², ten macros | synth |
 
 `measure-decode-full` (149,000 frames in 74 shards) runs outside CI. It was
@@ -146,7 +148,10 @@ any of these runs:
 CI (`.ci/run` on a clean clone with an empty HOME) took 24 minutes on eight
 cores shared with other jobs: 782 s for `make -k -j8 test lint elab formal`
 (the proofs run beside the tests), 439 s for `make coverage` and 214 s for
-the mutants. All 152 checks passed. `.ci/run` installs ccache
+the mutants. All 152 checks passed. That run was of release 1.0. On this
+tree a run on a machine loaded by other jobs took 43 minutes (940 s, 789 s
+and 872 s) and passed 216 checks. Its two failures, the cover point and the
+mutant above, were closed after it, and the run was not repeated. `.ci/run` installs ccache
 and keeps its cache in `/tmp/tackle-irs-ccache`, so a later run on the same
 machine recompiles only changed sources, and each mutant copy recompiles
 only the files its fault
@@ -164,7 +169,7 @@ stays in the suite and does not fail CI. The open items are these.
 | Item | Reason |
 |---|---|
 | Short header frames at l = 1 | test-measure-hdr-period-l1_n32 and -l1_n64 run at 9.96 and 10.18 cycles per frame against 7.7 and 8.1 by the formula of `doc/architecture.rst` (section 9.3). The root search takes one frame at a time and scans all eight groups of 32 columns whatever N is, about 12 cycles per decoded frame, and the formula has no root search term. Both tests are listed in `dv/known_issues.txt` |
-| Sign-off of release 1.1 | on this tree, make synth meets the clock and the layouts of `tk_ingress`, `tk_egress`, `tk_syndrome`, `tk_regs` and `tk_stats` pass, each laid out alone by make pnr-<unit> (`doc/synthesis.rst`, section 8). The layouts of the encoder and the error evaluator, the equivalence of every changed unit, and the netlist runs (make gls, make reset-x) of this tree are not finished |
+| Sign-off of release 1.1 | on this tree, make synth meets the clock (+18.4 ps), the layouts of the seven changed units (ingress, egress, syndrome unit, error evaluator, encoder, registers, statistics) pass, each laid out alone by make pnr-<unit>, and their routed netlists are proved equal to the RTL by make equivalence-<unit> except the error evaluator's, whose check was still running (`doc/synthesis.rst`, section 8). The netlist runs (make gls, make reset-x) of this tree were not run, and the release is not tagged |
 | Header frames in the proofs | the ingress proof leaves header frames out (`CommittedOnly_R`) and builds the delay buffer without spare entries (`DELAY_SPARE` = 0), so the order chain holds for header frames from the syndrome unit on. The header decoder is checked by simulation only (`doc/verification.rst`, section 7.5) |
 | Egress file size | `rtl/tk_egress.sv` has 627 lines of logic, past the 600 at which a module is split; its status FIFO is the part to move out |
 | Encoder vector buffers | after a commit of one profile, its new derivation may take the buffer holding the other profile's live tag while a buffer with a dead tag is free, so the other profile derives once more. The specification asks only for a buffer that no frame uses, and the extra derivation costs T(l) cycles once |
