@@ -607,7 +607,7 @@ table in the columns of Sections 5.4 and 6.
 ====================  =======  ==========  ======  =============  ============  ===  ==================  ======  ===========
 Layout                Cells    Area (um²)  Macros  Setup WC (ps)  Hold BC (ps)  DRC  Routed nets         Result  Equivalence
 ====================  =======  ==========  ======  =============  ============  ===  ==================  ======  ===========
-``tk_encoder``        671,213  40,572.1    0       +33.7          +20.6         0    321,295 of 321,295  PASS    running
+``tk_encoder``        671,213  40,572.1    0       +33.7          +20.6         0    321,295 of 321,295  PASS    proved
 ``tk_syndrome``       413,145  25,480.1    0       +115.4         +19.5         0    201,938 of 201,938  PASS    proved
 ``tk_error_eval``     373,046  22,990.5    0       +599.8         +13.3         0    192,230 of 192,230  PASS    running
 ``tk_ingress``        317,148  21,791.7    2       +505.4         +20.6         0    152,651 of 152,651  PASS    proved
@@ -616,7 +616,8 @@ Layout                Cells    Area (um²)  Macros  Setup WC (ps)  Hold BC (ps) 
 ``tk_stats``          26,065   1,720.4     0       +1,018.5       +31.5         0    12,425 of 12,425    PASS    proved
 ====================  =======  ==========  ======  =============  ============  ===  ==================  ======  ===========
 
-Every changed unit passes its layout. The thinnest setup slack is again
+Every changed unit passes its layout. The check of the error evaluator was
+still running when this table was written. The thinnest setup slack is again
 the encoder's (+33.7 ps at ``WC``, against +38.6 ps for release 1.0), and
 the units whose RTL did not change keep their layouts of Section 5.4. The netlist of this section has not been simulated
 (``make gls``, ``make reset-x``).
