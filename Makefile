@@ -34,10 +34,13 @@ TOP             := tk_irs_top
 all: lint test elab
 
 # -----------------------------------------------------------------------------
-# Lint: Verilator -Wall and slang on every build
+# Lint: Verilator -Wall and slang on every build, module size
 # -----------------------------------------------------------------------------
-LINT_TARGETS := $(foreach v,$(VARIANTS),lint-verilator-$(v) lint-slang-$(v))
+LINT_TARGETS := $(foreach v,$(VARIANTS),lint-verilator-$(v) lint-slang-$(v)) lint-size
 lint: $(LINT_TARGETS)
+
+lint-size:
+	@$(RUN_TEST) $@ 60 python3 dv/lint/logic_lines.py
 
 lint-verilator-%:
 	@$(RUN_TEST) $@ 300 bash -c 'verilator --lint-only -Wall --timing +incdir+rtl \

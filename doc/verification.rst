@@ -62,6 +62,11 @@ engine finishes within 2 steps + 8      engine assertion, engine unit testbench
 handshake stability, FIFO bounds        concurrent assertions in every module
 ======================================  =================================================
 
+The module size is checked with the lint by ``make lint-size``. It counts the
+lines of logic of every RTL file as the mutant draw does, that is code lines
+without comments, assertions, preprocessor lines and declarations, and fails
+a file past 600 lines.
+
 3. Tests
 ========
 

@@ -57,7 +57,7 @@ The register header is `sw/tk_irs_regs.h`.
 ## Build and test
 
 ```
-make lint         # Verilator -Wall and slang on the four builds
+make lint         # Verilator -Wall and slang on the four builds, module size
 make test         # unit and top-level tests, the target measurements at reduced counts
 make elab         # elaboration check of the four builds
 make formal       # proofs at reduced sizes, and their properties in four top-level tests
@@ -171,7 +171,6 @@ stays in the suite and does not fail CI. The open items are these.
 | Short header frames at l = 1 | test-measure-hdr-period-l1_n32 and -l1_n64 run at 9.96 and 10.18 cycles per frame against 7.7 and 8.1 by the formula of `doc/architecture.rst` (section 9.3). The root search takes one frame at a time and scans all eight groups of 32 columns whatever N is, about 12 cycles per decoded frame, and the formula has no root search term. Both tests are listed in `dv/known_issues.txt` |
 | Sign-off of release 1.1 | on this tree, make synth meets the clock (+18.4 ps), the layouts of the seven changed units (ingress, egress, syndrome unit, error evaluator, encoder, registers, statistics) pass, each laid out alone by make pnr-<unit>, and their routed netlists are proved equal to the RTL by make equivalence-<unit> except the error evaluator's, whose check was still running (`doc/synthesis.rst`, section 8). The netlist runs (make gls, make reset-x) of this tree were not run, and the release is not tagged |
 | Header frames in the proofs | the ingress proof leaves header frames out (`CommittedOnly_R`) and builds the delay buffer without spare entries (`DELAY_SPARE` = 0), so the order chain holds for header frames from the syndrome unit on. The header decoder is checked by simulation only (`doc/verification.rst`, section 7.5) |
-| Egress file size | `rtl/tk_egress.sv` has 627 lines of logic, past the 600 at which a module is split; its status FIFO is the part to move out |
 | Encoder vector buffers | after a commit of one profile, its new derivation may take the buffer holding the other profile's live tag while a buffer with a dead tag is free, so the other profile derives once more. The specification asks only for a buffer that no frame uses, and the extra derivation costs T(l) cycles once |
 | Deep frames followed by many shallow ones | one l = 8 and five l = 1 frames in turn at N = 255 stall the ingress 27% of clocks (47.2 clocks per frame against 34.7 beats, 7,543 stall cycles in 600 frames, test-measure-depths-l8_5l1), because a frame keeps its decode slot until the verdicts ahead of it are taken. 32 slots clear it but cost 7.4% more area by make synth (`doc/synthesis.rst`, section 2.5), more than the 5% allowed for the change |
 | Layout | unit by unit, because the whole block had not started global placement after 7 minutes and would run well past an hour. Paths between units are timed only against the port budgets, the top level's own cells and clock tree are not laid out, and the fakeram Liberty files have one corner, used at WC and BC |
