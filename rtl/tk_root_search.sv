@@ -32,8 +32,13 @@ module tk_root_search
   localparam int unsigned EXCESS_W = 6;
   localparam int unsigned SUM_W = 9;
   localparam int unsigned FOUND_MAX = (1 << LEN_W) - 1;
+  localparam int unsigned JOBS = 2;
+  localparam int unsigned JOB_W = 1;
 
+  typedef logic [GROUP_W-1:0] group_t;
+  typedef logic [JOB_W-1:0] job_idx_t;
   typedef sym_t [SPAN-1:0][TAPS-1:0] power_table_t;
+  typedef poly_t [GROUPS-1:0] start_table_t;
   typedef logic signed [SLACK_W-1:0] slack_t;
   typedef logic [EXCESS_W-1:0] excess_t;
 
@@ -42,6 +47,17 @@ module tk_root_search
     poly_t table_out;
     for (int i = 0; i < TAPS; i++) begin
       table_out[i] = ANTILOG[(SPAN*i)%255];
+    end
+    return table_out;
+  endfunction
+
+  // A pass that starts at group g loads coefficient i times alpha^(32 i g)
+  function automatic start_table_t build_start();
+    start_table_t table_out;
+    for (int g = 0; g < GROUPS; g++) begin
+      for (int i = 0; i < TAPS; i++) begin
+        table_out[g][i] = ANTILOG[(SPAN*i*g)%255];
+      end
     end
     return table_out;
   endfunction
@@ -58,105 +74,181 @@ module tk_root_search
   endfunction
 
   localparam poly_t STEP = build_step();
+  localparam start_table_t START = build_start();
   localparam power_table_t OFFSET = build_offset();
 
   // Group g, offset j covers column 255 - 32 g - j
-  function automatic col_t column_of(input logic [GROUP_W-1:0] group,
-                                     input logic [SPAN_W-1:0] offset);
+  function automatic col_t column_of(input group_t group, input logic [SPAN_W-1:0] offset);
     return {~group, ~offset};
   endfunction
 
-  typedef enum logic [1:0] {
-    ST_IDLE,
-    ST_SEARCH,
-    ST_DRAIN,
-    ST_OUT
-  } state_e;
+  function automatic group_t group_of(input col_t column);
+    return ~group_t'(column >> SPAN_W);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
-  state_e                                   state_d;
-  state_e                                   state_q;
-  locate_job_t                              job_q;
-  poly_t                                    chien_d;
-  poly_t                                    chien_q;
-  logic        [   GROUP_W-1:0]             group_d;
-  logic        [   GROUP_W-1:0]             group_q;
+  // Job entries, taken in acceptance order and offered in the same order
+  locate_job_t                              job_q             [JOBS];
+  col_t        [MAX_PARITY-1:0]             cols_d            [JOBS];
+  col_t        [MAX_PARITY-1:0]             cols_q            [JOBS];
+  logic        [     LEN_W-1:0]             found_q           [JOBS];
+  cause_e                                   cause_q           [JOBS];
+  cause_e                                   early_q           [JOBS];
+  logic        [      JOBS-1:0]             held_d;
+  logic        [      JOBS-1:0]             held_q;
+  logic        [      JOBS-1:0]             done_d;
+  logic        [      JOBS-1:0]             done_q;
+  logic        [      JOBS-1:0]             outer_wait_d;
+  logic        [      JOBS-1:0]             outer_wait_q;
+  logic        [      JOBS-1:0]             exact_q;
+  logic        [      JOBS-1:0]             roots_fail_q;
+  job_idx_t                                 head_q;
+  job_idx_t                                 tail_q;
 
-  logic                                     flag_valid_d;
-  logic                                     flag_valid_q;
-  logic                                     flag_last_d;
-  logic                                     flag_last_q;
-  logic        [   GROUP_W-1:0]             flag_group_q;
-  logic        [      SPAN-1:0]             zero_d;
-  logic        [      SPAN-1:0]             zero_q;
-
-  logic                                     rank_valid_d;
-  logic                                     rank_valid_q;
-  logic                                     rank_last_d;
-  logic                                     rank_last_q;
-  logic        [   GROUP_W-1:0]             rank_group_q;
-  logic        [      SPAN-1:0]             hit_d;
-  logic        [      SPAN-1:0]             hit_q;
-  logic        [      SPAN-1:0][RANK_W-1:0] rank_d;
-  logic        [      SPAN-1:0][RANK_W-1:0] rank_q;
-  logic        [   COUNT_W-1:0]             base_q;
-
-  logic        [   COUNT_W-1:0]             count_d;
-  logic        [   COUNT_W-1:0]             count_q;
-  logic                                     beyond_d;
-  logic                                     beyond_q;
-  col_t        [MAX_PARITY-1:0]             cols_d;
-  col_t        [MAX_PARITY-1:0]             cols_q;
-  cause_e                                   cause_d;
-  cause_e                                   cause_q;
-  logic        [     LEN_W-1:0]             found_d;
-  logic        [     LEN_W-1:0]             found_q;
-
+  // Checks that need no roots
+  logic                                     slack_valid_q;
+  job_idx_t                                 slack_job_q;
   slack_t      [  MAX_ROWS-1:0]             slack_q;
+  logic        [      TAPS-1:0]             nonzero_q;
+  logic        [     LEN_W-1:0]             slack_len_q;
+  logic        [    ROWS_W-1:0]             slack_rows_q;
+  logic                                     excess_valid_q;
+  job_idx_t                                 excess_job_q;
   excess_t     [  MAX_ROWS-1:0]             excess_d;
   excess_t     [  MAX_ROWS-1:0]             excess_q;
+  logic        [     LEN_W-1:0]             excess_len_q;
+  logic                                     exact_d;
+  logic                                     excess_exact_q;
   logic                                     capacity_fail_q;
   logic                                     radius_fail_q;
   logic                                     ambiguous_fail_q;
   logic                                     equation_fail_d;
-  logic                                     equation_fail_q;
   logic                                     degree_fail_d;
   logic                                     degree_fail_q;
+  logic                                     slack_capacity_q;
+  logic                                     slack_radius_q;
+  logic                                     slack_ambiguous_q;
+  cause_e                                   early_d;
+
+  // Search stage
+  logic                                     busy_d;
+  logic                                     busy_q;
+  logic                                     final_d;
+  logic                                     final_q;
+  logic                                     first_d;
+  logic                                     first_q;
+  logic                                     outer_d;
+  logic                                     outer_q;
+  logic                                     whole_d;
+  logic                                     whole_q;
+  group_t                                   group_d;
+  group_t                                   group_q;
+  group_t                                   last_d;
+  group_t                                   last_q;
+  job_idx_t                                 search_job_d;
+  job_idx_t                                 search_job_q;
+  col_t                                     search_length_d;
+  col_t                                     search_length_q;
+  poly_t                                    chien_d;
+  poly_t                                    chien_q;
+
+  // Flag stage
+  logic                                     flag_valid_q;
+  logic                                     flag_first_q;
+  logic                                     flag_last_q;
+  logic                                     flag_outer_q;
+  logic                                     flag_whole_q;
+  group_t                                   flag_group_q;
+  job_idx_t                                 flag_job_q;
+  col_t                                     flag_length_q;
+  logic        [      SPAN-1:0]             zero_d;
+  logic        [      SPAN-1:0]             zero_q;
+
+  // Rank stage
+  logic                                     rank_valid_q;
+  logic                                     rank_last_q;
+  logic                                     rank_outer_q;
+  logic                                     rank_whole_q;
+  group_t                                   rank_group_q;
+  job_idx_t                                 rank_job_q;
+  logic        [      SPAN-1:0]             hit_d;
+  logic        [      SPAN-1:0]             hit_q;
+  logic        [      SPAN-1:0][RANK_W-1:0] rank_d;
+  logic        [      SPAN-1:0][RANK_W-1:0] rank_q;
+  logic        [   COUNT_W-1:0]             base_d;
+  logic        [   COUNT_W-1:0]             base_q;
+  logic        [   COUNT_W-1:0]             count_d;
+  logic        [   COUNT_W-1:0]             count_q;
+  logic                                     beyond_d;
+  logic                                     beyond_q;
 
   logic                                     accept;
   logic                                     offer_done;
+  logic                                     search_free;
+  logic                                     frame_start;
+  logic                                     outer_start;
+  job_idx_t                                 outer_job;
 
-  assign locate_ready_o = (state_q == ST_IDLE);
+  assign locate_ready_o = !held_q[tail_q] && search_free && !(|outer_wait_q);
   assign accept         = locate_valid_i && locate_ready_o;
   assign offer_done     = eval_valid_o && eval_ready_i;
 
   // ---------------------------------------------------------------------------
   // Checks that need no roots
   // ---------------------------------------------------------------------------
-  // These stages follow job_q on every clock and settle three clocks after a
-  // job is taken, well before the last search group is counted.
+  // Three stages from acceptance. The first failed check reaches the entry one
+  // clock before a frame pass of one group can finish.
   always_ff @(posedge clk_i) begin
     for (int r = 0; r < MAX_ROWS; r++) begin
-      slack_q[r] <= slack_t'(job_q.sd.desc.prof.length)
-                  - slack_t'(job_q.sd.desc.prof.dim[r])
-                  - slack_t'(job_q.sd.erased[r]);
+      slack_q[r] <= slack_t'(locate_i.sd.desc.prof.length)
+                  - slack_t'(locate_i.sd.desc.prof.dim[r])
+                  - slack_t'(locate_i.sd.erased[r]);
     end
+    for (int i = 0; i < TAPS; i++) begin
+      nonzero_q[i] <= (locate_i.lambda[i] != '0);
+    end
+    slack_job_q       <= tail_q;
+    slack_len_q       <= locate_i.len;
+    slack_rows_q      <= locate_i.sd.desc.prof.rows;
+    slack_capacity_q  <= locate_i.capacity;
+    slack_radius_q    <= (locate_i.len > locate_i.sd.desc.prof.cap);
+    slack_ambiguous_q <= locate_i.ambiguous;
   end
 
   // Excess of each row over L, 0 for a row past the frame
   always_comb begin
     slack_t margin;
     for (int r = 0; r < MAX_ROWS; r++) begin
-      margin = slack_q[r] - slack_t'(job_q.len);
-      excess_d[r] = ((margin > 0) && (ROWS_W'(r) < job_q.sd.desc.prof.rows)) ? excess_t'(margin)
-                                                                             : '0;
+      margin = slack_q[r] - slack_t'(slack_len_q);
+      excess_d[r] = ((margin > 0) && (ROWS_W'(r) < slack_rows_q)) ? excess_t'(margin) : '0;
+    end
+  end
+
+  // Degree check, and whether Lambda has no coefficient above L
+  always_comb begin
+    degree_fail_d = 1'b1;
+    exact_d       = 1'b1;
+    for (int i = 0; i < TAPS; i++) begin
+      if ((slack_len_q == LEN_W'(i)) && nonzero_q[i]) begin
+        degree_fail_d = 1'b0;
+      end
+      if ((LEN_W'(i) > slack_len_q) && nonzero_q[i]) begin
+        exact_d = 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    excess_q <= excess_d;
+    excess_q         <= excess_d;
+    excess_job_q     <= slack_job_q;
+    excess_len_q     <= slack_len_q;
+    excess_exact_q   <= exact_d;
+    capacity_fail_q  <= slack_capacity_q;
+    radius_fail_q    <= slack_radius_q;
+    ambiguous_fail_q <= slack_ambiguous_q;
+    degree_fail_q    <= degree_fail_d;
   end
 
   always_comb begin
@@ -165,36 +257,107 @@ module tk_root_search
     for (int r = 0; r < MAX_ROWS; r++) begin
       excess_sum = excess_sum + SUM_W'(excess_q[r]);
     end
-    equation_fail_d = (excess_sum < SUM_W'(job_q.len));
+    equation_fail_d = (excess_sum < SUM_W'(excess_len_q));
+  end
 
-    degree_fail_d   = 1'b1;
-    for (int i = 0; i < TAPS; i++) begin
-      if ((job_q.len == LEN_W'(i)) && (job_q.lambda[i] != '0)) begin
-        degree_fail_d = 1'b0;
+  // First failed check in interface order, from capacity to degree
+  always_comb begin
+    if (capacity_fail_q) begin
+      early_d = CAUSE_CAPACITY;
+    end else if (radius_fail_q) begin
+      early_d = CAUSE_RADIUS;
+    end else if (equation_fail_d) begin
+      early_d = CAUSE_EQUATION;
+    end else if (ambiguous_fail_q) begin
+      early_d = CAUSE_AMBIGUOUS;
+    end else if (degree_fail_q) begin
+      early_d = CAUSE_DEGREE;
+    end else begin
+      early_d = CAUSE_NONE;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Search sequencing
+  // ---------------------------------------------------------------------------
+  // A frame pass covers the groups from the one holding column N-1 down to
+  // column 0. The groups above hold only columns from N up, and an outer pass
+  // searches them later for a job whose cause still depends on a root there.
+  assign search_free = !busy_q || final_q;
+  assign frame_start = accept && locate_i.decode;
+  assign outer_start = (|outer_wait_q) && search_free;
+
+  // Oldest job waiting for its outer pass
+  always_comb begin
+    outer_job = head_q;
+    for (int k = JOBS - 1; k >= 0; k--) begin
+      if (outer_wait_q[job_idx_t'(head_q+job_idx_t'(k))]) begin
+        outer_job = job_idx_t'(head_q + job_idx_t'(k));
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    capacity_fail_q  <= job_q.capacity;
-    radius_fail_q    <= (job_q.len > job_q.sd.desc.prof.cap);
-    ambiguous_fail_q <= job_q.ambiguous;
-    equation_fail_q  <= equation_fail_d;
-    degree_fail_q    <= degree_fail_d;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Chien registers and column evaluation
-  // ---------------------------------------------------------------------------
   always_comb begin
+    poly_t  load_lambda;
+    group_t load_group;
+    group_t outer_last;
+
+    load_lambda     = locate_i.lambda;
+    load_group      = group_of(locate_i.sd.desc.prof.length - col_t'(1));
+    outer_last      = group_of(job_q[outer_job].sd.desc.prof.length - col_t'(1)) - group_t'(1);
+
+    busy_d          = busy_q && !final_q;
+    first_d         = 1'b0;
+    group_d         = group_q;
+    final_d         = final_q;
+    last_d          = last_q;
+    outer_d         = outer_q;
+    whole_d         = whole_q;
+    search_job_d    = search_job_q;
+    search_length_d = search_length_q;
+    if (busy_q) begin
+      group_d = group_q + group_t'(1);
+      final_d = (group_q + group_t'(1) == last_q);
+    end
+
+    if (frame_start) begin
+      busy_d          = 1'b1;
+      first_d         = 1'b1;
+      group_d         = load_group;
+      last_d          = group_t'(GROUPS - 1);
+      final_d         = (load_group == group_t'(GROUPS - 1));
+      outer_d         = 1'b0;
+      whole_d         = (load_group == '0);
+      search_job_d    = tail_q;
+      search_length_d = locate_i.sd.desc.prof.length;
+    end
+    if (outer_start) begin
+      load_lambda     = job_q[outer_job].lambda;
+      load_group      = '0;
+      busy_d          = 1'b1;
+      first_d         = 1'b1;
+      group_d         = '0;
+      last_d          = outer_last;
+      final_d         = (outer_last == '0);
+      outer_d         = 1'b1;
+      whole_d         = 1'b1;
+      search_job_d    = outer_job;
+      search_length_d = job_q[outer_job].sd.desc.prof.length;
+    end
+
     for (int i = 0; i < TAPS; i++) begin
       chien_d[i] = gf_mul(chien_q[i], STEP[i]);
     end
-    if (accept) begin
-      chien_d = locate_i.lambda;
+    if (frame_start || outer_start) begin
+      for (int i = 0; i < TAPS; i++) begin
+        chien_d[i] = gf_mul(load_lambda[i], START[load_group][i]);
+      end
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Column evaluation
+  // ---------------------------------------------------------------------------
   always_comb begin
     sym_t sum;
     for (int j = 0; j < SPAN; j++) begin
@@ -205,9 +368,6 @@ module tk_root_search
       zero_d[j] = (sum == '0);
     end
   end
-
-  assign flag_valid_d = (state_q == ST_SEARCH);
-  assign flag_last_d  = (group_q == GROUP_W'(GROUPS - 1));
 
   // ---------------------------------------------------------------------------
   // Root ranks and counts
@@ -220,9 +380,8 @@ module tk_root_search
     col_t column;
     for (int j = 0; j < SPAN; j++) begin
       column = column_of(flag_group_q, SPAN_W'(j));
-      hit_d[j] = zero_q[j] && (column < job_q.sd.desc.prof.length);
-      beyond_hits[j] = zero_q[j] && (column >= job_q.sd.desc.prof.length)
-                    && (column != col_t'(MAX_LENGTH));
+      hit_d[j] = zero_q[j] && (column < flag_length_q);
+      beyond_hits[j] = zero_q[j] && (column >= flag_length_q) && (column != col_t'(MAX_LENGTH));
     end
   end
 
@@ -244,18 +403,14 @@ module tk_root_search
     end
   end
 
-  assign rank_valid_d = flag_valid_q;
-  assign rank_last_d  = flag_last_q;
-
+  // The first group of a pass starts the counts of its job afresh
   always_comb begin
+    base_d   = flag_first_q ? '0 : count_q;
     count_d  = count_q;
     beyond_d = beyond_q;
-    if (accept) begin
-      count_d  = '0;
-      beyond_d = 1'b0;
-    end else if (flag_valid_q) begin
-      count_d  = count_q + COUNT_W'(group_count);
-      beyond_d = beyond_q || (|beyond_hits);
+    if (flag_valid_q) begin
+      count_d  = base_d + COUNT_W'(group_count);
+      beyond_d = (beyond_q && !flag_first_q) || (|beyond_hits);
     end
   end
 
@@ -266,7 +421,9 @@ module tk_root_search
     logic [COUNT_W-1:0] target;
     logic               take;
     col_t               value;
-    cols_d = cols_q;
+    for (int e = 0; e < JOBS; e++) begin
+      cols_d[e] = cols_q[e];
+    end
     for (int s = 0; s < MAX_PARITY; s++) begin
       take  = 1'b0;
       value = '0;
@@ -278,134 +435,206 @@ module tk_root_search
         end
       end
       if (rank_valid_q && take) begin
-        cols_d[s] = value;
+        cols_d[rank_job_q][s] = value;
       end
     end
     if (accept) begin
-      cols_d = '0;
+      cols_d[tail_q] = '0;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Cause
   // ---------------------------------------------------------------------------
-  // The errata check needs the erased columns, so the evaluator applies it
+  // The errata check needs the erased columns, so the evaluator applies it.
+  // A frame pass settles the cause when an earlier check failed, when a root
+  // beyond N was met, or when the frame holds L roots and Lambda has no
+  // coefficient above L. Otherwise only the outer pass can tell a root beyond
+  // N from too few roots.
+  logic               finish;
+  logic               roots_fail_d;
+  logic               settled;
+  logic               finish_wait;
+  logic   [LEN_W-1:0] found_d;
+  cause_e             finish_cause;
+
+  assign finish = rank_valid_q && rank_last_q;
+
   always_comb begin
-    cause_d = cause_q;
-    found_d = found_q;
-    if (accept) begin
-      cause_d = CAUSE_NONE;
-      found_d = '0;
-    end else if (rank_valid_q && rank_last_q) begin
-      found_d = (count_q > COUNT_W'(FOUND_MAX)) ? LEN_W'(FOUND_MAX) : LEN_W'(count_q);
-      if (capacity_fail_q) begin
-        cause_d = CAUSE_CAPACITY;
-      end else if (radius_fail_q) begin
-        cause_d = CAUSE_RADIUS;
-      end else if (equation_fail_q) begin
-        cause_d = CAUSE_EQUATION;
-      end else if (ambiguous_fail_q) begin
-        cause_d = CAUSE_AMBIGUOUS;
-      end else if (degree_fail_q) begin
-        cause_d = CAUSE_DEGREE;
-      end else if (beyond_q) begin
-        cause_d = CAUSE_BEYOND;
-      end else if (count_q != COUNT_W'(job_q.len)) begin
-        cause_d = CAUSE_ROOTS;
-      end else begin
-        cause_d = CAUSE_NONE;
-      end
+    found_d      = (count_q > COUNT_W'(FOUND_MAX)) ? LEN_W'(FOUND_MAX) : LEN_W'(count_q);
+    roots_fail_d = (count_q != COUNT_W'(job_q[rank_job_q].len));
+    if (rank_outer_q) begin
+      roots_fail_d = roots_fail_q[rank_job_q];
+    end
+    settled     = rank_whole_q || (!roots_fail_d && exact_q[rank_job_q]);
+
+    finish_wait = 1'b0;
+    if (early_q[rank_job_q] != CAUSE_NONE) begin
+      finish_cause = early_q[rank_job_q];
+    end else if (beyond_q) begin
+      finish_cause = CAUSE_BEYOND;
+    end else if (!settled) begin
+      finish_cause = CAUSE_NONE;
+      finish_wait  = 1'b1;
+    end else if (roots_fail_d) begin
+      finish_cause = CAUSE_ROOTS;
+    end else begin
+      finish_cause = CAUSE_NONE;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Sequencing
+  // Entry state
   // ---------------------------------------------------------------------------
   always_comb begin
-    state_d = state_q;
-    group_d = group_q;
-    unique case (state_q)
-      ST_IDLE: begin
-        if (accept) begin
-          group_d = '0;
-          state_d = locate_i.decode ? ST_SEARCH : ST_OUT;
-        end
-      end
-      ST_SEARCH: begin
-        group_d = group_q + GROUP_W'(1);
-        if (group_q == GROUP_W'(GROUPS - 1)) begin
-          state_d = ST_DRAIN;
-        end
-      end
-      ST_DRAIN: begin
-        if (rank_valid_q && rank_last_q) begin
-          state_d = ST_OUT;
-        end
-      end
-      ST_OUT: begin
-        if (offer_done) begin
-          state_d = ST_IDLE;
-        end
-      end
-      default: begin
-        state_d = ST_IDLE;
-      end
-    endcase
+    held_d       = held_q;
+    done_d       = done_q;
+    outer_wait_d = outer_wait_q;
+    if (accept) begin
+      held_d[tail_q]       = 1'b1;
+      done_d[tail_q]       = !locate_i.decode;
+      outer_wait_d[tail_q] = 1'b0;
+    end
+    if (finish) begin
+      done_d[rank_job_q]       = !finish_wait;
+      outer_wait_d[rank_job_q] = finish_wait;
+    end
+    if (outer_start) begin
+      outer_wait_d[outer_job] = 1'b0;
+    end
+    if (offer_done) begin
+      held_d[head_q] = 1'b0;
+      done_d[head_q] = 1'b0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= ST_IDLE;
-      group_q      <= '0;
-      flag_valid_q <= 1'b0;
-      flag_last_q  <= 1'b0;
-      rank_valid_q <= 1'b0;
-      rank_last_q  <= 1'b0;
-      count_q      <= '0;
-      beyond_q     <= 1'b0;
-      cause_q      <= CAUSE_NONE;
-      found_q      <= '0;
-      cols_q       <= '0;
+      held_q       <= '0;
+      done_q       <= '0;
+      outer_wait_q <= '0;
+      head_q       <= '0;
+      tail_q       <= '0;
+      for (int e = 0; e < JOBS; e++) begin
+        cols_q[e]  <= '0;
+        found_q[e] <= '0;
+        cause_q[e] <= CAUSE_NONE;
+        early_q[e] <= CAUSE_NONE;
+      end
+      exact_q      <= '0;
+      roots_fail_q <= '0;
     end else begin
-      state_q      <= state_d;
-      group_q      <= group_d;
-      flag_valid_q <= flag_valid_d;
-      flag_last_q  <= flag_last_d;
-      rank_valid_q <= rank_valid_d;
-      rank_last_q  <= rank_last_d;
-      count_q      <= count_d;
-      beyond_q     <= beyond_d;
-      cause_q      <= cause_d;
-      found_q      <= found_d;
+      held_q       <= held_d;
+      done_q       <= done_d;
+      outer_wait_q <= outer_wait_d;
       cols_q       <= cols_d;
+      if (accept) begin
+        tail_q          <= tail_q + job_idx_t'(1);
+        found_q[tail_q] <= '0;
+        cause_q[tail_q] <= CAUSE_NONE;
+      end
+      if (offer_done) begin
+        head_q <= head_q + job_idx_t'(1);
+      end
+      if (excess_valid_q) begin
+        early_q[excess_job_q] <= early_d;
+        exact_q[excess_job_q] <= excess_exact_q;
+      end
+      if (finish) begin
+        cause_q[rank_job_q] <= finish_cause;
+        if (!rank_outer_q) begin
+          found_q[rank_job_q]      <= found_d;
+          roots_fail_q[rank_job_q] <= roots_fail_d;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      job_q[tail_q] <= locate_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pipeline registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slack_valid_q  <= 1'b0;
+      excess_valid_q <= 1'b0;
+      busy_q         <= 1'b0;
+      final_q        <= 1'b0;
+      first_q        <= 1'b0;
+      outer_q        <= 1'b0;
+      whole_q        <= 1'b0;
+      group_q        <= '0;
+      last_q         <= '0;
+      search_job_q   <= '0;
+      flag_valid_q   <= 1'b0;
+      flag_first_q   <= 1'b0;
+      flag_last_q    <= 1'b0;
+      flag_outer_q   <= 1'b0;
+      flag_whole_q   <= 1'b0;
+      flag_job_q     <= '0;
+      rank_valid_q   <= 1'b0;
+      rank_last_q    <= 1'b0;
+      rank_outer_q   <= 1'b0;
+      rank_whole_q   <= 1'b0;
+      rank_job_q     <= '0;
+      count_q        <= '0;
+      beyond_q       <= 1'b0;
+    end else begin
+      slack_valid_q  <= frame_start;
+      excess_valid_q <= slack_valid_q;
+      busy_q         <= busy_d;
+      final_q        <= final_d;
+      first_q        <= first_d;
+      outer_q        <= outer_d;
+      whole_q        <= whole_d;
+      group_q        <= group_d;
+      last_q         <= last_d;
+      search_job_q   <= search_job_d;
+      flag_valid_q   <= busy_q;
+      flag_first_q   <= first_q;
+      flag_last_q    <= final_q;
+      flag_outer_q   <= outer_q;
+      flag_whole_q   <= whole_q;
+      flag_job_q     <= search_job_q;
+      rank_valid_q   <= flag_valid_q;
+      rank_last_q    <= flag_last_q;
+      rank_outer_q   <= flag_outer_q;
+      rank_whole_q   <= flag_whole_q;
+      rank_job_q     <= flag_job_q;
+      count_q        <= count_d;
+      beyond_q       <= beyond_d;
     end
   end
 
   // Datapath
   always_ff @(posedge clk_i) begin
-    if (accept) begin
-      job_q <= locate_i;
-    end
-    chien_q      <= chien_d;
-    flag_group_q <= group_q;
-    zero_q       <= zero_d;
-    rank_group_q <= flag_group_q;
-    hit_q        <= hit_d;
-    rank_q       <= rank_d;
-    base_q       <= count_q;
+    chien_q         <= chien_d;
+    search_length_q <= search_length_d;
+    flag_group_q    <= group_q;
+    flag_length_q   <= search_length_q;
+    zero_q          <= zero_d;
+    rank_group_q    <= flag_group_q;
+    hit_q           <= hit_d;
+    rank_q          <= rank_d;
+    base_q          <= base_d;
   end
 
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign eval_valid_o  = (state_q == ST_OUT);
-  assign eval_o.cols   = cols_q;
-  assign eval_o.found  = found_q;
-  assign eval_o.cause  = cause_q;
-  assign eval_o.decode = job_q.decode;
-  assign eval_o.len    = job_q.len;
-  assign eval_o.lambda = job_q.lambda;
-  assign eval_o.sd     = job_q.sd;
+  assign eval_valid_o  = done_q[head_q];
+  assign eval_o.cols   = cols_q[head_q];
+  assign eval_o.found  = found_q[head_q];
+  assign eval_o.cause  = cause_q[head_q];
+  assign eval_o.decode = job_q[head_q].decode;
+  assign eval_o.len    = job_q[head_q].len;
+  assign eval_o.lambda = job_q[head_q].lambda;
+  assign eval_o.sd     = job_q[head_q].sd;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -414,16 +643,39 @@ module tk_root_search
   `TK_ASSERT_KNOWN(EvalValidKnown_A, eval_valid_o)
   `TK_ASSERT_HANDSHAKE(EvalOffer_A, eval_valid_o, eval_ready_i, eval_o)
   `TK_ASSERT_HANDSHAKE(LocateOffer_A, locate_valid_i, locate_ready_o, locate_i)
-  `TK_ASSERT(SearchOnlyWhenBusy_A, (flag_valid_q || rank_valid_q) |-> !locate_ready_o)
+  `TK_ASSERT(SearchOnlyWhenBusy_A, flag_valid_q |-> held_q[flag_job_q] && !done_q[flag_job_q])
+  `TK_ASSERT(RankOnlyWhenBusy_A, rank_valid_q |-> held_q[rank_job_q] && !done_q[rank_job_q])
   `TK_ASSERT(BypassClean_A, (eval_valid_o && !eval_o.decode) |-> (eval_o.cause == CAUSE_NONE))
   `TK_ASSERT(
       AmbiguousFails_A,
-      (eval_valid_o && eval_o.decode && job_q.ambiguous && !job_q.capacity) |-> (eval_o.cause != CAUSE_NONE))
+      (eval_valid_o && eval_o.decode && job_q[head_q].ambiguous && !job_q[head_q].capacity) |-> (eval_o.cause != CAUSE_NONE))
   `TK_ASSERT(
       LocatedMatchesLength_A,
       (eval_valid_o && eval_o.decode && (eval_o.cause == CAUSE_NONE)) |-> (eval_o.found == eval_o.len))
   `TK_ASSERT(
       RootsWithinDegree_A,
       (eval_valid_o && eval_o.decode && ((eval_o.cause == CAUSE_BEYOND) || (eval_o.cause == CAUSE_ROOTS))) |-> (eval_o.found <= eval_o.len))
+
+  // Entries
+  `TK_ASSERT(DoneOnlyHeld_A, (done_q & ~held_q) == '0)
+  `TK_ASSERT(OuterWaitUnfinished_A, (outer_wait_q & (done_q | ~held_q)) == '0)
+  `TK_ASSERT(AcceptIntoFreeEntry_A, locate_ready_o |-> !held_q[tail_q])
+
+  // Last-group rule
+  `TK_ASSERT(FinalFromLastGroup_A, busy_q |-> (final_q == (group_q == last_q)))
+  `TK_ASSERT(GroupsInOrder_A, (busy_q && !final_q) |=> busy_q && (group_q == $past(group_q)
+                              + group_t'(1)))
+  `TK_ASSERT(FramePassEndsAtColumnZero_A, (busy_q && !outer_q) |-> (last_q == group_t'(GROUPS - 1)))
+  `TK_ASSERT(FramePassStartsAtLength_A, (busy_q && first_q && !outer_q) |-> (column_of(group_q, '0
+                                        ) >= search_length_q - col_t'(1)) && (column_of(group_q, '1
+                                        ) <= search_length_q - col_t'(1)))
+  `TK_ASSERT(OuterPassMeetsFramePass_A, (busy_q && outer_q) |-> (last_q + group_t'(1) == group_of(
+                                        search_length_q - col_t'(1))))
+  `TK_ASSERT(OuterPassNoHits_A, (flag_valid_q && flag_outer_q) |-> (hit_d == '0))
+  `TK_ASSERT(OuterPassUndecided_A, outer_start |-> (early_q[outer_job] == CAUSE_NONE))
+  `TK_ASSERT(WholeFrameNoOuterPass_A, (finish && rank_whole_q) |-> !finish_wait)
+
+  `TK_COVER(OuterPass_C, outer_start)
+  `TK_COVER(BackToBackPasses_C, frame_start && busy_q && final_q)
 
 endmodule

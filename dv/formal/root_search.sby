@@ -30,6 +30,9 @@ proc_dff
 proc_memwr
 proc_clean
 flatten
+# The column flags are free, so the Chien registers leave the cone. The order
+# and the offer bound hold for any flags.
+cutpoint w:zero_q
 delete -output w:eval_o
 opt_clean
 prep -top tk_root_search

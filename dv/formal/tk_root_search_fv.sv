@@ -16,14 +16,16 @@ module tk_root_search_fv
   input eval_job_t   eval_o
 );
 
-  // The shadow is deeper than the unit, so a second job taken while one is
-  // held shows up as a count of two instead of being lost
-  localparam int unsigned PTR_W  = 1;
+  // The shadow is deeper than the unit, so a third job taken while two are
+  // held shows up as a count of three instead of being lost
+  localparam int unsigned PTR_W  = 2;
   localparam int unsigned DEPTH  = 1 << PTR_W;
   localparam int unsigned CNT_W  = PTR_W + 1;
-  localparam int unsigned WAIT_W = 4;
-  // Take, eight search groups, the flag and rank stages and the drain
-  localparam int unsigned SEARCH_CLOCKS = 11;
+  localparam int unsigned WAIT_W = 5;
+  localparam int unsigned HELD   = 2;
+  // Frame pass, the frame pass of the next job taken up to two clocks later,
+  // the outer pass, then the flag and rank stages and the offer register
+  localparam int unsigned SEARCH_CLOCKS = 21;
 
   logic accept;
   logic leave;
@@ -63,11 +65,12 @@ module tk_root_search_fv
     end
   end
 
-  // Clocks since the oldest job was taken, up to its offer
+  // Clocks since the oldest job was taken or became the oldest, up to its
+  // offer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q <= '0;
-    end else if (accept || leave) begin
+    end else if ((accept && (count_q == '0)) || leave) begin
       wait_q <= '0;
     end else if ((count_q != '0) && !eval_valid_o && (wait_q != '1)) begin
       wait_q <= wait_q + 1'b1;
@@ -80,7 +83,7 @@ module tk_root_search_fv
   `TK_FV_ASSERT(LeaveInOrder_A, eval_valid_o,
                 (count_q != '0) && (eval_o.sd.desc.slot == slots_q[head_q]))
   `TK_FV_ASSERT(LeaveDecodeFlag_A, eval_valid_o, eval_o.decode == decode_q[head_q])
-  `TK_FV_ASSERT(OneJobHeld_A, 1'b1, count_q <= CNT_W'(1))
+  `TK_FV_ASSERT(TwoJobsHeld_A, 1'b1, count_q <= CNT_W'(HELD))
   `TK_FV_ASSERT(OfferInBudget_A, count_q != '0, wait_q < WAIT_W'(SEARCH_CLOCKS))
 
   `TK_FV_COVER(DecodeLeaves_C, leave && eval_o.decode)

@@ -6,6 +6,9 @@ module tb_root_search;
 
   localparam int unsigned TIMEOUT = 20000;
   localparam int unsigned BUDGET = 16;
+  // The frame pass of the next job, up to eight groups, can run between the
+  // two passes of a job
+  localparam int unsigned TWO_PASS_BUDGET = BUDGET + 8;
 
   logic        clk;
   logic        rst_n;
@@ -36,10 +39,24 @@ tk_root_search dut (
   int   checked;
   int   cycle;
   int   sent_at [RS_CASES];
+  int   left_at;
+  int   latency;
   int   worst;
+  int   worst_two;
   logic seen;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // A job whose cause can depend on a root above the groups of its frame is
+  // searched in two passes
+  function automatic logic two_passes(input int n);
+    logic above;
+    above = 1'b0;
+    for (int i = 0; i < TAPS; i++) begin
+      if (i > int'(rs_job[n].len) && rs_job[n].lambda[i] != '0) above = 1'b1;
+    end
+    return (rs_cause[n] == CAUSE_BEYOND) || (rs_cause[n] == CAUSE_ROOTS) || above;
+  endfunction
 
   // The testbench drives and samples on the falling edge, so a handshake
   // seen there completes on the next rising edge.
@@ -69,20 +86,27 @@ tk_root_search dut (
 
   // Sink
   initial begin
-    checked = 0;
-    worst   = 0;
-    seen    = 1'b0;
+    checked   = 0;
+    left_at   = 0;
+    worst     = 0;
+    worst_two = 0;
+    seen      = 1'b0;
     while (checked < RS_CASES) begin
       @(negedge clk);
       #0;
+      // Timed from acceptance, or from the offer of the job ahead when later
       if (eval_valid && !seen) begin
-        seen = 1'b1;
-        if (rs_job[checked].decode && cycle - sent_at[checked] - 1 > worst) begin
-          worst = cycle - sent_at[checked] - 1;
+        seen    = 1'b1;
+        latency = cycle - ((sent_at[checked] > left_at) ? sent_at[checked] : left_at) - 1;
+        if (rs_job[checked].decode && two_passes(checked) && latency > worst_two) begin
+          worst_two = latency;
+        end else if (rs_job[checked].decode && !two_passes(checked) && latency > worst) begin
+          worst = latency;
         end
       end
       if (eval_valid && eval_ready) begin
-        seen = 1'b0;
+        seen    = 1'b0;
+        left_at = cycle;
         if (eval.cause != rs_cause[checked] || eval.found != rs_found[checked]
             || eval.cols != rs_cols[checked] || eval.len != rs_job[checked].len
             || eval.lambda != rs_job[checked].lambda || eval.sd != rs_job[checked].sd
@@ -95,12 +119,16 @@ tk_root_search dut (
         checked++;
       end
     end
-    $display("root search latency %0d clocks", worst);
+    $display("root search latency %0d clocks, %0d with two passes", worst, worst_two);
     if (errors != 0) begin
       $display("TEST root_search: FAIL %0d of %0d cases differ", errors, RS_CASES);
       $fatal(1);
     end else if (worst > BUDGET) begin
       $display("TEST root_search: FAIL latency %0d over %0d", worst, BUDGET);
+      $fatal(1);
+    end else if (worst_two > TWO_PASS_BUDGET) begin
+      $display("TEST root_search: FAIL latency %0d over %0d with two passes", worst_two,
+               TWO_PASS_BUDGET);
       $fatal(1);
     end
     $display("TEST root_search: PASS");
