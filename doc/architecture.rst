@@ -258,8 +258,8 @@ engine takes them without backpressure. An engine result
 and ambiguous flags. The table keeps Lambda_1 to Lambda_32 only (4,096
 bits), because an engine always returns Lambda_0 = 1. The head of the queue is released to the root search
 (``locate_job_t``) once its result is present, or at once for a bypass frame
-(``decode`` low). Every unit after the tracker takes one frame at a
-time and passes its results on in arrival order.
+(``decode`` low). Every unit after the tracker passes its results on in
+arrival order.
 
 An engine holds two frame contexts and alternates stages between them on
 every clock. The engine registers the job when it is loaded and selects the
@@ -273,10 +273,61 @@ when the uniqueness rule of Section 5.2 fails. The engine keeps the largest
 3.4 Root search, evaluator and egress
 -------------------------------------
 
-``tk_root_search`` takes one ``locate_job_t`` at a time, evaluates Lambda at
-32 columns per clock over columns 254 down to 0, applies the validity checks
-of Section 5.3 from capacity to roots, and offers an ``eval_job_t`` with the
-located columns in descending order. A bypass job passes in a few clocks.
+``tk_root_search`` evaluates Lambda at 32 columns per clock, applies the
+validity checks of Section 5.3 from capacity to roots, and offers an
+``eval_job_t`` with the located columns in descending order. It holds two
+job entries, which take jobs and offer them in arrival order. The columns
+are searched in groups of 32. Group ``g`` holds columns ``255 - 32g`` down
+to ``224 - 32g``, and column 255, which no frame has, is ignored.
+
+A decoded job is first searched in a frame pass over the
+``G = ceil(N/32)`` groups that hold columns ``N - 1`` down to 0. Every group
+is followed by a flag stage, which marks the zeros of Lambda, and a rank
+stage, which counts the roots below ``N`` and writes them into the job's
+column list. The checks from capacity to degree need no roots and run beside
+the pass, in three stages from acceptance. The frame pass settles the cause
+when one of these checks failed, when it met a root at a column from ``N``
+up in its top group, or when it found ``L`` roots and Lambda has no
+coefficient above ``L``. A frame that decodes is therefore settled by its
+frame pass. Any other job waits for an outer pass over the ``8 - G`` groups
+above, which tells a root beyond ``N`` (cause beyond) from too few roots
+(cause roots). For N above 224 the frame pass covers every column, and no
+job takes an outer pass.
+
+A new job can be taken in the clock of the last group of a pass, so the
+frame passes of consecutive jobs follow each other without a gap. A job
+settled by its frame pass is offered ``G + 3`` clocks after it is taken,
+and its entry can take a new job in the clock after the offer is taken. It
+therefore holds its entry for ``G + 4`` clocks, and the two entries let the
+pass of one job overlap the flag, rank and offer of the job ahead. The clocks
+from acceptance to the offer and the rate for decoded frames of one N, with
+the evaluator ready, are listed in the next table. The rule for any sequence
+is ``P_root`` of Section 6.
+
+=============  ===  =============  ==================
+N              G    Offered after  Clocks per job
+=============  ===  =============  ==================
+32             1    4              2.5
+33 to 64       2    5              3
+65 to 96       3    6              3.5
+97 to 128      4    7              4
+129 to 160     5    8              5
+161 to 192     6    9              6
+193 to 224     7    10             7
+225 to 255     8    11             8
+=============  ===  =============  ==================
+
+A bypass job (``decode`` low) takes no pass and is offered in the clock
+after it is taken. It is taken only while the search is idle or in the last
+group of a pass, and it leaves after the job ahead of it.
+
+No job is taken while a job waits for its outer pass. The outer pass starts
+when the search is free, after the frame pass of the job behind if that one
+was taken first. A job with an outer pass is offered at most 21 clocks after
+it is taken, or after the job ahead leaves if that is later. The longest
+case is a job whose outer pass waits for the eight-group frame pass of a
+job taken two clocks after its own frame pass ended. Such a job keeps the
+search for eight groups in all, and only failing frames take an outer pass.
 
 ``tk_error_eval`` is made of two units joined by a valid/ready handshake that
 carries one ``errata_row_t`` per row. ``tk_errata_locator`` holds up to two
@@ -671,24 +722,25 @@ store beats held, ingress to release          about 910        below 128
 
 The decoder takes a frame every ``P`` clocks on average, with
 
-``P = max(B, (2S + l + 9) / (2E), P_slot, B (2B + 2S + 60) / (896 + B))``
+``P = max(B, (2S + l + 9) / (2E), P_slot, P_root, B (2B + 2S + 60) / (896 + B))``
 
 where ``B = ceil(l*N/16)`` is the frame's beat count, ``S`` is the sum over
 rows of ``N - K_r`` (the engine steps) and ``E`` is the number of engines
 (3). The first term is the ingress itself. The second is the ``2E`` engine
 contexts, each busy for at most ``2S + l + 9`` clocks per frame: the job
 register, ``l`` syndrome words and the bound of ``2S + 8`` clocks after the
-last word. The third is the 16 decode slots, given below. The fourth is the
-frame store. A frame holds its ``B`` beats through its decode and its
-egress, for about ``2B + 2S + 60`` clocks, and the store admits a frame while
-the frames before it claim at most 896 beats, so ``896 + B`` beats are in use
-when the ring is full (Section 4). For a sequence of frames the engine and
+last word. The third is the 16 decode slots and the fourth the root search,
+both given below. The fifth is the frame store. A frame holds its ``B``
+beats through its decode and its egress, for about ``2B + 2S + 60`` clocks,
+and the store admits a frame while the frames before it claim at most 896
+beats, so ``896 + B`` beats are in use when the ring is full (Section 4). For a sequence of frames the engine and
 store terms are summed over the sequence. At N = 255 and 32 parity columns
 the ingress term wins at every l, so frames of one depth arrive without
 stall. Shorter frames
 with the same redundancy are bound by the engines (l = 8, N = 128: 88 clocks
 for 64 beats; l = 1, N = 64: 12.3 clocks for 4 beats). The formula holds within
-10% for frames that decode, and failing frames leave the slots earlier.
+10% for frames that decode. Failing frames leave the slots earlier, but can
+take an outer pass in the root search (Section 3.4).
 
 At N = 255 the syndrome unit keeps ``start_ready`` high for frames back to
 back at any mix of depths and erasure counts. Every such frame lasts at least
@@ -721,6 +773,21 @@ frame's information beats. The egress holds one verdict while it emits the
 frame ahead of it, so a verdict also waits until the frame two places ahead
 has left. A slot can be allocated again two clocks after its verdict is
 taken.
+
+The root search takes frame ``i`` at ``r_i`` and offers it at ``q_i``.
+With the evaluator ready, its two job entries and its search stage give
+
+::
+
+  r_i = max(r_(i-1) + 1, r_d + G_d, q_(i-2) + 1)
+  q_i = max(r_i + G_i + 3, q_(i-1) + 1)     for a decoded frame
+  q_i = max(r_i + 1, q_(i-1) + 1)           for a bypass frame
+
+with ``G_i = ceil(N_i / 32)`` and ``d`` the last decoded frame before ``i``
+(Section 3.4). ``P_root`` is ``(r_n - r_1) / (n - 1)`` over ``n`` frames.
+For decoded frames of one N it is ``max(G, (G + 4) / 2)``, and bypass
+frames among them do not raise it. The rule leaves out frames that take the
+outer pass, which only failing frames do.
 
 For frames of one depth the slots hold ``B + 2S + 8l + 40`` clocks per frame
 and stay below the ingress at N = 255. In a mix of depths every shallow frame
@@ -1220,6 +1287,22 @@ bits) stay in flops, 3,784 bits for the 172 entries, below the limit of
 
 A header frame of ``B`` data beats takes ``B + 2`` ingress beats, so the
 first term of the frame period of Section 6 becomes ``B + 2`` and the header
-decoder adds the term 4. Each frame's latency grows by the delay
-``HDR_LATENCY + 2``, and so does the time its beats hold the store, which
-enters the store term as ``B (2B + 2S + 62 + HDR_LATENCY) / (896 + B)``.
+decoder adds the term 4. The decoder sees beat 1 one clock after the ingress
+accepts it and gives its result ``HDR_LATENCY`` clocks later. The result is
+written into the result FIFO, and the frame's first entry can leave the
+delay buffer one clock after that. When the data beats follow the header
+without a gap, each reaches the syndrome unit ``HDR_LATENCY`` clocks later,
+counted from its own ingress beat, than a beat of a committed-profile frame,
+so the frame's latency grows by ``HDR_LATENCY``. Counted from the first beat, where
+the frame takes its slot and store claim, the delay is ``HDR_LATENCY + 2``,
+the two header beats included. The time its beats hold the store grows by
+that much, which enters the store term as
+``B (2B + 2S + 62 + HDR_LATENCY) / (896 + B)``. In the slot rule ``B_i``
+becomes ``B_i + 2`` and the decode time ``2 S_i + 8 l_i + 40`` grows by
+``HDR_LATENCY``. The root search term is the same as for other frames.
+
+At l = 1 the root search term is at most 2.5 clocks per frame at N = 32
+and 3 at N = 64, well below the slot and engine terms, so it does not set
+the period. ``test-measure-hdr-period-l1_n32`` and
+``test-measure-hdr-period-l1_n64`` measure 7.74 and 7.88 clocks per frame,
+within 10% of the formula.

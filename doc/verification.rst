@@ -96,7 +96,9 @@ test-ingress           tk_ingress, tk_ingress_delay,    steering of every lane, 
                                                         set and first beats refused for room.
 test-syndrome          tk_syndrome, tk_ctx_store        syndromes of every row at l 1 to 8, N 32,
                                                         250, 255, against a direct evaluation
-test-root-search       tk_root_search                   roots, every cause, root beyond N
+test-root-search       tk_root_search                   roots, every cause, root beyond N,
+                                                        offer within 16 clocks, 24 with an
+                                                        outer pass
 test-eval-smoke        tk_error_eval                    known error patterns
 test-egress            tk_egress                        packing, fixes, policies, status order,
                                                         backpressure, release rule
@@ -278,10 +280,9 @@ RS(255,223), 28 column errors, header symbols in error at   test-measure-hdr-rat
 28/255, 2,000 frames (500 at l = 8 in ``make test``),       measure-hdr-rate
 egress always ready, latency at most 1,000 cycles
 header frame period within 10% of the formula of the        test-measure-hdr-period-random,
-architecture specification (Section 9.3), 400 frames of a   test-measure-hdr-period-l1_n32,
-random code each, or of l = 1 at N = 32 and 64 with         test-measure-hdr-period-l1_n64
-random K (both l = 1 runs are listed in
-``dv/known_issues.txt``)
+architecture specification (Sections 6 and 9.3), 400        test-measure-hdr-period-l1_n32,
+frames of a random code each, or of l = 1 at N = 32 and 64  test-measure-hdr-period-l1_n64
+with random K
 ==========================================================  ================================
 
 The ingress stall runs also print the worst and mean latency over all their
@@ -403,7 +404,9 @@ Where a line was rewritten for the same job, the row moved to the new text
 with the same operator: the evaluator and root search rows when those units
 were restructured, mutant 18 to the slot list of the store ring, mutant 20
 to the egress's verdict-ready term with the hold register, and mutant 26 to
-the realigned line of the tracker.
+the realigned line of the tracker. With the two job entries of the root
+search, rows 8, 9 and 10 kept their text and moved to lines 493, 196 and
+271 of ``tk_root_search.sv``.
 
 6.3 Erasure and Generator Units
 -------------------------------
@@ -687,9 +690,12 @@ tk_ingress         write and beat data, flags and lane map and the frame event l
                    every lane but lane 0. The header decoder and the two data banks
                    of the delay buffer are read as black boxes, so their outputs are
                    free values
-tk_root_search     the job at the evaluator port other than slot and decode flag
-                   left without a load, which removes the root search, the rank
-                   and count stages and the validity checks
+tk_root_search     the column flags (``zero_q``) cut to free values on every clock,
+                   which removes the Chien registers and the column evaluation.
+                   The job at the evaluator port other than slot and decode flag
+                   is left without a load, which removes the column lists. The
+                   counts and the checks stay, because they decide whether a job
+                   takes an outer pass
 tk_error_eval      the verdict other than its slot and the request's slot, row and
                    kind left without a load. The locator's FIFO, root, pair,
                    quad, gamma and Omega registers and the value unit's located
@@ -732,7 +738,10 @@ the proofs. In that run formal-egress-cover took 130 s and
 formal-egress-header-cover 74 s. The syndrome rows are from the whole run.
 After the change to RowsInScope_R (Section 7.2) formal-syndrome,
 formal-syndrome-era0, formal-syndrome-bound and formal-syndrome-cover
-passed in 6 to 9 s each.
+passed in 6 to 9 s each. The root search rows give the checker of the unit
+with two job entries (architecture specification, Section 3.4). Its proof
+and cover task have not been run on that RTL, so the tables give no time or
+step for them.
 
 =========================  ==================================================  ===============  ========
 Target                     Properties                                          Kind             Time
@@ -786,11 +795,12 @@ formal-tracker             order port and root search port in arrival order    u
                            always taken (ResultAlwaysTaken_A)
 formal-tracker-bmc         the same at four slots                              bounded,         11 s
                                                                                10 clocks
-formal-root-search         each job leaves once, in acceptance order, with     unbounded (PDR)  49 s
+formal-root-search         each job leaves once, in acceptance order, with     unbounded (PDR)  not run
                            its slot and decode flag (LeaveInOrder_A,
-                           LeaveDecodeFlag_A), one job held
-                           (OneJobHeld_A), offered within 11 clocks
-                           (OfferInBudget_A)
+                           LeaveDecodeFlag_A), against a shadow of four
+                           jobs, at most two jobs held (TwoJobsHeld_A),
+                           offered within 21 clocks of its acceptance or of
+                           the leave of the job ahead (OfferInBudget_A)
 formal-error-eval-rows     every row item belongs to the oldest unfinished     unbounded (PDR)  289 s
                            frame, with its slot (RowInOrder_A), at most two
                            frames in the locator (LocatorBounded_A), first
@@ -875,12 +885,12 @@ OutOfOrder_C            the later job's result taken first                  6
 AllSlotsTracked_C       every slot in the tracker (pkg_two)                 4
 TagWrap_C               the arrival queue wraps                             5
 SecondTurn_C            the arrival queue wraps a second time               8
-HeldOffer_C             a root search offer held under backpressure         3
-BypassLeaves_C          a bypassed job leaves the root search               3
-SecondTurn_C (root)     a job leaves at the end of the checker queue's      9
+HeldOffer_C             a root search offer held under backpressure         not run
+BypassLeaves_C          a bypassed job leaves the root search               not run
+SecondTurn_C (root)     a job leaves at the end of the checker queue's      not run
                         second turn
-DecodeLeaves_C          a decoded job leaves the root search                13
-LongestWait_C           a root search job offered after 10 clocks           13
+DecodeLeaves_C          a decoded job leaves the root search                not run
+LongestWait_C           a root search job waiting 20 clocks for its offer   not run
 LocatorFull_C           two frames in the evaluator's locator               4
 HeldVerdict_C           a verdict held under backpressure                   8
 SkipLeaves_C            a skipped frame leaves the evaluator                8
@@ -972,7 +982,8 @@ tracker             order port and root search port in arrival order,    formal-
                     each frame once; engine jobs once per tracked frame
 engines             each result within its bound, only for a loaded job  formal-engine
 root search         each job leaves once, in acceptance order, with its  formal-root-search
-                    slot and decode flag, within 11 clocks
+                    slot and decode flag, within 21 clocks of its
+                    acceptance or of the leave of the job ahead
 error evaluator     each verdict once, in acceptance order, with the     formal-error-eval-rows,
                     slot of its frame                                    formal-error-eval-verdict
 egress              one status record per frame of the order port, in    formal-egress,
@@ -1110,8 +1121,9 @@ every property of the checkers runs as an assertion (Section 7.6):
   bounded run showed a frame at the head waiting more than 12 clocks behind
   erasure jobs), that every evaluator job leaves, which rests on the latency
   of the context store, and that every frame announced to the egress gets
-  its record and data. The engine bound and the root search bound are
-  proved, and the scoreboard checks that every frame leaves;
+  its record and data. The engine bound is proved, the root search bound
+  is stated in its proof (Section 7.3), and the scoreboard checks that
+  every frame leaves;
 * the ring with the shipped base queue of 32 entries, where k-induction at
   depth 6 with the same invariants was still undecided after 300 s (the
   base case passed, the induction step did not return);
@@ -1337,7 +1349,6 @@ tk_pkg.sv              function ``frame_beats``         inlined into a continuou
                                                         line point, and used by an assertion. The
                                                         encoder tests depend on its result.
 tk_errata_locator.sv   ``default`` of the build case    all four states of a 2-bit enum are listed
-tk_root_search.sv      ``default`` of the state case    all four states of a 2-bit enum are listed
 tk_gen_expand.sv       ``default`` of the state case    all eight states of a 3-bit enum are listed
 tk_errata_values.sv    ``default`` of the state case    the state register only takes its five named
                                                         states

@@ -112,6 +112,7 @@ Header frames were measured on this tree by the targets in the next table.
 | header correction | every header with up to 12 symbol errors corrected | 6,700 headers against galois, every error count to 32, corrected up to 12 and detected or decoded as the model predicts past it | test-hdr_decoder, test-top-hdr_correct |
 | header loss at a symbol error rate of 32/255 | stated from the code, confirmed by a run | 6.42e-5 from the code (more than 12 of 32 symbols in error); 9 of 100,000 headers lost, a count with probability 0.20 of being reached or passed | measure-hdr-loss |
 | a new random code on every header frame (l 1 to 8, N 32 to 255, K per row), alone and mixed with committed-profile frames | every frame matches the model, period within 10% of the formula | every frame matches; 41.15 cycles per frame against 41.20 alone, 39.8 against 36.9 mixed (+8%) | test-measure-hdr-period-random, test-measure-hdr-period-mixed |
+| header frames of l = 1 at N = 32 and at N = 64, random K | every frame matches the model, period within 10% of the formula | every frame matches; 7.74 cycles per frame against 7.7 at N = 32, 7.88 against 8.1 at N = 64 | test-measure-hdr-period-l1_n32, test-measure-hdr-period-l1_n64 |
 | encoder with HEADER on every frame, all 16 profiles in turn at N = 255 | no empty output clock | no empty output clock | test-top-enc_header |
 | mutants, this tree | 30, at most 2 waived | 65 rows: 62 killed, 1 proved equivalent by eqy (a function that only an assertion calls), 2 waived as in release 1.0 (`doc/verification.rst`, sections 6.5 and 6.6) | mutants |
 | line and branch coverage of rtl/, this tree | ≥ 90% each | 889 of 889 line points and 1,496 of 1,496 branch points, 80 of 80 covergroup bins, 70 of 71 cover points in that run; the last (header beats issued while the encoder still derives vectors) is reached by the short header frames since added to test-top-enc_header, checked by a run with that cover turned into an assertion, not by a new coverage run | coverage |
@@ -163,12 +164,11 @@ parallel.
 
 ## Known issues
 
-Two tests are listed in `dv/known_issues.txt`. A failing test listed there
-stays in the suite and does not fail CI. The open items are these.
+A failing test listed in `dv/known_issues.txt` stays in the suite and does
+not fail CI. No test is listed there now. The open items are these.
 
 | Item | Reason |
 |---|---|
-| Short header frames at l = 1 | test-measure-hdr-period-l1_n32 and -l1_n64 run at 9.96 and 10.18 cycles per frame against 7.7 and 8.1 by the formula of `doc/architecture.rst` (section 9.3). The root search takes one frame at a time and scans all eight groups of 32 columns whatever N is, about 12 cycles per decoded frame, and the formula has no root search term. Both tests are listed in `dv/known_issues.txt` |
 | Sign-off of release 1.1 | on this tree, make synth meets the clock (+18.4 ps), the layouts of the seven changed units (ingress, egress, syndrome unit, error evaluator, encoder, registers, statistics) pass, each laid out alone by make pnr-<unit>, and their routed netlists are proved equal to the RTL by make equivalence-<unit> except the error evaluator's, whose check was still running (`doc/synthesis.rst`, section 8). The netlist runs (make gls, make reset-x) of this tree were not run, and the release is not tagged |
 | Header frames in the proofs | the ingress proof leaves header frames out (`CommittedOnly_R`) and builds the delay buffer without spare entries (`DELAY_SPARE` = 0), so the order chain holds for header frames from the syndrome unit on. The header decoder is checked by simulation only (`doc/verification.rst`, section 7.5) |
 | Egress file size | `rtl/tk_egress.sv` has 627 lines of logic, past the 600 at which a module is split; its status FIFO is the part to move out |
