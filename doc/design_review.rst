@@ -306,10 +306,10 @@ in the next table.
        the data egress held until the ingress stops, at least 16 frames
        in), test-top-hdr_short and test-top-hdr_bad_then_good, and
        TakeFindsSlotAndRoom_A in tk_ingress with TakeFreeSlot_A and
-       WriteInsideClaim_A in tk_frame_store in every top-level test. The
-       syndrome starts reserved at the first beat still stall short header
-       frames, so test-measure-hdr-rate-l1 and test-measure-hdr-period-l1_n32
-       and -l1_n64 are listed in dv/known_issues.txt.
+       WriteInsideClaim_A in tk_frame_store in every top-level test.
+       test-measure-hdr-rate-l1 runs without a stall, and
+       test-measure-hdr-period-l1_n32 and -l1_n64 keep within 10% of the
+       frame-period formula.
    * - DR-25
      - The sink of a header frame could not tell its information length.
        At l = 1, K = 223 and K = 222 both give 14 egress beats, and no
