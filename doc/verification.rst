@@ -561,7 +561,11 @@ Two rows of earlier draws followed their lines. The line of mutant 17 (the
 depth index of the lane positions) moved unchanged from ``tk_ingress`` into
 ``tk_ingress_delay``, and the line of mutant 31 (the ready of the decoder
 ingress) gained the terms of the header path, so the row moved to the new
-text with the same operator. Both are killed by ``test-ingress``.
+text with the same operator. Both are killed by ``test-ingress``. The line
+of mutant 17 later changed again, when the delay buffer came to build the
+positions of a running frame apart from those of a starting one for timing.
+The row moved to the depth index of the running frame, with the same
+operator.
 
 The first run killed 21 of the 23 new rows. Mutant 57 changes the choice of
 a free lookahead-vector buffer in the encoder intake, so that a frame

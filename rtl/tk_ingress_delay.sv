@@ -211,6 +211,22 @@ module tk_ingress_delay
   assign frame_write = push_valid_i && push_first_i && !(bypass && (frame_count_q == '0));
   assign result_pop  = frame_pop && head_frame.decoded;
 
+  // Counts step by one at most, so the late pop only selects between
+  // values worked out ahead of it
+  logic entry_read;
+  logic frame_read;
+  logic [      COUNT_W-1:0] entry_count_up;
+  logic [      COUNT_W-1:0] entry_count_down;
+  logic [FRAME_COUNT_W-1:0] frame_count_up;
+  logic [FRAME_COUNT_W-1:0] frame_count_down;
+
+  assign entry_read       = pop && !bypass;
+  assign frame_read       = frame_pop && (frame_count_q != '0);
+  assign entry_count_up   = entry_count_q + 1'b1;
+  assign entry_count_down = entry_count_q - 1'b1;
+  assign frame_count_up   = frame_count_q + 1'b1;
+  assign frame_count_down = frame_count_q - 1'b1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_wr_q    <= '0;
@@ -223,18 +239,25 @@ module tk_ingress_delay
       if (entry_write) begin
         entry_wr_q <= (entry_wr_q == PTR_W'(DEPTH - 1)) ? '0 : entry_wr_q + 1'b1;
       end
-      if (pop && !bypass) begin
+      if (entry_read) begin
         entry_rd_q <= (entry_rd_q == PTR_W'(DEPTH - 1)) ? '0 : entry_rd_q + 1'b1;
       end
-      entry_count_q <= entry_count_q + COUNT_W'(entry_write) - COUNT_W'(pop && !bypass);
+      if (entry_write && !entry_read) begin
+        entry_count_q <= entry_count_up;
+      end else if (entry_read && !entry_write) begin
+        entry_count_q <= entry_count_down;
+      end
       if (frame_write) begin
         frame_wr_q <= (frame_wr_q == FRAME_PTR_W'(FRAME_DEPTH - 1)) ? '0 : frame_wr_q + 1'b1;
       end
-      if (frame_pop && (frame_count_q != '0)) begin
+      if (frame_read) begin
         frame_rd_q <= (frame_rd_q == FRAME_PTR_W'(FRAME_DEPTH - 1)) ? '0 : frame_rd_q + 1'b1;
       end
-      frame_count_q <= frame_count_q + FRAME_COUNT_W'(frame_write)
-                       - FRAME_COUNT_W'(frame_pop && (frame_count_q != '0));
+      if (frame_write && !frame_read) begin
+        frame_count_q <= frame_count_up;
+      end else if (frame_read && !frame_write) begin
+        frame_count_q <= frame_count_down;
+      end
     end
   end
 
@@ -253,11 +276,19 @@ module tk_ingress_delay
   // A frame holds its place from its first accepted beat until its first
   // entry leaves, so the frame buffer cannot overflow. The entry count is
   // checked against the most one frame can push.
+  logic [FRAME_COUNT_W-1:0] reserved_up;
+  logic [FRAME_COUNT_W-1:0] reserved_down;
+
+  assign reserved_up   = reserved_q + 1'b1;
+  assign reserved_down = reserved_q - 1'b1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reserved_q <= '0;
-    end else begin
-      reserved_q <= reserved_q + FRAME_COUNT_W'(reserve_i) - FRAME_COUNT_W'(frame_pop);
+    end else if (reserve_i && !frame_pop) begin
+      reserved_q <= reserved_up;
+    end else if (frame_pop && !reserve_i) begin
+      reserved_q <= reserved_down;
     end
   end
 
@@ -280,10 +311,9 @@ module tk_ingress_delay
   logic     [BEATS_W-1:0] frame_total;
   logic     [BEATS_W-1:0] frame_count;
   logic                   frame_discard;
-  logic     [ ROWS_W-1:0] frame_rows;
-  logic     [  COL_W-1:0] frame_length;
   logic                   send;
   logic                   close;
+  logic                   pop_send;
   logic                   expected_last;
   logic                   discard_d;
   frame_desc_t            desc_d;
@@ -292,31 +322,28 @@ module tk_ingress_delay
     if (head.first) begin
       frame_header     = head_frame.header;
       frame_cause      = head_frame.decoded ? result.cause : HDR_CAUSE_NONE;
-      frame_total = result.beats;
+      frame_total      = result.beats;
       frame_count      = '0;
       frame_discard    = 1'b0;
-      frame_rows       = head_frame.header ? result.prof.rows : head_frame.desc.prof.rows;
-      frame_length     = head_frame.header ? result.prof.length : head_frame.desc.prof.length;
     end else begin
       frame_header     = header_q;
       frame_cause      = cause_q;
-      frame_total = beats_q;
+      frame_total      = beats_q;
       frame_count      = count_q;
       frame_discard    = discard_q;
-      frame_rows       = desc_q.prof.rows;
-      frame_length     = desc_q.prof.length;
     end
   end
 
   assign expected_last = (frame_count + 1'b1 == frame_total);
 
+  // The frame registers load only on a pop, so their next values are
+  // worked out as if the head leaves, and the pop stays off these paths
   always_comb begin
     desc_d    = desc_q;
     discard_d = frame_discard;
-    send      = 1'b0;
-    close     = 1'b0;
+    pop_send  = 1'b0;
 
-    if (pop && head.first) begin
+    if (head.first) begin
       desc_d = head_frame.desc;
       if (head_frame.decoded) begin
         desc_d.prof      = result.prof;
@@ -325,28 +352,28 @@ module tk_ingress_delay
       end
     end
 
-    if (pop) begin
-      close = head.last;
-      if (!frame_header) begin
-        send = head.beat;
-        if (head.last) begin
-          desc_d.verdict = head.verdict;
-        end
-      end else if (head.verdict != ING_OK) begin
+    if (!frame_header) begin
+      pop_send = head.beat;
+      if (head.last) begin
         desc_d.verdict = head.verdict;
-      end else if (frame_cause != HDR_CAUSE_NONE) begin
-        desc_d.verdict = ING_HEADER;
-      end else if (!frame_discard) begin
-        send = 1'b1;
-        if (head.last) begin
-          desc_d.verdict = expected_last ? ING_OK : ING_SHORT;
-        end else if (expected_last) begin
-          desc_d.verdict = ING_LONG;
-          discard_d      = 1'b1;
-        end
+      end
+    end else if (head.verdict != ING_OK) begin
+      desc_d.verdict = head.verdict;
+    end else if (frame_cause != HDR_CAUSE_NONE) begin
+      desc_d.verdict = ING_HEADER;
+    end else if (!frame_discard) begin
+      pop_send = 1'b1;
+      if (head.last) begin
+        desc_d.verdict = expected_last ? ING_OK : ING_SHORT;
+      end else if (expected_last) begin
+        desc_d.verdict = ING_LONG;
+        discard_d      = 1'b1;
       end
     end
   end
+
+  assign send  = pop && pop_send;
+  assign close = pop && head.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -360,7 +387,7 @@ module tk_ingress_delay
       header_q  <= frame_header;
       cause_q   <= frame_cause;
       beats_q   <= frame_total;
-      count_q   <= send ? frame_count + 1'b1 : frame_count;
+      count_q   <= pop_send ? frame_count + 1'b1 : frame_count;
       discard_q <= discard_d;
       desc_q    <= desc_d;
     end
@@ -369,36 +396,42 @@ module tk_ingress_delay
   // ---------------------------------------------------------------------------
   // Lane positions
   // ---------------------------------------------------------------------------
-  logic [ ROW_W-1:0] depth_index;
-  pos_t [ LANES-1:0] beat_pos;
-  pos_t [ LANES-1:0] pos_d;
-  logic [ LANES-1:0] lane_valid;
+  // The next positions of a running frame and those of a starting one are
+  // both built, and the late head.first only picks one of them.
+  logic [ ROWS_W-1:0] start_rows;
+  logic [  COL_W-1:0] start_length;
+  logic [  ROW_W-1:0] start_index;
+  logic [  ROW_W-1:0] depth_index;
+  pos_t [  LANES-1:0] beat_pos;
+  pos_t [  LANES-1:0] pos_d;
+  logic [  LANES-1:0] lane_valid;
 
-  assign depth_index = ROW_W'(frame_rows - 1'b1);
+  assign start_rows   = head_frame.header ? result.prof.rows : head_frame.desc.prof.rows;
+  assign start_length = head_frame.header ? result.prof.length : head_frame.desc.prof.length;
+  assign start_index  = ROW_W'(start_rows - 1'b1);
+  assign depth_index  = ROW_W'(desc_q.prof.rows - 1'b1);
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_pos
     logic [ROW_SUM_W-1:0] row_sum;
     logic                 wrap;
+    pos_t                 run_next;
+    pos_t                 start_pos;
+    pos_t                 start_next;
 
     assign row_sum = ROW_SUM_W'(pos_q[lane].row) + ROW_SUM_W'(stride_row_tab[depth_index]);
-    assign wrap    = (row_sum >= frame_rows);
+    assign wrap    = (row_sum >= desc_q.prof.rows);
 
-    always_comb begin
-      if (!head.first) begin
-        beat_pos[lane]  = pos_q[lane];
-        pos_d[lane].row = wrap ? ROW_W'(row_sum - frame_rows) : ROW_W'(row_sum);
-        pos_d[lane].col = pos_q[lane].col - POS_COL_W'(stride_drop_tab[depth_index]) -
-                          POS_COL_W'(wrap);
-      end else begin
-        beat_pos[lane].row = first_row_tab[depth_index][lane];
-        beat_pos[lane].col = POS_COL_W'(frame_length)
-                             - POS_COL_W'(first_end_tab[depth_index][lane]);
-        pos_d[lane].row    = second_row_tab[depth_index][lane];
-        pos_d[lane].col    = POS_COL_W'(frame_length)
-                             - POS_COL_W'(second_end_tab[depth_index][lane]);
-      end
-    end
+    assign run_next.row   = wrap ? ROW_W'(row_sum - desc_q.prof.rows) : ROW_W'(row_sum);
+    assign run_next.col   = pos_q[lane].col - POS_COL_W'(stride_drop_tab[depth_index]) -
+                            POS_COL_W'(wrap);
+    assign start_pos.row  = first_row_tab[start_index][lane];
+    assign start_pos.col  = POS_COL_W'(start_length) - POS_COL_W'(first_end_tab[start_index][lane]);
+    assign start_next.row = second_row_tab[start_index][lane];
+    assign start_next.col = POS_COL_W'(start_length)
+                            - POS_COL_W'(second_end_tab[start_index][lane]);
 
+    assign beat_pos[lane]   = head.first ? start_pos : pos_q[lane];
+    assign pos_d[lane]      = head.first ? start_next : run_next;
     assign lane_valid[lane] = !beat_pos[lane].col[POS_COL_W-1];
   end
 
@@ -555,8 +588,8 @@ module tk_ingress_delay
   `TK_ASSERT(HeaderFirstIsBeatOrClose_A, pop && head.first && head_frame.header
                                          |-> head.beat || head.last)
   `TK_ASSERT(HeaderProfileSane_A,
-             send && head.first && frame_header |-> (frame_rows != '0)
-                                                    && (frame_length >= COL_W'(MIN_LENGTH)))
+             send && head.first && frame_header |-> (start_rows != '0)
+                                                    && (start_length >= COL_W'(MIN_LENGTH)))
   `TK_ASSERT(BeatsInsideMax_A, send |-> frame_count < BEATS_W'(MAX_BEATS))
   `TK_ASSERT_KNOWN(ControlKnown_A, {beat_valid_o, beat_first_o, close_valid_o, room_o})
   `TK_ASSERT(HeadKnown_A, head_valid |-> !$isunknown({head.first, head.beat, head.last}))
