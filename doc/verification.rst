@@ -251,6 +251,47 @@ enc_header           HEADER on encoder frames of the 16 profiles in turn at N = 
                      with no empty output clock, the output looped into the decoder
                      with every frame clean, then wrong lengths with HEADER, also run
                      in the build without erasures
+hdr_cfg_mid          one HDR_CFG write swept from ahead of a header frame's first
+                     beat to past its last, with gaps after both header beats, for
+                     ENABLE both ways, CAP, POLICY to drop and to 3 and ERASURE_EN
+                     both ways: the frame keeps the value of its first beat, and the
+                     sweep must land in every beat and gap of the frame, in every
+                     build
+hdr_priority         frames that meet two or more rows of the outcome table of
+                     Interface 9.4 (ENABLE 0, tlast on a header beat, each header
+                     check, short or long data, up to 300 beats past the frame): the
+                     first row's outcome and cause, no data, its interrupt bit, good
+                     frames right behind, in every build
+hdr_header_flags     ERASE flags on the header beats on the symbols in error, on all
+                     of them, on none and on the others, with ERASURE_EN 0 and 1:
+                     up to 12 header errors corrected, 13 to 24 flagged errors never
+                     taken as erasures, in every build
+hdr_egress_gapless   every egress header beat followed at once by a data beat under
+                     random backpressure, and bursts from a held data stream in which
+                     a frame whose record left three clocks before the last beat
+                     ahead starts on the next clock, with and without headers, in
+                     every build
+hdr_ingress_b2b      runs of 12 frames back to back: a first beat waits at most one
+                     clock behind a 4-beat header frame or a 2-beat committed frame,
+                     and none behind a header frame of 5 beats or more, in every
+                     build
+hdr_ring_full        l = 8, N = 255 header frames with the data stream held: exactly
+                     the eight frames that fit in the ring, ``dec_in_tready_o`` back
+                     within the frame's egress beats and 16 clocks of the release,
+                     in every build
+hdr_reset_wait       reset at each clock from header beat 1 to past the header result
+                     while the data beats wait for it, and at the egress header beat,
+                     held or just taken, with an HDR_CFG access and a header frame in
+                     the first cycle after it, in every build
+hdr_irq              HDR_ERR under four IRQ_ENABLE patterns and its write one to
+                     clear, FRAMES_HEADER cleared by STATS_CLEAR, in every build
+hdr_enc_corner       short encoder header frames, a new profile on every frame or one
+                     profile: header beats straight after the last beat ahead and data
+                     straight after the header as Architecture 8.4 and 8.5 give them,
+                     HEADER on later beats ignored, HEADER on an uncommitted profile
+                     without output, a commit to the profile of a header frame in
+                     flight, also run in the build without erasures (listed in
+                     ``dv/known_issues.txt``)
 ===================  ===========================================================
 
 The builds without the encoder or without erasure support run build_options,

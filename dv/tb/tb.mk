@@ -21,6 +21,7 @@ TB_TEST_ARGS ?=
 TB_CXX_SRCS  := $(TB_ROOT)/dv/tb/tb_tests.cpp \
                 $(TB_ROOT)/dv/tb/tb_tests_enc.cpp \
                 $(TB_ROOT)/dv/tb/tb_tests_hdr.cpp \
+                $(TB_ROOT)/dv/tb/tb_tests_hdr2.cpp \
                 $(TB_ROOT)/dv/tb/tb_env.cpp \
                 $(TB_ROOT)/dv/tb/tb_frames.cpp \
                 $(TB_ROOT)/dv/tb/tb_dut_verilator.cpp \
@@ -87,7 +88,9 @@ TB_PLUSARGS   = +verilator+rand+reset+2 +verilator+seed+$(1)
 # Header frames (Interface Section 9)
 TB_HDR_TESTS := hdr_random hdr_correct hdr_rules hdr_short hdr_bad_then_good hdr_cfg_live \
                 hdr_disabled hdr_cap hdr_switch hdr_slots hdr_reset hdr_galois hdr_backpressure \
-                hdr_rows_past hdr_cfg_fields hdr_loss enc_header
+                hdr_rows_past hdr_cfg_fields hdr_loss enc_header hdr_cfg_mid hdr_priority \
+                hdr_header_flags hdr_egress_gapless hdr_ingress_b2b hdr_ring_full hdr_reset_wait \
+                hdr_irq hdr_enc_corner
 
 TB_TESTS     := regs_reset regs_rw regs_commit irq clean below_tg galois galois_hetero \
                 galois_erasures beyond_root beyond_tg reorder contention above_cap proportional \
@@ -247,9 +250,10 @@ TB_OPTION_BUILDS  := enc0_era1 enc1_era0 enc0_era0
 # the loss count run in the default build only, to save time.
 TB_OPTION_HDR_TESTS := hdr_random hdr_correct hdr_rules hdr_short hdr_bad_then_good hdr_cfg_live \
                        hdr_disabled hdr_cap hdr_switch hdr_slots hdr_reset hdr_rows_past \
-                       hdr_cfg_fields
+                       hdr_cfg_fields hdr_cfg_mid hdr_priority hdr_header_flags hdr_reset_wait \
+                       hdr_egress_gapless hdr_ingress_b2b hdr_ring_full hdr_irq
 TB_OPTION_TESTS   := build_options commit_live random store_wrap $(TB_OPTION_HDR_TESTS)
-TB_OPTION_TESTS_enc1_era0 := enc_loopback enc_length enc_header enc_reuse
+TB_OPTION_TESTS_enc1_era0 := enc_loopback enc_length enc_header enc_reuse hdr_enc_corner
 TB_OPTION_BIN      = $(TB_BUILD)/obj_$(1)/tb_top
 TB_OPTION_VFLAGS   = $(subst --Mdir $(TB_OBJ),--Mdir $(TB_BUILD)/obj_$(1),$(subst \
                      -f $(TB_FILELIST),-f $(TB_ROOT)/rtl/tk_irs_$(1).f,$(TB_VFLAGS)))

@@ -1,0 +1,1404 @@
+// =============================================================================
+// tb_tests_hdr2.cpp : header frame corner cases
+// =============================================================================
+#include "tb_tests_hdr2.h"
+
+#include <algorithm>
+#include <array>
+#include <cstdio>
+#include <cstdlib>
+#include <functional>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "tb_env.h"
+#include "tb_frames.h"
+#include "tb_regs.h"
+
+namespace tb {
+namespace {
+
+// -----------------------------------------------------------------------------
+// Options and helpers
+// -----------------------------------------------------------------------------
+struct CornerOptions {
+  std::string test;
+  std::string name;
+  uint64_t    seed = 1;
+  int         count = 0;
+};
+
+using CornerTestFn = std::function<void(Env&, const CornerOptions&)>;
+
+void require(Env& env, bool condition, const std::string& what) {
+  if (!condition) env.fail(what);
+}
+
+std::string hex32(uint32_t value) {
+  char text[16];
+  std::snprintf(text, sizeof text, "0x%08x", value);
+  return text;
+}
+
+void expect_read(Env& env, uint32_t addr, uint32_t want, const std::string& name) {
+  const uint32_t seen = env.read(addr);
+  if (seen != want) env.fail(name + " reads " + hex32(seen) + ", expected " + hex32(want));
+}
+
+void commit_ok(Env& env, int id, const tkm::Profile& prof) {
+  const int reason = env.commit(id, prof);
+  if (reason != 0) {
+    env.fail("commit of profile " + std::to_string(id) + " refused, reason " +
+             std::to_string(reason));
+  }
+}
+
+std::vector<int> all_rows(int rows) {
+  std::vector<int> list(static_cast<size_t>(rows));
+  for (int r = 0; r < rows; ++r) list[size_t(r)] = r;
+  return list;
+}
+
+tkm::HdrCfg hdr_cfg(int cap, int erasure_en = 0, int policy = 0, int enable = 1) {
+  tkm::HdrCfg cfg;
+  cfg.enable = enable;
+  cfg.cap = cap;
+  cfg.erasure_en = erasure_en;
+  cfg.policy = policy;
+  return cfg;
+}
+
+std::string cfg_text(const tkm::HdrCfg& cfg) {
+  return "ENABLE " + std::to_string(cfg.enable) + " CAP " + std::to_string(cfg.cap) +
+         " ERASURE_EN " + std::to_string(cfg.erasure_en) + " POLICY " + std::to_string(cfg.policy);
+}
+
+// Writes HDR_CFG and reads it back
+void set_hdr_cfg(Env& env, const tkm::HdrCfg& cfg) {
+  env.write_hdr_cfg(cfg);
+  tkm::HdrCfg shown = cfg;
+  if (!env.erasure_built) shown.erasure_en = 0;
+  expect_read(env, TK_IRS_HDR_CFG, tkm::hdr_cfg_word(shown), "HDR_CFG");
+}
+
+tkm::Profile random_code(Rng& rng, int rows = 0, int length = 0) {
+  if (rows <= 0) rows = uniform(rng, 1, 8);
+  if (length <= 0) length = uniform(rng, 32, 255);
+  std::vector<int> dims(static_cast<size_t>(rows));
+  const int top = std::min(32, length - 1);
+  for (int& dim : dims) dim = length - uniform(rng, 1, top);
+  return make_profile(rows, length, dims, -1, 0);
+}
+
+std::string code_text(const tkm::Profile& prof) {
+  std::string text = "l " + std::to_string(prof.rows) + " N " + std::to_string(prof.length) + " K";
+  for (int r = 0; r < prof.rows; ++r) text += " " + std::to_string(prof.dim[r]);
+  return text;
+}
+
+Frame header_frame(Rng& rng, int tag, const tkm::Profile& prof, int t, int hdr_errors) {
+  Frame frame = clean_frame(rng, tag, prof);
+  if (t > 0) add_column_errors(rng, frame, std::min(t, prof.length), all_rows(prof.rows), false);
+  set_header(rng, frame, hdr_errors);
+  build_beats(rng, frame);
+  frame.name = "header " + code_text(prof) + " t " + std::to_string(t) + " header errors " +
+               std::to_string(hdr_errors);
+  return frame;
+}
+
+Frame committed_frame(Rng& rng, int id, const tkm::Profile& prof, int t) {
+  Frame frame = clean_frame(rng, id, prof);
+  if (t > 0) add_column_errors(rng, frame, t, all_rows(prof.rows), false);
+  build_beats(rng, frame);
+  frame.name = "profile " + std::to_string(id) + " t " + std::to_string(t);
+  return frame;
+}
+
+// Header of given information with errors at random symbols, the symbols in
+// error returned in stream order
+tkm::HeaderWord header_with_errors(Rng& rng, const tkm::HeaderInfo& info, int errors,
+                                   std::vector<int>* positions) {
+  tkm::HeaderWord word = tkm::header_encode(info);
+  std::vector<int> order(tkm::kHdrLength);
+  for (int s = 0; s < tkm::kHdrLength; ++s) order[size_t(s)] = s;
+  std::shuffle(order.begin(), order.end(), rng);
+  order.resize(size_t(errors));
+  std::sort(order.begin(), order.end());
+  for (int s : order) word[size_t(s)] ^= uint8_t(uniform(rng, 1, 255));
+  if (positions) *positions = order;
+  return word;
+}
+
+// Cuts a built frame to keep beats, or adds extra beats when keep is negative
+void cut_frame(Rng& rng, Frame& frame, int keep) {
+  if (keep > 0) {
+    frame.beats.resize(size_t(keep));
+    for (auto& beat : frame.beats) beat.last = false;
+    frame.beats.back().last = true;
+    frame.kind = Kind::kShort;
+    frame.name += " cut to " + std::to_string(keep) + " beats";
+    return;
+  }
+  frame.beats.back().last = false;
+  for (int extra = -keep; extra > 0; --extra) {
+    tkm::InBeat beat;
+    for (auto& lane : beat.data) lane = uint8_t(uniform(rng, 0, 255));
+    beat.flags = uint16_t(uniform(rng, 0, 0xffff));
+    beat.profile = uint8_t(uniform(rng, 0, 15));
+    beat.header = chance(rng, 0.5);
+    frame.beats.push_back(beat);
+  }
+  frame.beats.back().last = true;
+  frame.kind = Kind::kLong;
+  frame.name += " with " + std::to_string(-keep) + " extra beats";
+}
+
+void print_tally(const Env& env, const std::string& name) {
+  const Tally& tally = env.tally;
+  std::printf("%s: frames %llu clean %llu corrected %llu failed %llu short %llu long %llu "
+              "profile %llu header %llu\n",
+              name.c_str(), (unsigned long long)tally.frames, (unsigned long long)tally.outcome[0],
+              (unsigned long long)tally.outcome[1], (unsigned long long)tally.outcome[2],
+              (unsigned long long)tally.outcome[3], (unsigned long long)tally.outcome[4],
+              (unsigned long long)tally.outcome[5], (unsigned long long)tally.outcome[6]);
+}
+
+// -----------------------------------------------------------------------------
+// Port monitors
+// -----------------------------------------------------------------------------
+// Ingress beats taken, with the clocks each first beat was offered and
+// refused, and the beat count of the frame ahead of it
+struct IngressLog {
+  struct Start {
+    uint64_t cycle = 0;
+    uint64_t refused = 0;
+    int      beats_ahead = 0;
+    bool     header = false;
+    bool     header_ahead = false;
+  };
+  std::vector<Start> starts;
+  std::vector<uint64_t> beat_cycles;
+  uint64_t refused_now = 0;
+  uint64_t inside_low = 0;
+  int      beats = 0;
+  int      last_beats = 0;
+  bool     last_header = false;
+  bool     in_frame = false;
+
+  void sample(const Env& env, const PinsOut& out) {
+    if (!env.active()) return;
+    const PinsIn& in = env.pins_in();
+    if (in_frame && !out.dec_in_tready) ++inside_low;
+    if (!in.dec_in_tvalid) return;
+    if (!out.dec_in_tready) {
+      if (!in_frame) ++refused_now;
+      return;
+    }
+    beat_cycles.push_back(env.cycles);
+    if (!in_frame) {
+      Start start;
+      start.cycle = env.cycles;
+      start.refused = refused_now;
+      start.beats_ahead = last_beats;
+      start.header = (in.dec_in_tuser & TK_IRS_DEC_IN_HEADER_MASK) != 0;
+      start.header_ahead = last_header;
+      starts.push_back(start);
+      refused_now = 0;
+      beats = 0;
+      last_header = start.header;
+    }
+    ++beats;
+    in_frame = !in.dec_in_tlast;
+    if (!in_frame) last_beats = beats;
+  }
+};
+
+// Egress: every header beat taken must be followed in the next clock by a
+// data beat of its frame, offered whatever the sink does
+struct EgressLog {
+  uint64_t header_beats = 0;
+  uint64_t followed = 0;
+  uint64_t late = 0;
+  uint64_t first_late = 0;
+  bool     expect_data = false;
+  std::vector<uint64_t> beat_cycles;
+  std::vector<bool>     beat_last;
+
+  void sample(const Env& env, const PinsOut& out) {
+    if (!env.active()) {
+      expect_data = false;
+      return;
+    }
+    const PinsIn& in = env.pins_in();
+    const bool header = (out.dec_out_tuser & TK_IRS_DEC_OUT_HEADER_MASK) != 0;
+    if (expect_data) {
+      if (out.dec_out_tvalid && !header) {
+        ++followed;
+      } else {
+        if (late++ == 0) first_late = env.cycles;
+      }
+      expect_data = false;
+    }
+    if (out.dec_out_tvalid && in.dec_out_tready) {
+      beat_cycles.push_back(env.cycles);
+      beat_last.push_back(out.dec_out_tlast);
+      if (header) {
+        ++header_beats;
+        expect_data = true;
+      }
+    }
+  }
+
+  void check(Env& env, const std::string& where) const {
+    require(env, late == 0,
+            where + ": " + std::to_string(late) + " of " + std::to_string(header_beats) +
+                " egress header beats not followed at once by a data beat, first at cycle " +
+                std::to_string(first_late));
+  }
+};
+
+// -----------------------------------------------------------------------------
+// HDR_CFG written inside a header frame
+// -----------------------------------------------------------------------------
+// One header frame at a time, with a gap of three clocks after each header
+// beat, and one HDR_CFG write swept from four clocks ahead of the first beat
+// to past its last beat. The frame must decode with the value it captured
+// at its first beat: the new value when the write's access phase comes
+// before the clock of the first beat, the old one from that clock on. Each
+// case changes one field so the two values give different outcomes.
+struct CfgCase {
+  std::string  name;
+  tkm::HdrCfg  before;
+  tkm::HdrCfg  after;
+  bool         erased;
+};
+
+// Outcome and data of the test frames under a captured HDR_CFG. The frame is
+// l = 1, N = 64, K = 48 (t_max 8) with three error columns, or with twelve
+// flagged and corrupted symbols.
+struct Verdict {
+  int  outcome = 0;
+  int  cause = 0;
+  bool data = false;
+};
+
+Verdict cfg_verdict(const tkm::HdrCfg& cfg, bool erased, bool erasure_built) {
+  Verdict verdict;
+  if (!cfg.enable) {
+    verdict.outcome = tkm::kOutProfile;
+    return verdict;
+  }
+  if (cfg.policy == 3) {
+    verdict.outcome = tkm::kOutHeader;
+    verdict.cause = tkm::kCauseHdrPolicy;
+    return verdict;
+  }
+  const int cap = std::min(cfg.cap, 8);
+  const bool decodes = erased ? (cfg.erasure_en && erasure_built) : 3 <= cap;
+  verdict.outcome = decodes ? tkm::kOutCorrected : tkm::kOutFailed;
+  if (!decodes && !erased) verdict.cause = tkm::kCauseRadius;
+  if (!decodes && erased) verdict.cause = -1;
+  verdict.data = decodes || cfg.policy != tkm::kPolicyDrop;
+  return verdict;
+}
+
+void test_hdr_cfg_mid(Env& env, const CornerOptions&) {
+  env.dec_out_ready.shape = ReadyShape{0.0, 0.0, 0};
+  const tkm::Profile code = make_profile(1, 64, {48}, -1, 0);
+  std::vector<CfgCase> cases = {
+      {"ENABLE 1 to 0", hdr_cfg(63), hdr_cfg(63, 0, 0, 0), false},
+      {"ENABLE 0 to 1", hdr_cfg(63, 0, 0, 0), hdr_cfg(63), false},
+      {"CAP 63 to 2", hdr_cfg(63), hdr_cfg(2), false},
+      {"POLICY raw to drop", hdr_cfg(2, 0, 0), hdr_cfg(2, 0, 2), false},
+      {"POLICY marked to 3", hdr_cfg(63, 0, 1), hdr_cfg(63, 0, 3), false},
+  };
+  if (env.erasure_built) {
+    cases.push_back({"ERASURE_EN 1 to 0", hdr_cfg(63, 1, 0), hdr_cfg(63, 0, 0), true});
+    cases.push_back({"ERASURE_EN 0 to 1", hdr_cfg(63, 0, 2), hdr_cfg(63, 1, 2), true});
+  }
+
+  // Positions of the write against the frame's beats
+  const char* names[] = {"ahead of the clock before beat 0", "the clock before beat 0",
+                         "the clock of header beat 0", "between the header beats",
+                         "the clock of header beat 1", "between the header and the data",
+                         "the clock of the first data beat", "inside the data",
+                         "the clock of the last beat", "after the frame"};
+  constexpr int kPlaces = 10;
+  constexpr int kGap = 3;
+  const int data_beats = tkm::frame_beats(code.rows, code.length);
+  int checked = 0;
+  for (const CfgCase& item : cases) {
+    std::array<int, kPlaces> seen{};
+    for (int offset = -5; offset <= 2 * kGap + data_beats + 4; ++offset) {
+      set_hdr_cfg(env, item.before);
+      env.drain();
+
+      // Gaps after header beats 0 and 1
+      int accepted = 0;
+      int hold = 0;
+      uint64_t beat_cycle[3] = {0, 0, 0};
+      uint64_t last_cycle = 0;
+      uint64_t write_cycle = 0;
+      env.drive_hook = [&](PinsIn& in) {
+        if (hold > 0 && in.dec_in_tvalid) {
+          --hold;
+          in.dec_in_tvalid = false;
+          in.dec_in_tlast = false;
+        }
+      };
+      env.sample_hook = [&](const PinsOut& out) {
+        const PinsIn& in = env.pins_in();
+        if (in.apb_psel && in.apb_penable && out.apb_pready && in.apb_pwrite &&
+            in.apb_paddr == TK_IRS_HDR_CFG) {
+          write_cycle = env.cycles;
+        }
+        if (in.dec_in_tvalid && out.dec_in_tready) {
+          if (accepted < 3) beat_cycle[accepted] = env.cycles;
+          ++accepted;
+          if (accepted <= 2) hold = kGap;
+          if (in.dec_in_tlast) last_cycle = env.cycles;
+        }
+      };
+
+      Frame frame = clean_frame(env.rng, 7, code);
+      if (item.erased) {
+        add_row_erasures(env.rng, frame, 0, 12, 1.0);
+      } else {
+        add_column_errors(env.rng, frame, 3, {0}, false);
+      }
+      set_header(env.rng, frame, uniform(env.rng, 0, tkm::kHdrT));
+      build_beats(env.rng, frame);
+      frame.name = std::string(item.erased ? "12 erasures" : "3 error columns") + ", HDR_CFG " +
+                   item.name + ", write offset " + std::to_string(offset);
+
+      // Frame offered at clock 6 of the loop, write access at 6 + offset
+      const int send_at = 6;
+      const int queue_at = send_at + offset - 1;
+      for (int clock = 0; clock <= std::max(send_at, queue_at); ++clock) {
+        if (clock == queue_at) env.apb_queue(true, TK_IRS_HDR_CFG, tkm::hdr_cfg_word(item.after));
+        if (clock == send_at) env.send(frame);
+        env.cycle();
+      }
+      int records = 0;
+      env.on_frame_done = [&](const Pending& pending) {
+        const tkm::Status st = tkm::unpack_status(pending.status);
+        const bool takes_new = write_cycle != 0 && write_cycle < beat_cycle[0];
+        const Verdict verdict =
+            cfg_verdict(takes_new ? item.after : item.before, item.erased, env.erasure_built);
+        const bool outcome_ok = st.outcome == verdict.outcome &&
+                                (verdict.cause < 0 || st.cause == verdict.cause);
+        require(env, outcome_ok && pending.beats.empty() == !verdict.data,
+                pending.frame.name + ": " + status_text(pending.status) + ", " +
+                    std::to_string(pending.beats.size()) + " egress beats, expected outcome " +
+                    std::to_string(verdict.outcome) + (verdict.data ? " with data" : " without data"));
+        ++records;
+        ++checked;
+      };
+      env.drain();
+      env.on_frame_done = nullptr;
+      env.drive_hook = nullptr;
+      env.sample_hook = nullptr;
+      require(env, records == 1 && write_cycle != 0 && accepted == 2 + data_beats,
+              frame.name + ": " + std::to_string(records) + " records, " +
+                  std::to_string(accepted) + " beats in");
+
+      int place = 0;
+      if (write_cycle + 1 < beat_cycle[0]) {
+        place = 0;
+      } else if (write_cycle + 1 == beat_cycle[0]) {
+        place = 1;
+      } else if (write_cycle == beat_cycle[0]) {
+        place = 2;
+      } else if (write_cycle < beat_cycle[1]) {
+        place = 3;
+      } else if (write_cycle == beat_cycle[1]) {
+        place = 4;
+      } else if (write_cycle < beat_cycle[2]) {
+        place = 5;
+      } else if (write_cycle == beat_cycle[2]) {
+        place = 6;
+      } else if (write_cycle < last_cycle) {
+        place = 7;
+      } else if (write_cycle == last_cycle) {
+        place = 8;
+      } else {
+        place = 9;
+      }
+      ++seen[size_t(place)];
+    }
+    std::string missed;
+    for (int p = 0; p < kPlaces; ++p) {
+      if (seen[size_t(p)] == 0) missed += std::string(missed.empty() ? "" : ", ") + names[p];
+    }
+    std::printf("hdr_cfg_mid: %s, writes at every place of the frame%s\n", item.name.c_str(),
+                missed.empty() ? "" : (", missed: " + missed).c_str());
+    require(env, missed.empty(), item.name + ": no write landed in " + missed);
+  }
+  std::printf("hdr_cfg_mid: %d frames against the HDR_CFG of their first beat (erasures %s)\n",
+              checked, env.erasure_built ? "built" : "not built");
+  print_tally(env, "hdr_cfg_mid");
+  env.check_stats();
+}
+
+// -----------------------------------------------------------------------------
+// Order of the outcomes
+// -----------------------------------------------------------------------------
+// Frames that meet two or more rows of the outcome table of Interface 9.4 at
+// once, each with the outcome of the first row it meets, no data, and a good
+// header frame and a committed frame right behind it. Some are long by far
+// more beats than a frame can hold in the store.
+void test_hdr_priority(Env& env, const CornerOptions&) {
+  const tkm::Profile small = make_profile(1, 32, {16}, -1, 0);
+  const tkm::Profile mid = make_profile(3, 100, {80, 84, 76}, -1, 0);
+  const tkm::Profile deep = make_profile(8, 255, {223}, -1, 0);
+  const tkm::Profile committed = make_profile(2, 120, {100, 96}, -1, 1);
+  commit_ok(env, 9, committed);
+  const tkm::HeaderInfo spare = tkm::header_info(2, 64, {15, 15}, 0x08, 0);
+  const tkm::HeaderInfo length31 = tkm::header_info(1, 31, {3});
+  const tkm::HeaderInfo zero_dim = tkm::header_info(1, 32, {31});
+
+  struct Item {
+    std::string  what;
+    tkm::HdrCfg  cfg;
+    Frame        frame;
+    int          outcome;
+    int          cause;
+  };
+  auto with_info = [&](const tkm::Profile& data, const tkm::HeaderInfo& info, int errors,
+                       const std::string& what) {
+    Frame frame = clean_frame(env.rng, 3, data);
+    frame.header = true;
+    frame.hdr_errors = errors;
+    frame.hdr_rx = header_with_errors(env.rng, info, errors, nullptr);
+    build_beats(env.rng, frame);
+    frame.name = what;
+    return frame;
+  };
+  auto cut = [&](Frame frame, int keep) {
+    cut_frame(env.rng, frame, keep);
+    return frame;
+  };
+  const tkm::HdrCfg on = hdr_cfg(63);
+  const tkm::HdrCfg off = hdr_cfg(63, 0, 0, 0);
+  const tkm::HdrCfg bad_policy = hdr_cfg(63, 0, 3);
+  const int deep_beats = 2 + tkm::frame_beats(deep.rows, deep.length);
+  std::vector<Item> items;
+  auto add = [&](const std::string& what, const tkm::HdrCfg& cfg, Frame frame, int outcome,
+                 int cause) {
+    frame.name = what + " (" + frame.name + ")";
+    items.push_back(Item{what, cfg, frame, outcome, cause});
+  };
+
+  // ENABLE 0 comes first
+  add("ENABLE 0, uncorrectable header", off, header_frame(env.rng, 1, mid, 2, 20),
+      tkm::kOutProfile, 0);
+  add("ENABLE 0, spare bit", off, with_info(small, spare, 3, "spare"), tkm::kOutProfile, 0);
+  add("ENABLE 0, tlast on beat 1", off, cut(header_frame(env.rng, 1, mid, 0, 0), 2),
+      tkm::kOutProfile, 0);
+  add("ENABLE 0, short data", off, cut(header_frame(env.rng, 1, mid, 0, 0), 5),
+      tkm::kOutProfile, 0);
+  add("ENABLE 0, long by 300 beats", off, cut(header_frame(env.rng, 1, deep, 0, 0), -300),
+      tkm::kOutProfile, 0);
+  add("ENABLE 0, POLICY 3", hdr_cfg(63, 0, 3, 0), header_frame(env.rng, 1, mid, 0, 0),
+      tkm::kOutProfile, 0);
+
+  // Then tlast on a header beat
+  add("tlast on beat 0, uncorrectable header", on, cut(header_frame(env.rng, 2, mid, 0, 25), 1),
+      tkm::kOutShort, 0);
+  add("tlast on beat 1, uncorrectable header", on, cut(header_frame(env.rng, 2, mid, 0, 20), 2),
+      tkm::kOutShort, 0);
+  add("tlast on beat 1, length 31", on, cut(with_info(small, length31, 0, "length 31"), 2),
+      tkm::kOutShort, 0);
+  add("tlast on beat 1, POLICY 3", bad_policy, cut(header_frame(env.rng, 2, small, 0, 5), 2),
+      tkm::kOutShort, 0);
+
+  // Then the header checks, ahead of the data length
+  add("uncorrectable header, short data", on, cut(header_frame(env.rng, 3, mid, 0, 18), 4),
+      tkm::kOutHeader, tkm::kCauseHeader);
+  add("uncorrectable header, long by 3 beats", on, cut(header_frame(env.rng, 3, mid, 0, 16), -3),
+      tkm::kOutHeader, tkm::kCauseHeader);
+  add("uncorrectable header, long by 300 beats", on,
+      cut(header_frame(env.rng, 3, deep, 0, 22), -300), tkm::kOutHeader, tkm::kCauseHeader);
+  add("spare bit, long by 200 beats", on, cut(with_info(deep, spare, 12, "spare"), -200),
+      tkm::kOutHeader, tkm::kCauseSpare);
+  add("length 31, long by 40 beats", on, cut(with_info(small, length31, 4, "length 31"), -40),
+      tkm::kOutHeader, tkm::kCauseHdrLength);
+  add("K of 0, short data", on, cut(with_info(small, zero_dim, 7, "K 0"), 3), tkm::kOutHeader,
+      tkm::kCauseHdrDim);
+  add("POLICY 3, long by 130 beats", bad_policy, cut(header_frame(env.rng, 3, mid, 1, 9), -130),
+      tkm::kOutHeader, tkm::kCauseHdrPolicy);
+  add("POLICY 3, short data", bad_policy, cut(header_frame(env.rng, 3, deep, 1, 12), 60),
+      tkm::kOutHeader, tkm::kCauseHdrPolicy);
+
+  // Then the data length
+  add("good header, one data beat short", on,
+      cut(header_frame(env.rng, 4, deep, 2, 12), deep_beats - 1), tkm::kOutShort, 0);
+  add("good header, long by 1 beat", on, cut(header_frame(env.rng, 4, deep, 2, 11), -1),
+      tkm::kOutLong, 0);
+  add("good header, long by 300 beats", on, cut(header_frame(env.rng, 4, deep, 2, 10), -300),
+      tkm::kOutLong, 0);
+  add("good header, long by 300 beats at N 32", on,
+      cut(header_frame(env.rng, 4, small, 2, 12), -300), tkm::kOutLong, 0);
+
+  env.write(TK_IRS_IRQ_ENABLE, TK_IRS_IRQ_ALL_MASK);
+  int checked = 0;
+  for (const Item& item : items) {
+    set_hdr_cfg(env, item.cfg);
+    env.on_frame_done = [&](const Pending& pending) {
+      if (pending.frame.name != item.frame.name) return;
+      const tkm::Status st = tkm::unpack_status(pending.status);
+      require(env, st.outcome == item.outcome && st.cause == item.cause && pending.beats.empty() &&
+                       st.header == 1 && st.t == 0 && st.erasures == 0 && st.corrected == 0,
+              item.what + ": " + status_text(pending.status) + ", " +
+                  std::to_string(pending.beats.size()) + " egress beats, expected outcome " +
+                  std::to_string(item.outcome) + " cause " + std::to_string(item.cause) +
+                  " without data");
+      ++checked;
+    };
+    env.send(item.frame);
+
+    // Good frames right behind, under a configuration that takes them
+    if (!item.cfg.enable || item.cfg.policy == 3) {
+      env.wait_for([&] { return env.queued() == 0; }, 100000, "the frame in");
+      env.drain();
+      set_hdr_cfg(env, on);
+    }
+    const tkm::Profile next = random_code(env.rng);
+    env.send(header_frame(env.rng, 5, next, uniform(env.rng, 0, tkm::applied_cap(63, next)),
+                          uniform(env.rng, 0, 12)));
+    env.send(committed_frame(env.rng, 9, committed, uniform(env.rng, 0, committed.cap)));
+    env.drain();
+    env.on_frame_done = nullptr;
+
+    const uint32_t want = item.outcome == tkm::kOutProfile ? TK_IRS_IRQ_PROF_ERR_MASK
+                          : item.outcome == tkm::kOutHeader ? TK_IRS_IRQ_HDR_ERR_MASK
+                                                            : TK_IRS_IRQ_LEN_ERR_MASK;
+    const uint32_t status = env.read(TK_IRS_IRQ_STATUS);
+    require(env, (status & want) != 0 && env.pins_out().irq,
+            item.what + ": IRQ_STATUS " + hex32(status) + " or irq_o without the event's bit");
+    env.write(TK_IRS_IRQ_STATUS, TK_IRS_IRQ_ALL_MASK);
+  }
+  require(env, checked == int(items.size()),
+          std::to_string(checked) + " of " + std::to_string(items.size()) + " frames checked");
+  std::printf("hdr_priority: %d frames, each with the outcome of the first row it meets\n",
+              checked);
+  print_tally(env, "hdr_priority");
+  env.check_stats();
+}
+
+// -----------------------------------------------------------------------------
+// Flags on the header beats
+// -----------------------------------------------------------------------------
+// The ERASE flags of the two header beats are ignored, whatever HDR_CFG
+// ERASURE_EN says. Headers with 0 to 12 errors are corrected with the flags
+// on exactly the symbols in error, on every symbol, on none and on every
+// symbol not in error. Headers with 13 to 24 errors, which an errors and
+// erasures decoder would correct from flags on exactly those symbols, must
+// decode as without flags (the model), never to the sent header with the
+// symbols in error counted.
+void test_hdr_header_flags(Env& env, const CornerOptions& options) {
+  const int per = options.count > 0 ? options.count : 3;
+  int corrected = 0;
+  int past = 0;
+  int detected = 0;
+  for (int erasure_en = 0; erasure_en <= 1; ++erasure_en) {
+    set_hdr_cfg(env, hdr_cfg(63, erasure_en, 1));
+    env.on_frame_done = [&](const Pending& pending) {
+      const tkm::Status st = tkm::unpack_status(pending.status);
+      const Frame& frame = pending.frame;
+      if (frame.hdr_errors <= tkm::kHdrT) {
+        require(env, st.outcome <= tkm::kOutFailed && st.hdr_fixed == frame.hdr_errors,
+                frame.name + ": " + status_text(pending.status));
+        ++corrected;
+        return;
+      }
+      ++past;
+      const bool as_erasures = st.outcome <= tkm::kOutFailed && st.hdr_fixed == frame.hdr_errors;
+      require(env, !as_erasures && st.hdr_fixed <= tkm::kHdrT,
+              frame.name + ": header corrected with its flags as erasures, " +
+                  status_text(pending.status));
+      if (st.outcome == tkm::kOutHeader && st.cause == tkm::kCauseHeader) ++detected;
+    };
+    const char* patterns[] = {"flags on the symbols in error", "flags on every symbol",
+                              "no flags", "flags on the symbols not in error"};
+    for (int errors : {0, 1, 6, 11, 12, 13, 14, 16, 20, 24}) {
+      for (int pattern = 0; pattern < 4; ++pattern) {
+        if (errors > tkm::kHdrT && pattern != 0) continue;
+        for (int i = 0; i < per; ++i) {
+          const tkm::Profile code = random_code(env.rng);
+          Frame frame = clean_frame(env.rng, i & 15, code);
+          const int t = uniform(env.rng, 0, tkm::applied_cap(63, code));
+          if (t > 0) add_column_errors(env.rng, frame, t, all_rows(code.rows), false);
+          std::vector<int> wrong;
+          frame.header = true;
+          frame.hdr_errors = errors;
+          frame.hdr_rx = header_with_errors(env.rng, tkm::header_info(code), errors, &wrong);
+          build_beats(env.rng, frame);
+          uint32_t flags = 0;
+          if (pattern == 0) {
+            for (int s : wrong) flags |= 1u << s;
+          } else if (pattern == 1) {
+            flags = 0xffffffffu;
+          } else if (pattern == 3) {
+            flags = 0xffffffffu;
+            for (int s : wrong) flags &= ~(1u << s);
+          }
+          frame.beats[0].flags = uint16_t(flags & 0xffff);
+          frame.beats[1].flags = uint16_t(flags >> 16);
+          frame.name = "header " + code_text(code) + ", " + std::to_string(errors) +
+                       " header errors, " + patterns[pattern] + ", ERASURE_EN " +
+                       std::to_string(erasure_en);
+          env.send(frame);
+        }
+      }
+    }
+    env.drain();
+    env.on_frame_done = nullptr;
+  }
+  std::printf("hdr_header_flags: %d headers with up to 12 errors corrected under every flag "
+              "pattern, %d with 13 to 24 flagged errors decoded without the flags (%d detected)\n",
+              corrected, past, detected);
+  require(env, past > 0 && detected > 0, "no header past the radius detected");
+  print_tally(env, "hdr_header_flags");
+  env.check_stats();
+}
+
+// -----------------------------------------------------------------------------
+// Egress timing
+// -----------------------------------------------------------------------------
+// The egress header beat is followed at once by the frame's first data beat,
+// checked on every header beat of random header frames under random
+// backpressure. Then bursts of frames wait with the data egress held and are
+// released to a sink that is always ready. The header beat takes the clock
+// the first data beat would otherwise take (Architecture 3.4), so no frame
+// whose verdict is taken starts with a gap.
+void test_hdr_egress_gapless(Env& env, const CornerOptions& options) {
+  EgressLog egress;
+  env.sample_hook = [&](const PinsOut& out) { egress.sample(env, out); };
+  set_hdr_cfg(env, hdr_cfg(63, env.erasure_built ? 1 : 0, 1));
+  const int frames = options.count > 0 ? options.count : 200;
+  for (int half = 0; half < 2; ++half) {
+    env.dec_out_ready.shape = half ? ReadyShape{0.3, 0.01, 40} : ReadyShape{};
+    for (int i = 0; i < frames / 2; ++i) {
+      const tkm::Profile code = chance(env.rng, 0.3) ? random_code(env.rng, 1, 32)
+                                                     : random_code(env.rng);
+      const int t = uniform(env.rng, 0, tkm::applied_cap(63, code) + 2);
+      env.send(header_frame(env.rng, i & 15, code, t, uniform(env.rng, 0, 12)));
+    }
+    env.drain();
+  }
+  env.dec_out_ready.shape = ReadyShape{};
+  egress.check(env, "random header frames");
+  std::printf("hdr_egress_gapless: %llu egress header beats, each followed at once by a data "
+              "beat\n",
+              (unsigned long long)egress.header_beats);
+  require(env, egress.header_beats > 0, "no egress header beat");
+
+  // Bursts from a held egress, the same frames once as committed frames and
+  // once with a header. The egress takes at most two verdicts ahead of its
+  // data, so a gap between short frames can come from the evaluator. A frame
+  // whose status record has left, so its verdict was taken, must start on
+  // the clock after the last beat ahead of it. Gap lists mark such frames r.
+  struct Shape {
+    int rows, length, dim;
+  };
+  const Shape shapes[] = {{1, 32, 16}, {2, 64, 48}, {3, 100, 80}, {1, 255, 223}};
+  const int burst = 12;
+  std::vector<std::string> gaps;
+  int ready_starts = 0;
+  for (const Shape& shape : shapes) {
+    const tkm::Profile code = make_profile(shape.rows, shape.length, {shape.dim}, -1, 0);
+    commit_ok(env, 2, code);
+    std::vector<Frame> frames;
+    for (int i = 0; i < burst; ++i) {
+      Frame frame = clean_frame(env.rng, 2, code);
+      const int t = i % 3 == 0 ? 0 : uniform(env.rng, 1, code.cap);
+      if (t > 0) add_column_errors(env.rng, frame, t, all_rows(code.rows), false);
+      frames.push_back(frame);
+    }
+    for (int with_header = 0; with_header <= 1; ++with_header) {
+      env.drain();
+      env.dec_out_ready.hold(false);
+      for (int i = 0; i < burst; ++i) {
+        Frame frame = frames[size_t(i)];
+        if (with_header) set_header(env.rng, frame, i % 13);
+        build_beats(env.rng, frame);
+        frame.name = code_text(code) + (with_header ? " header frame " : " committed frame ") +
+                     std::to_string(i);
+        env.send(frame);
+      }
+      env.wait_for([&] { return env.queued() == 0; }, 100000, "the burst in");
+      env.run(1500);
+      const size_t first = egress.beat_cycles.size();
+      std::vector<uint64_t> record_cycle;
+      env.on_frame_done = [&](const Pending& pending) {
+        record_cycle.push_back(pending.status_cycle);
+      };
+      env.dec_out_ready.hold(true);
+      env.drain();
+      env.dec_out_ready.release();
+      env.on_frame_done = nullptr;
+      const size_t beats = egress.beat_cycles.size() - first;
+      const uint64_t span = egress.beat_cycles.back() - egress.beat_cycles[first] + 1;
+      uint64_t between = 0;
+      std::string pattern;
+      size_t frame = 0;
+      for (size_t b = first + 1; b < egress.beat_cycles.size(); ++b) {
+        const uint64_t gap = egress.beat_cycles[b] - egress.beat_cycles[b - 1] - 1;
+        if (!egress.beat_last[b - 1]) continue;
+        ++frame;
+        between += gap;
+        pattern += " " + std::to_string(gap);
+
+        // The next frame's record left three clocks or more before this last
+        // beat, so its verdict was taken and its first beat is due at once.
+        // With two clocks committed frames start a clock late too, so the
+        // record and the start are not that closely tied.
+        const bool ready = frame < record_cycle.size() &&
+                           record_cycle[frame] + 3 <= egress.beat_cycles[b - 1];
+        if (ready && gap > 0) {
+          gaps.push_back(code_text(code) + (with_header ? ", header" : ", committed") +
+                         " frame " + std::to_string(frame) + " starts " + std::to_string(gap) +
+                         " clocks after the last beat ahead, its record out " +
+                         std::to_string(egress.beat_cycles[b - 1] - record_cycle[frame]) +
+                         " clocks before that beat");
+        }
+        if (ready) {
+          pattern += "r";
+          ++ready_starts;
+        }
+      }
+      std::printf("hdr_egress_gapless: burst of %d %s frames of %s: %zu beats in %llu clocks, %llu "
+                  "empty, %llu of them between frames (%s)\n",
+                  burst, with_header ? "header" : "committed", code_text(code).c_str(), beats,
+                  (unsigned long long)span, (unsigned long long)(span - beats),
+                  (unsigned long long)between, pattern.c_str() + (pattern.empty() ? 0 : 1));
+    }
+  }
+  env.sample_hook = nullptr;
+  egress.check(env, "bursts");
+  require(env, ready_starts > 0, "no frame of a burst had its verdict taken ahead of its start");
+  std::printf("hdr_egress_gapless: %d frames of the bursts started with their verdict taken\n",
+              ready_starts);
+  if (!gaps.empty()) {
+    std::string list;
+    for (const auto& line : gaps) list += "\n  " + line;
+    env.fail(std::to_string(gaps.size()) + " frames start late with their verdict taken, first " +
+             gaps.front() + list);
+  }
+  print_tally(env, "hdr_egress_gapless");
+  env.check_stats();
+}
+
+// -----------------------------------------------------------------------------
+// Ingress timing
+// -----------------------------------------------------------------------------
+// Runs of 12 frames offered back to back with the data egress ready, few
+// enough that no decode slot or ring room runs short. A first beat may wait
+// one clock behind a header frame of four beats (the shortest) or behind a
+// committed frame of two, and must not wait behind a header frame of five
+// beats or more (Architecture 9.1 and 3.1). dec_in_tready_o stays high inside
+// every frame.
+void test_hdr_ingress_b2b(Env& env, const CornerOptions& options) {
+  set_hdr_cfg(env, hdr_cfg(63));
+  const tkm::Profile two_beats = make_profile(1, 32, {20}, -1, 0);
+  commit_ok(env, 4, two_beats);
+  IngressLog ingress;
+  env.sample_hook = [&](const PinsOut& out) { ingress.sample(env, out); };
+  struct Run {
+    std::string name;
+    std::function<Frame(int)> make;
+  };
+  auto header_of = [&](int rows, int length) {
+    const tkm::Profile code = random_code(env.rng, rows, length);
+    return header_frame(env.rng, 1, code, uniform(env.rng, 0, tkm::applied_cap(63, code)),
+                        uniform(env.rng, 0, 12));
+  };
+  const std::vector<Run> runs = {
+      {"4-beat header frames", [&](int) { return header_of(1, 32); }},
+      {"5-beat header frames", [&](int) { return header_of(1, uniform(env.rng, 33, 48)); }},
+      {"8-beat header frames", [&](int) { return header_of(2, 48); }},
+      {"18-beat header frames", [&](int) { return header_of(1, 255); }},
+      {"4-beat header and 2-beat committed frames in turn",
+       [&](int i) {
+         return i % 2 ? committed_frame(env.rng, 4, two_beats, uniform(env.rng, 0, 2))
+                      : header_of(1, 32);
+       }},
+      {"header frames of 5 beats or more, random codes",
+       [&](int) {
+         const int rows = uniform(env.rng, 1, 8);
+         return header_of(rows, std::max(uniform(env.rng, 32, 255), (3 * 16 + rows - 1) / rows));
+       }},
+  };
+  const int rounds = options.count > 0 ? options.count : 4;
+  std::vector<std::string> wrong;
+  for (const Run& run : runs) {
+    uint64_t waits = 0;
+    uint64_t starts = 0;
+    for (int round = 0; round < rounds; ++round) {
+      env.drain();
+      const size_t first = ingress.starts.size();
+      for (int i = 0; i < 12; ++i) env.send(run.make(i));
+      env.drain();
+      for (size_t s = first + 1; s < ingress.starts.size(); ++s) {
+        const IngressLog::Start& start = ingress.starts[s];
+        const bool may_wait = (start.header_ahead && start.beats_ahead <= 4) ||
+                              (!start.header_ahead && start.beats_ahead <= 2);
+        waits += start.refused;
+        ++starts;
+        if (start.refused > (may_wait ? 1u : 0u)) {
+          wrong.push_back(run.name + ": first beat at cycle " + std::to_string(start.cycle) +
+                          " refused " + std::to_string(start.refused) + " clocks behind a " +
+                          (start.header_ahead ? "header" : "committed") + " frame of " +
+                          std::to_string(start.beats_ahead) + " beats");
+        }
+      }
+    }
+    std::printf("hdr_ingress_b2b: %s, %llu first beats behind another, %llu clocks refused\n",
+                run.name.c_str(), (unsigned long long)starts, (unsigned long long)waits);
+  }
+  env.sample_hook = nullptr;
+  require(env, ingress.inside_low == 0,
+          std::to_string(ingress.inside_low) + " clocks of dec_in_tready_o low inside a frame");
+  if (!wrong.empty()) {
+    std::string list;
+    for (size_t i = 0; i < wrong.size() && i < 10; ++i) list += "\n  " + wrong[i];
+    env.fail(std::to_string(wrong.size()) + " first beats held up, first " + wrong.front() + list);
+  }
+  print_tally(env, "hdr_ingress_b2b");
+  env.check_stats();
+}
+
+// -----------------------------------------------------------------------------
+// Ring
+// -----------------------------------------------------------------------------
+// l = 8, N = 255 header frames with the data egress held and a gap before
+// every frame: the store admits exactly the eight frames of 128 data beats
+// that a ring of 1,024 beats with room for 128 more holds, as for committed
+// frames, because the header beats are not stored (Architecture 9.2).
+// dec_in_tready_o must come back after the release within the frame's egress
+// beats and 16 clocks.
+void test_hdr_ring_full(Env& env, const CornerOptions&) {
+  set_hdr_cfg(env, hdr_cfg(63));
+  const tkm::Profile code = make_profile(8, 255, {223}, -1, 0);
+  const int data_beats = tkm::frame_beats(code.rows, code.length);
+  const uint64_t fit = uint64_t((1024 - 128) / data_beats + 1);
+  const uint64_t limit = uint64_t((info_symbols(code) + 15) / 16 + 1 + 16);
+  IngressLog ingress;
+  uint64_t waiting = 0;
+  env.sample_hook = [&](const PinsOut& out) {
+    ingress.sample(env, out);
+    const PinsIn& in = env.pins_in();
+    waiting = in.dec_in_tvalid && !out.dec_in_tready ? waiting + 1 : 0;
+  };
+  int sent = 0;
+  uint64_t slowest = 0;
+  for (int round = 0; round < 2; ++round) {
+    env.drain();
+    env.dec_out_ready.hold(false);
+    const size_t before = ingress.starts.size();
+    for (int i = 0; i < 10; ++i) {
+      env.send(header_frame(env.rng, i, code, uniform(env.rng, 0, code.cap),
+                            uniform(env.rng, 0, 12)));
+      ++sent;
+      env.wait_for([&] { return env.queued() == 0 || waiting >= 2000; }, 100000,
+                   "header frame " + std::to_string(i) + " in");
+      if (env.queued() > 0) break;
+      env.run(4);
+    }
+    require(env, env.queued() > 0, "every header frame went in with the data egress held");
+    const uint64_t taken = ingress.starts.size() - before;
+    std::printf("hdr_ring_full: %llu header frames of %d data beats in with the data egress held, "
+                "%llu fit\n",
+                (unsigned long long)taken, data_beats, (unsigned long long)fit);
+    require(env, taken == fit, std::to_string(taken) + " header frames went in, " +
+                                   std::to_string(fit) + " fit");
+    const uint64_t released = env.cycles;
+    const size_t beats_before = ingress.beat_cycles.size();
+    env.dec_out_ready.release();
+    env.wait_for([&] { return ingress.beat_cycles.size() > beats_before; }, 100000,
+                 "dec_in_tready_o after the release");
+    const uint64_t clocks = ingress.beat_cycles[beats_before] - released;
+    slowest = std::max(slowest, clocks);
+    require(env, clocks <= limit, "dec_in_tready_o back " + std::to_string(clocks) +
+                                      " clocks after the release, limit " + std::to_string(limit));
+    env.drain(10000000);
+  }
+  env.sample_hook = nullptr;
+  require(env, env.tally.frames == uint64_t(sent),
+          std::to_string(env.tally.frames) + " frames out of " + std::to_string(sent));
+  std::printf("hdr_ring_full: dec_in_tready_o back at most %llu clocks after the release, limit "
+              "%llu\n",
+              (unsigned long long)slowest, (unsigned long long)limit);
+  print_tally(env, "hdr_ring_full");
+  env.check_stats();
+}
+
+// -----------------------------------------------------------------------------
+// Reset while a header frame waits
+// -----------------------------------------------------------------------------
+// Reset at each clock from header beat 1 to past the header result, while
+// the data beats of an l = 1, N = 255 frame wait in the ingress for it, and
+// at the egress with the header beat offered to a held sink or just taken
+// ahead of its data. In the first clock after the reset an HDR_CFG read (or
+// write) and a header frame are offered. HDR_CFG reads 0, the frame is a
+// profile error or, when the write went first, decoded, and traffic then
+// runs as before.
+void test_hdr_reset_wait(Env& env, const CornerOptions&) {
+  const tkm::Profile code = make_profile(1, 255, {223}, -1, 0);
+  const tkm::Profile committed = make_profile(2, 64, {48, 40}, -1, 0);
+  int resets = 0;
+  int profile_first = 0;
+  for (int point = 0; point < 28; ++point) {
+    set_hdr_cfg(env, hdr_cfg(63));
+    commit_ok(env, 4, committed);
+    const bool egress_point = point >= 26;
+    const bool read_first = point % 2 == 0;
+
+    int accepted = 0;
+    uint64_t beat1 = 0;
+    bool header_offered = false;
+    bool header_taken = false;
+    env.sample_hook = [&](const PinsOut& out) {
+      const PinsIn& in = env.pins_in();
+      if (in.dec_in_tvalid && out.dec_in_tready && ++accepted == 2) beat1 = env.cycles;
+      const bool header = out.dec_out_tvalid && (out.dec_out_tuser & TK_IRS_DEC_OUT_HEADER_MASK);
+      if (header) header_offered = true;
+      if (header && in.dec_out_tready) header_taken = true;
+    };
+    std::string where;
+    if (!egress_point) {
+      env.send(header_frame(env.rng, 4, code, 5, uniform(env.rng, 0, 12)));
+      env.wait_for([&] { return accepted >= 2 && env.cycles >= beat1 + uint64_t(point); }, 10000,
+                   "header beat 1");
+      where = std::to_string(point) + " clocks after header beat 1";
+    } else if (point == 26) {
+      env.dec_out_ready.hold(false);
+      env.send(header_frame(env.rng, 4, code, 5, uniform(env.rng, 0, 12)));
+      env.wait_for([&] { return header_offered; }, 10000, "the egress header beat");
+      env.run(3);
+      where = "with the egress header beat offered to a held sink";
+    } else {
+      env.dec_out_ready.hold(true);
+      env.send(header_frame(env.rng, 4, code, 5, uniform(env.rng, 0, 12)));
+      env.wait_for([&] { return header_taken; }, 10000, "the egress header beat taken");
+      where = "in the clock after the egress header beat was taken";
+    }
+    env.sample_hook = nullptr;
+    env.dec_out_ready.release();
+    env.assert_reset();
+    env.run(uint64_t(uniform(env.rng, 1, 3)));
+
+    if (read_first) env.apb_queue(false, TK_IRS_HDR_CFG, 0);
+    env.apb_queue(true, TK_IRS_HDR_CFG, tkm::hdr_cfg_word(hdr_cfg(30)));
+    env.send(header_frame(env.rng, 5, committed, 2, 3));
+    env.release_reset();
+    env.cycle();
+    const PinsIn& first = env.pins_in();
+    require(env, first.apb_psel && !first.apb_penable && first.apb_pwrite == !read_first &&
+                     first.apb_paddr == TK_IRS_HDR_CFG,
+            where + ": no HDR_CFG setup phase in the first clock after reset");
+    require(env, first.dec_in_tvalid, where + ": no header beat offered in the first clock");
+    env.wait_for([&env] { return env.apb_idle(); }, 100, "the first access after reset");
+    if (read_first) {
+      require(env, env.last_read() == 0,
+              where + ": HDR_CFG reads " + hex32(env.last_read()) + " in the first access");
+    }
+    env.drain();
+    require(env, env.tally.frames == 1, where + ": " + std::to_string(env.tally.frames) +
+                                            " records after the reset, expected 1");
+    profile_first += env.tally.outcome[tkm::kOutProfile] ? 1 : 0;
+    expect_read(env, TK_IRS_HDR_CFG, tkm::hdr_cfg_word(hdr_cfg(30)), "HDR_CFG after reset");
+    expect_read(env, TK_IRS_PROF_CFG(4), 0, "PROF_CFG(4) after reset");
+
+    // Traffic as before
+    commit_ok(env, 4, committed);
+    for (int i = 0; i < 3; ++i) {
+      const tkm::Profile next = random_code(env.rng);
+      env.send(header_frame(env.rng, 6, next, uniform(env.rng, 0, tkm::applied_cap(30, next)),
+                            uniform(env.rng, 0, 12)));
+      env.send(committed_frame(env.rng, 4, committed, uniform(env.rng, 0, committed.cap)));
+    }
+    env.drain();
+    env.check_stats();
+    ++resets;
+  }
+  std::printf("hdr_reset_wait: %d resets, the first header frame after %d of them a profile "
+              "error, the others decoded\n",
+              resets, profile_first);
+}
+
+// -----------------------------------------------------------------------------
+// Interrupt and counter
+// -----------------------------------------------------------------------------
+// HDR_ERR under each IRQ_ENABLE pattern, kept by a W1C of the other bits and
+// cleared by its own, and FRAMES_HEADER cleared by CTRL.STATS_CLEAR
+void test_hdr_irq(Env& env, const CornerOptions&) {
+  set_hdr_cfg(env, hdr_cfg(63));
+  const tkm::Profile code = make_profile(2, 80, {60, 64}, -1, 0);
+  auto raise = [&] {
+    Frame length = clean_frame(env.rng, 2, code);
+    length.header = true;
+    length.hdr_errors = 5;
+    length.hdr_rx = header_with_errors(env.rng, tkm::header_info(2, 20, {19, 19}), 5, nullptr);
+    build_beats(env.rng, length);
+    length.name = "length 20";
+    env.send(length);
+    Frame spare = clean_frame(env.rng, 3, code);
+    spare.header = true;
+    spare.hdr_errors = 0;
+    spare.hdr_rx = header_with_errors(env.rng, tkm::header_info(1, 64, {20}, 0, 0x40), 0, nullptr);
+    build_beats(env.rng, spare);
+    spare.name = "spare bit of u_7";
+    env.send(spare);
+    env.drain();
+  };
+  const uint32_t mask = TK_IRS_IRQ_HDR_ERR_MASK;
+  auto irq_now = [&] {
+    env.run(2);
+    return env.pins_out().irq;
+  };
+  for (uint32_t enable : {0u, mask, TK_IRS_IRQ_ALL_MASK & ~mask, TK_IRS_IRQ_ALL_MASK}) {
+    env.write(TK_IRS_IRQ_ENABLE, enable);
+    raise();
+    const uint32_t status = env.read(TK_IRS_IRQ_STATUS);
+    require(env, status == mask, "IRQ_STATUS " + hex32(status) + " after header errors");
+    require(env, irq_now() == ((enable & mask) != 0),
+            "irq_o wrong with IRQ_ENABLE " + hex32(enable));
+    env.write(TK_IRS_IRQ_STATUS, TK_IRS_IRQ_ALL_MASK & ~mask);
+    expect_read(env, TK_IRS_IRQ_STATUS, mask, "IRQ_STATUS after W1C of the other bits");
+    env.write(TK_IRS_IRQ_STATUS, mask);
+    expect_read(env, TK_IRS_IRQ_STATUS, 0, "IRQ_STATUS after W1C of HDR_ERR");
+    require(env, !irq_now(), "irq_o high after W1C of HDR_ERR");
+  }
+  env.check_stats();
+  const uint32_t counted = env.read(TK_IRS_FRAMES_HEADER);
+  require(env, counted == 8, "FRAMES_HEADER reads " + std::to_string(counted) + ", expected 8");
+  env.write(TK_IRS_CTRL, TK_IRS_CTRL_STATS_CLEAR_MASK);
+  env.run(4);
+  expect_read(env, TK_IRS_FRAMES_HEADER, 0, "FRAMES_HEADER after STATS_CLEAR");
+  env.tally = Tally{};
+  raise();
+  env.check_stats();
+  std::printf("hdr_irq: HDR_ERR under four IRQ_ENABLE patterns, FRAMES_HEADER %u then cleared\n",
+              counted);
+}
+
+// -----------------------------------------------------------------------------
+// Encoder headers
+// -----------------------------------------------------------------------------
+// Encoder ingress beats of random information, HEADER on the first beat when
+// asked and, to be ignored, on later beats at random
+std::vector<tkm::InBeat> enc_input(Rng& rng, int id, const tkm::Profile& prof, bool header) {
+  const int symbols = info_symbols(prof);
+  const int count = (symbols + 15) / 16;
+  std::vector<tkm::InBeat> beats(static_cast<size_t>(count));
+  for (int b = 0; b < count; ++b) {
+    tkm::InBeat& beat = beats[size_t(b)];
+    for (int k = 0; k < 16; ++k) {
+      beat.data[size_t(k)] = 16 * b + k < symbols ? uint8_t(uniform(rng, 0, 255)) : 0;
+    }
+    beat.profile = uint8_t(b == 0 ? id : uniform(rng, 0, 15));
+    beat.header = b == 0 ? header : chance(rng, 0.5);
+    beat.last = b + 1 == count;
+  }
+  return beats;
+}
+
+void enc_push(Env& env, const std::vector<tkm::InBeat>& beats) {
+  for (const tkm::InBeat& beat : beats) {
+    EncBeat in;
+    in.data = beat.data;
+    in.user = uint32_t(beat.profile & 0xf) | (beat.header ? TK_IRS_ENC_IN_HEADER_MASK : 0u);
+    in.last = beat.last;
+    env.enc_in.push_back(in);
+  }
+}
+
+uint32_t enc_user(const tkm::InBeat& beat) {
+  return uint32_t(beat.flags) | (uint32_t(beat.profile) << TK_IRS_ENC_OUT_PROFILE_SHIFT) |
+         (beat.header ? TK_IRS_ENC_OUT_HEADER_MASK : 0u);
+}
+
+// Output beats against the expected frames, in order
+void enc_compare(Env& env, const std::vector<std::vector<tkm::InBeat>>& want,
+                 const std::vector<std::string>& names, size_t from) {
+  size_t at = from;
+  for (size_t f = 0; f < want.size(); ++f) {
+    for (size_t b = 0; b < want[f].size(); ++b, ++at) {
+      require(env, at < env.enc_out.size(), names[f] + ": output ends before beat " +
+                                                std::to_string(b));
+      const EncBeat& seen = env.enc_out[at];
+      const tkm::InBeat& beat = want[f][b];
+      require(env, seen.data == beat.data && seen.user == enc_user(beat) && seen.last == beat.last,
+              names[f] + ": output beat " + std::to_string(b) + " differs, tuser " +
+                  hex32(seen.user) + " expected " + hex32(enc_user(beat)));
+    }
+  }
+  require(env, at == env.enc_out.size(),
+          std::to_string(env.enc_out.size() - at) + " output beats more than expected");
+}
+
+// Header beats of the encoder. A stream of short header frames with the
+// source and the sink always ready: header beat 0 leaves on the clock after
+// the last beat of the frame ahead, beat 1 on the next clock, and after an
+// empty encoder the data follows the header at once (Architecture 8.4 and
+// 8.5). HEADER on later input beats is ignored, HEADER on an uncommitted
+// profile gives no output and counts in ENC_LEN_ERR, and a commit to the
+// profile of a header frame in flight leaves its header with the entry the
+// frame captured, while the next frame takes the new one.
+void test_hdr_enc_corner(Env& env, const CornerOptions& options) {
+  require(env, env.encoder_built, "the build has no encoder, so the test cannot run");
+  tkm::Model model(env.field_poly, tkm::Build{env.erasure_built, true});
+  auto commit_both = [&](int id, const tkm::Profile& prof) {
+    commit_ok(env, id, prof);
+    tkm::Profile taken = prof;
+    if (!env.erasure_built) taken.erasure_en = 0;
+    model.commit(id, taken);
+  };
+  std::vector<uint64_t> out_cycles;
+  uint64_t commit_cycle = 0;
+  uint64_t last_in_cycle = 0;
+  env.sample_hook = [&](const PinsOut& out) {
+    if (!env.active()) return;
+    const PinsIn& in = env.pins_in();
+    if (out.enc_out_tvalid && in.enc_out_tready) out_cycles.push_back(env.cycles);
+    if (in.enc_in_tvalid && out.enc_in_tready && in.enc_in_tlast) last_in_cycle = env.cycles;
+    if (in.apb_psel && in.apb_penable && out.apb_pready && in.apb_pwrite &&
+        in.apb_paddr == TK_IRS_COMMIT) {
+      commit_cycle = env.cycles;
+    }
+  };
+  env.enc_out_ready.hold(true);
+  auto wait_encoder = [&](size_t beats) {
+    env.wait_for([&] { return env.enc_in.empty() && env.enc_out.size() >= beats; }, 200000,
+                 "the encoder output");
+    env.run(100);
+  };
+
+  // Short header frames, a new profile on every frame and one profile alone
+  const std::vector<tkm::Profile> shorts = {
+      make_profile(1, 32, {16}, -1, 0), make_profile(1, 64, {40}, -1, 0),
+      make_profile(2, 32, {20, 24}, -1, 0), make_profile(1, 48, {30}, -1, 0),
+      make_profile(3, 40, {30, 28, 33}, -1, 0)};
+  for (int p = 0; p < int(shorts.size()); ++p) commit_both(p, shorts[size_t(p)]);
+  const int rounds = options.count > 0 ? options.count : 2;
+  std::vector<std::string> late;
+  uint64_t header_frames = 0;
+  for (int round = 0; round < 2 * rounds; ++round) {
+    const bool one_profile = round % 2 == 1;
+    const size_t from = env.enc_out.size();
+    const size_t cycles_from = out_cycles.size();
+    std::vector<std::vector<tkm::InBeat>> want;
+    std::vector<std::string> names;
+    for (int i = 0; i < 12; ++i) {
+      const int id = one_profile ? 4 : i % 5;
+      const std::vector<tkm::InBeat> beats = enc_input(env.rng, id, shorts[size_t(id)], true);
+      want.push_back(model.encode_frame(beats).beats);
+      names.push_back("header frame " + std::to_string(i) + " of profile " + std::to_string(id) +
+                      (one_profile ? ", one profile" : ", a new profile on every frame"));
+      enc_push(env, beats);
+    }
+    size_t total = 0;
+    for (const auto& frame : want) total += frame.size();
+    wait_encoder(from + total);
+    enc_compare(env, want, names, from);
+
+    // Gaps at the header beats, listed as the clocks ahead of header beat 0
+    // and between the header and the data
+    size_t at = cycles_from;
+    std::string pattern;
+    for (size_t f = 0; f < want.size(); ++f, ++header_frames) {
+      const uint64_t beat0 = out_cycles[at];
+      const uint64_t beat1 = out_cycles[at + 1];
+      const uint64_t data0 = out_cycles[at + 2];
+      pattern += " " + (f > 0 ? std::to_string(beat0 - out_cycles[at - 1] - 1) : std::string("-")) +
+                 "/" + std::to_string(data0 - beat1 - 1);
+      if (f > 0 && beat0 != out_cycles[at - 1] + 1) {
+        late.push_back(names[f] + ": header beat 0 " + std::to_string(beat0 - out_cycles[at - 1] - 1) +
+                       " clocks after the last beat ahead");
+      }
+      if (beat1 != beat0 + 1) {
+        late.push_back(names[f] + ": header beat 1 " + std::to_string(beat1 - beat0 - 1) +
+                       " clocks after beat 0");
+      }
+      if ((f == 0 || one_profile) && data0 != beat1 + 1) {
+        late.push_back(names[f] + ": first data beat " + std::to_string(data0 - beat1 - 1) +
+                       " clocks after the header" + (f == 0 ? ", after an empty encoder" : ""));
+      }
+      at += want[f].size();
+    }
+    std::printf("hdr_enc_corner: %s, gaps before header beat 0 and after header beat 1:%s\n",
+                one_profile ? "one profile" : "five profiles in turn", pattern.c_str());
+  }
+  std::printf("hdr_enc_corner: %llu short header frames, header beat timing checked\n",
+              (unsigned long long)header_frames);
+
+  // HEADER on later beats only, and HEADER on an uncommitted profile
+  uint32_t frames = env.read(TK_IRS_ENC_FRAMES);
+  uint32_t wrong = env.read(TK_IRS_ENC_LEN_ERR);
+  {
+    const size_t from = env.enc_out.size();
+    std::vector<std::vector<tkm::InBeat>> want;
+    std::vector<std::string> names;
+    const tkm::Profile deep = make_profile(4, 200, {180, 170, 190, 168}, -1, 0);
+    commit_both(6, deep);
+    for (int i = 0; i < 4; ++i) {
+      const std::vector<tkm::InBeat> beats = enc_input(env.rng, 6, deep, false);
+      want.push_back(model.encode_frame(beats).beats);
+      names.push_back("frame with HEADER on later beats only");
+      enc_push(env, beats);
+      const std::vector<tkm::InBeat> stray = enc_input(env.rng, 13, deep, true);
+      const tkm::EncOut none = model.encode_frame(stray);
+      require(env, !none.output && none.beats.empty(), "the model outputs an uncommitted frame");
+      enc_push(env, stray);
+    }
+    size_t total = 0;
+    for (const auto& frame : want) total += frame.size();
+    wait_encoder(from + total);
+    enc_compare(env, want, names, from);
+    for (const auto& frame : want) {
+      for (const auto& beat : frame) require(env, !beat.header, "HEADER expected on a later beat");
+    }
+    frames += 4;
+    wrong += 4;
+    expect_read(env, TK_IRS_ENC_FRAMES, frames, "ENC_FRAMES after uncommitted header frames");
+    expect_read(env, TK_IRS_ENC_LEN_ERR, wrong, "ENC_LEN_ERR after uncommitted header frames");
+  }
+
+  // A commit while a header frame of the same profile is in flight
+  int straddled = 0;
+  for (int round = 0; round < 4; ++round) {
+    const size_t from = env.enc_out.size();
+    const tkm::Profile old_entry = random_code(env.rng, uniform(env.rng, 4, 8), uniform(env.rng, 200, 255));
+    const tkm::Profile new_entry = random_code(env.rng, uniform(env.rng, 1, 8), uniform(env.rng, 64, 255));
+    commit_both(7, old_entry);
+    std::vector<std::vector<tkm::InBeat>> want;
+    std::vector<std::string> names;
+    const std::vector<tkm::InBeat> first = enc_input(env.rng, 7, old_entry, true);
+    want.push_back(model.encode_frame(first).beats);
+    names.push_back("header frame of the old entry, " + code_text(old_entry));
+    enc_push(env, first);
+    env.wait_for([&] { return env.enc_in.size() < first.size() / 2; }, 10000,
+                 "the first half of the frame in");
+    require(env, !env.enc_in.empty(), "the frame went in before the commit");
+    commit_both(7, new_entry);
+    env.wait_for([&] { return env.enc_in.empty(); }, 10000, "the rest of the frame in");
+    env.run(1);
+    straddled += commit_cycle < last_in_cycle ? 1 : 0;
+    const std::vector<tkm::InBeat> second = enc_input(env.rng, 7, new_entry, true);
+    want.push_back(model.encode_frame(second).beats);
+    names.push_back("header frame of the new entry, " + code_text(new_entry));
+    enc_push(env, second);
+    size_t total = 0;
+    for (const auto& frame : want) total += frame.size();
+    wait_encoder(from + total);
+    enc_compare(env, want, names, from);
+
+    // Each header names the entry its frame captured
+    const tkm::Profile entries[2] = {old_entry, new_entry};
+    size_t at = from;
+    for (int f = 0; f < 2; ++f) {
+      tkm::HeaderWord word{};
+      for (int s = 0; s < tkm::kHdrLength; ++s) {
+        word[size_t(s)] = env.enc_out[at + size_t(s / 16)].data[size_t(s % 16)];
+      }
+      const tkm::HeaderResult result = tkm::header_decode(word, hdr_cfg(63), env.erasure_built);
+      bool same = result.cause == tkm::kCauseNone && result.fixed == 0 &&
+                  result.prof.rows == entries[f].rows && result.prof.length == entries[f].length;
+      for (int r = 0; same && r < entries[f].rows; ++r) {
+        same = result.prof.dim[r] == entries[f].dim[r];
+      }
+      require(env, same, names[size_t(f)] + ": its header does not name that entry");
+      at += want[size_t(f)].size();
+    }
+  }
+  env.sample_hook = nullptr;
+  std::printf("hdr_enc_corner: 4 commits with a header frame of the profile in flight, %d of them "
+              "written while its input still arrived\n",
+              straddled);
+  require(env, straddled == 4, "a COMMIT write came after the input of its frame");
+  if (!late.empty()) {
+    std::string list;
+    for (size_t i = 0; i < late.size() && i < 10; ++i) list += "\n  " + late[i];
+    env.fail(std::to_string(late.size()) + " encoder header beats late, first " + late.front() +
+             list);
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Registry
+// -----------------------------------------------------------------------------
+const std::map<std::string, CornerTestFn>& corner_registry() {
+  static const std::map<std::string, CornerTestFn> tests = {
+      {"hdr_cfg_mid", test_hdr_cfg_mid},
+      {"hdr_priority", test_hdr_priority},
+      {"hdr_header_flags", test_hdr_header_flags},
+      {"hdr_egress_gapless", test_hdr_egress_gapless},
+      {"hdr_ingress_b2b", test_hdr_ingress_b2b},
+      {"hdr_ring_full", test_hdr_ring_full},
+      {"hdr_reset_wait", test_hdr_reset_wait},
+      {"hdr_irq", test_hdr_irq},
+      {"hdr_enc_corner", test_hdr_enc_corner},
+  };
+  return tests;
+}
+
+}  // namespace
+
+bool header_corner_test_known(const std::string& test) {
+  return corner_registry().count(test) != 0;
+}
+
+int run_header_corner_test(int argc, char** argv) {
+  CornerOptions options;
+  for (int i = 1; i < argc; ++i) {
+    const std::string arg = argv[i];
+    auto value = [&]() -> std::string { return i + 1 < argc ? argv[++i] : ""; };
+    if (arg == "--test") {
+      options.test = value();
+    } else if (arg == "--name") {
+      options.name = value();
+    } else if (arg == "--seed") {
+      options.seed = std::strtoull(value().c_str(), nullptr, 0);
+    } else if (arg == "--count") {
+      options.count = std::atoi(value().c_str());
+    }
+  }
+  const std::string name = options.name.empty() ? options.test : options.name;
+  const auto found = corner_registry().find(options.test);
+  if (found == corner_registry().end()) {
+    std::printf("TEST %s: FAIL unknown test\n", name.c_str());
+    return 1;
+  }
+
+  std::string failure;
+  try {
+    Env env(argc, argv, options.seed);
+    try {
+      found->second(env, options);
+      env.drive_hook = nullptr;
+      env.sample_hook = nullptr;
+      env.drain();
+      env.expect_silence(200);
+      env.check_lambda_coverage();
+    } catch (const TestFailure& error) {
+      failure = error.what();
+    }
+    env.report_rate(name);
+    std::printf("%s: lambda checks: %llu\n", name.c_str(), (unsigned long long)env.lambda_checks);
+  } catch (const std::exception& error) {
+    if (failure.empty()) failure = error.what();
+  }
+
+  if (!failure.empty()) {
+    std::printf("%s\n", failure.c_str());
+    std::printf("TEST %s: FAIL %s\n", name.c_str(), failure.substr(0, failure.find('\n')).c_str());
+    return 1;
+  }
+  std::printf("TEST %s: PASS\n", name.c_str());
+  return 0;
+}
+
+}  // namespace tb
