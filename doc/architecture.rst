@@ -1021,10 +1021,15 @@ coefficients 15 to 0.
 A header plan has no information or parity lanes. It passes the LFSR stages
 without changing the state, and its symbols go into the output beat as they
 are. The output sets HEADER (bit 20 of ``enc_out_tuser_o``) on beat 0 and
-PROFILE on both beats. Header plans issue without vectors, but only on the
-clock after another beat has issued, which gives the frame period of Section
-8.4. A frame cut or completed for its length keeps its header, and a frame
-of an uncommitted profile sends none.
+PROFILE on both beats. A header frame that is not admitted in the first
+clock its first beat is held waits for the lookahead unit, so a frame ahead
+of it has not started. The intake then queues the header beats at once as a
+descriptor of their own, which names no buffer, and queues the frame's
+descriptor at admission. These header plans issue without vectors and leave
+straight after the last beat of the frame ahead, which gives the frame period
+of Section 8.4. Other header plans issue without vectors only on the clock
+after another beat has issued. A frame cut or completed for its length keeps
+its header, and a frame of an uncommitted profile sends none.
 
 8.6 Wrong length and reset
 --------------------------

@@ -160,10 +160,13 @@ module tk_enc_intake
   logic               push_desc;
   logic               beat_go;
   logic               desc_go;
+  logic               header_go;
   logic               beat_done;
   logic               desc_done;
   logic               beat_sent_q;
   logic               desc_sent_q;
+  logic               header_ahead_q;
+  logic               header_sent_q;
 
   // Balanced sum of the row dimensions, because a chained sum misses the clock
   always_comb begin
@@ -194,20 +197,30 @@ module tk_enc_intake
   // The descriptor leaves as soon as the frame is admitted, ahead of its
   // first beat, so the planner has it before the window takes that beat.
   assign beat_go    = push_beat && !beat_sent_q && (!push_desc || admitted_q || admit);
-  assign desc_go    = push_desc && !desc_sent_q && (admitted_q || admit);
+  assign desc_go    = push_desc && !desc_sent_q && (admitted_q || admit)
+                      && (!header_ahead_q || header_sent_q);
   assign beat_done  = !push_beat || beat_sent_q || (beat_go && beat_ready_i);
   assign desc_done  = !push_desc || desc_sent_q || (desc_go && desc_ready_i);
   assign hold_drain = hold_valid_q && beat_done && desc_done;
+
+  // A header frame that is not admitted in its first clock waits for the
+  // lookahead unit, so a frame ahead has not started yet. Its header beats
+  // go ahead as a descriptor of their own and leave behind that frame
+  // without vectors, and the frame's descriptor follows at admission. The
+  // header descriptor names buffer 0, because no buffer is chosen yet.
+  assign header_go  = push_desc && frame_header_q && !header_sent_q
+                      && (header_ahead_q || !(admitted_q || admit));
 
   assign beat_valid_o = beat_go;
   assign beat_data_o = hold_data_q;
   assign beat_end_o = hold_last_q || at_expected;
 
-  assign desc_valid_o = desc_go;
-  assign desc_o.header = frame_header_q;
+  assign desc_valid_o = header_go || desc_go;
+  assign desc_o.header = header_go || (frame_header_q && !header_ahead_q);
+  assign desc_o.header_ahead = header_go;
   assign desc_o.prof = frame_prof_q;
   assign desc_o.profile_id = frame_profile_id_q;
-  assign desc_o.buffer = frame_buffer;
+  assign desc_o.buffer = frame_buffer && !header_go;
   assign desc_o.info = info_total;
   assign desc_o.beats = frame_beats(frame_prof_q.rows, frame_prof_q.length);
 
@@ -230,6 +243,8 @@ module tk_enc_intake
       hold_last_q    <= 1'b0;
       beat_sent_q    <= 1'b0;
       desc_sent_q    <= 1'b0;
+      header_ahead_q <= 1'b0;
+      header_sent_q  <= 1'b0;
       discard_q      <= 1'b0;
       count_q        <= '0;
       len_err_q      <= 1'b0;
@@ -244,11 +259,15 @@ module tk_enc_intake
       end
 
       if (accept) begin
-        beat_sent_q <= 1'b0;
-        desc_sent_q <= 1'b0;
+        beat_sent_q    <= 1'b0;
+        desc_sent_q    <= 1'b0;
+        header_ahead_q <= 1'b0;
+        header_sent_q  <= 1'b0;
       end else begin
-        beat_sent_q <= beat_sent_q || (beat_go && beat_ready_i);
-        desc_sent_q <= desc_sent_q || (desc_go && desc_ready_i);
+        beat_sent_q    <= beat_sent_q || (beat_go && beat_ready_i);
+        desc_sent_q    <= desc_sent_q || (desc_go && desc_ready_i);
+        header_ahead_q <= header_ahead_q || header_go;
+        header_sent_q  <= header_sent_q || (header_go && desc_ready_i);
       end
 
       if (accept) begin
@@ -360,7 +379,9 @@ module tk_enc_intake
   `TK_ASSERT(FreeBufferOnMiss_A, admit && !hit |-> refs_q[admit_buffer] == '0)
   `TK_ASSERT(RefsNoUnderflow_A, release_valid_i |-> refs_q[release_buffer_i] != '0)
   `TK_ASSERT(SingleHit_A, !(&tag_hit))
-  `TK_ASSERT(AdmitBeforePush_A,
-             desc_valid_o || (beat_valid_o && hold_first_q) |-> admitted_q || admit)
+  `TK_ASSERT(AdmitBeforePush_A, desc_go || (beat_valid_o && hold_first_q) |-> admitted_q || admit)
+  `TK_ASSERT(HeaderAheadWhileDeriving_A, header_go && !header_ahead_q |-> !derive_idle_i)
+  `TK_ASSERT(HeaderAheadOnce_A, !(header_go && desc_go))
+  `TK_ASSERT(HeaderAheadFirst_A, desc_go && header_ahead_q |-> header_sent_q && !desc_o.header)
 
 endmodule

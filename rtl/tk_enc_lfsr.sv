@@ -112,10 +112,12 @@ module tk_enc_lfsr
   assign available = (!need_head || (window_count_q >= 1)) && (!need_next || (window_count_q >= 2));
 
   // Header beats need no vectors and leave while the frame's vectors are still
-  // derived, but only straight after another beat. An encoder that starts
-  // from idle therefore never sends a header and then waits for the vectors.
+  // derived, either queued ahead of the frame's admission or straight after
+  // another beat. An encoder that starts from idle therefore never sends a
+  // header and then waits for the vectors.
   assign issue = plan_valid_i && available && credit_i
-                 && (vectors_ready_i[plan_i.buffer] || (plan_i.header && issued_q));
+                 && (vectors_ready_i[plan_i.buffer]
+                     || (plan_i.header && (plan_i.header_ahead || issued_q)));
 
   // The beat that holds the last information symbol of a frame is popped with
   // it, together with its padding.
@@ -385,5 +387,6 @@ module tk_enc_lfsr
   `TK_COVER(TwoPops_C, pops == 2'd2)
   `TK_COVER(ShortFrameZeros_C, issue && done && (count != '0))
   `TK_COVER(HeaderBeforeVectors_C, issue && plan_i.header && !vectors_ready_i[plan_i.buffer])
+  `TK_COVER(HeaderAhead_C, issue && plan_i.header_ahead && !issued_q)
 
 endmodule

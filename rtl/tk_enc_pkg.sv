@@ -27,6 +27,7 @@ package tk_enc_pkg;
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic               header;
+    logic               header_ahead;
     profile_t           prof;
     logic [PROF_W-1:0]  profile_id;
     logic               buffer;
@@ -67,6 +68,7 @@ package tk_enc_pkg;
     sym_t [LANES-1:0]                 header_data;
     logic                             header;
     logic                             header_first;
+    logic                             header_ahead;
     enc_lane_t [LANES-1:0]            lanes;
     logic [MAX_ROWS-1:0][COUNT_W-1:0] row_info;
     logic [MAX_ROWS-1:0][COUNT_W-1:0] row_parity;

@@ -39,6 +39,7 @@ module tk_enc_plan
   logic                                     roles_last_q;
   logic                                     roles_header_q;
   logic                                     roles_header_first_q;
+  logic                                     roles_header_ahead_q;
   hdr_info_t                                roles_header_info_q;
 
   logic                                     plan_valid_q;
@@ -51,6 +52,7 @@ module tk_enc_plan
   logic                                     roles_load;
   logic                                     cursor_step;
   logic                                     cursor_last;
+  logic                                     cursor_done;
   logic                                     cursor_in_header;
   logic                                     desc_take;
   logic      [         4:0]                 phase_wrap;
@@ -61,11 +63,13 @@ module tk_enc_plan
   assign cursor_step      = cursor_valid_q && roles_load;
   assign cursor_in_header = cursor_desc_q.header && (cursor_header_q != HDR_COUNT_W'(HDR_BEATS));
   assign cursor_last      = !cursor_in_header && (cursor_beat_q == cursor_desc_q.beats - 1'b1);
-  assign desc_take        = desc_valid_i && (!cursor_valid_q || (cursor_step && cursor_last));
+  assign cursor_done      = cursor_last || (cursor_desc_q.header_ahead
+                                            && (cursor_header_q == HDR_COUNT_W'(HDR_BEATS - 1)));
+  assign desc_take        = desc_valid_i && (!cursor_valid_q || (cursor_step && cursor_done));
   assign rows             = cursor_desc_q.prof.rows;
   assign phase_wrap       = 5'(cursor_phase_q) + 5'(LANES);
 
-  assign desc_ready_o = !cursor_valid_q || (cursor_step && cursor_last);
+  assign desc_ready_o = !cursor_valid_q || (cursor_step && cursor_done);
 
   // ---------------------------------------------------------------------------
   // First vector slot of every row
@@ -199,6 +203,7 @@ module tk_enc_plan
 
     plan.header       = roles_header_q;
     plan.header_first = roles_header_first_q;
+    plan.header_ahead = roles_header_ahead_q;
     plan.header_data  = header_data;
   end
 
@@ -222,6 +227,7 @@ module tk_enc_plan
       roles_last_q       <= 1'b0;
       roles_header_q       <= 1'b0;
       roles_header_first_q <= 1'b0;
+      roles_header_ahead_q <= 1'b0;
       roles_header_info_q  <= '0;
       cursor_header_q      <= '0;
       plan_valid_q       <= 1'b0;
@@ -245,6 +251,7 @@ module tk_enc_plan
           roles_last_q         <= cursor_last;
           roles_header_q       <= cursor_in_header;
           roles_header_first_q <= cursor_in_header && (cursor_header_q == '0);
+          roles_header_ahead_q <= cursor_desc_q.header_ahead;
           roles_header_info_q  <= header_info;
         end
       end
@@ -258,10 +265,10 @@ module tk_enc_plan
         cursor_base_q   <= base;
         cursor_header_q <= '0;
       end else if (cursor_step) begin
-        if (cursor_in_header) begin
-          cursor_header_q <= cursor_header_q + 1'b1;
-        end else if (cursor_last) begin
+        if (cursor_done) begin
           cursor_valid_q <= 1'b0;
+        end else if (cursor_in_header) begin
+          cursor_header_q <= cursor_header_q + 1'b1;
         end else begin
           cursor_beat_q   <= cursor_beat_q + 1'b1;
           cursor_column_q <= cursor_column_q + (COL_W + 1)'(div_rows(rows, phase_wrap));
@@ -294,6 +301,7 @@ module tk_enc_plan
   `TK_ASSERT(FirstBeatFull_A, cursor_valid_q && (cursor_beat_q == '0) |-> roles_info != '0)
   `TK_ASSERT(HeaderBeatsInRange_A, cursor_header_q <= HDR_COUNT_W'(HDR_BEATS))
   `TK_ASSERT(HeaderAtFrameStart_A, cursor_valid_q && cursor_in_header |-> (cursor_beat_q == '0))
+  `TK_ASSERT(HeaderAheadOnly_A, cursor_valid_q && cursor_desc_q.header_ahead |-> cursor_in_header)
   `TK_ASSERT(HeaderPlanEmpty_A,
              roles_valid_q && roles_header_q |-> (plan.info_count == '0) && !plan.first
                                                  && !plan.last && (plan.row_parity == '0))
