@@ -49,6 +49,36 @@ def poly_eval(coeffs, x):
     return acc
 
 
+# Columns 0 to 254 as the points alpha^(-c)
+COLUMN_POINTS = GF([int(ALPHA ** ((255 - c) % 255)) for c in range(255)])
+
+
+def root_columns(coeffs):
+    """Columns c with Lambda(alpha^(-c)) = 0, evaluated at all columns at once."""
+    acc = GF.Zeros(255)
+    for c in reversed(coeffs):
+        acc = acc * COLUMN_POINTS + GF(c)
+    return [c for c in range(255) if acc[c] == 0]
+
+
+def times(lam, factor):
+    """Product of two coefficient lists, lowest coefficient first."""
+    out = [GF(0)] * (len(lam) + len(factor) - 1)
+    for i, x in enumerate(lam):
+        for j, y in enumerate(factor):
+            out[i + j] = out[i + j] + GF(x) * GF(y)
+    assert not any(out[TAPS:]), "product above degree 32"
+    return [int(v) for v in out[:TAPS]]
+
+
+def irreducible_quadratic(rng):
+    """1 + b x + c x^2 with no root in the field, so it adds degree but no column."""
+    while True:
+        factor = [1, rng.randrange(256), rng.randrange(1, 256)]
+        if not root_columns(factor):
+            return factor
+
+
 def syndromes(errors, dim):
     """S_i = y(alpha^(K + i)) of a row whose only nonzero symbols are errors."""
     word = []
@@ -74,7 +104,7 @@ def search_expect(job):
     prof = job["prof"]
     n, rows, length_l = prof["length"], prof["rows"], job["len"]
     lam = job["lambda"]
-    roots = [c for c in range(255) if poly_eval(lam, apow(-c)) == 0]
+    roots = root_columns(lam)
     located = sorted((c for c in roots if c < n), reverse=True)
     beyond = any(c >= n for c in roots)
     lens = [n - prof["dim"][r] - job["erased"][r] for r in range(rows)]
@@ -103,7 +133,7 @@ def search_job(prof, lam, length_l, decode=1, capacity=0, erased=None, ambiguous
             "erased": (erased or []) + [0] * (MAX_ROWS - len(erased or []))}
 
 
-def search_cases(rng):
+def search_cases(rng, mix_rng):
     cases = []
     full = profile(1, 255, [223], 16)
 
@@ -115,7 +145,7 @@ def search_cases(rng):
     while True:
         lam = [1] + [rng.randrange(256) for _ in range(3)]
         lam[3] = lam[3] or 1
-        count = sum(1 for c in range(255) if poly_eval(lam, apow(-c)) == 0)
+        count = len(root_columns(lam))
         if count == 1:
             break
     cases.append(("missing roots", search_job(full, lam, 3)))
@@ -150,6 +180,63 @@ def search_cases(rng):
         roots = rng.sample(range(255 if n % 2 else length), count)
         cases.append((f"random {n}", search_job(profile(rows, length, dims, 16),
                                                 locator(roots), count)))
+
+    # Lambda of degree above L. The frame pass alone cannot rule out a root
+    # beyond N, so these take the outer pass unless the frame is whole.
+    quadratic = irreducible_quadratic(mix_rng)
+    short = profile(2, 100, [68, 70], 20)
+    wide = profile(1, 240, [208], 16)
+    above = [("above L, outer pass", short, [60, 10, 3]),
+             ("above L, whole frame", wide, [200, 60, 3]),
+             ("above L, root in outer pass", short, [150, 60]),
+             ("above L, root in first group", short, [110, 60])]
+    for name, prof, roots in above:
+        cases.append((name, search_job(prof, times(locator(roots), quadratic), 3)))
+    cases.append(("no roots, L = 0", search_job(short, quadratic, 0)))
+
+    # Roots at the group edges
+    cases.append(("root at column N", search_job(short, locator([100, 40]), 2)))
+    cases.append(("one group", search_job(profile(1, 32, [20], 6), locator([31, 0]), 2)))
+    cases.append(("one group, root beyond", search_job(profile(1, 20, [8], 6),
+                                                       locator([31, 250, 0]), 3)))
+    cases += mixed_search_cases(mix_rng, quadratic)
+    return cases
+
+
+def mixed_search_cases(rng, quadratic):
+    """Jobs of every length and pass count in a random order, bypass jobs among them."""
+    cases = []
+    edges = [1, 2, 31, 32, 33, 64, 65, 96, 97, 128, 129, 160, 161, 192, 193, 224, 225, 255]
+    for n in range(160):
+        length = rng.choice(edges) if rng.random() < 0.4 else rng.randint(1, 255)
+        rows = rng.randint(1, 8)
+        dims = [length - rng.randint(min(length, 2), min(length, 32)) for _ in range(rows)]
+        prof = profile(rows, length, dims, rng.randint(4, 32))
+        inside = rng.randint(0, min(length, 12))
+        beyond = rng.choice([0, 0, 0, 1, 2]) if length < 254 else 0
+        roots = rng.sample(range(length), inside) + rng.sample(range(length, 255), beyond)
+        lam = locator(roots)
+        degree = len(roots)
+        kind = rng.random()
+        if kind < 0.25 and degree + 2 <= MAX_PARITY:
+            lam = times(lam, quadratic)
+            degree += 2
+            length_l = rng.choice([degree, degree - 2, degree - 1])
+        elif kind < 0.35:
+            length_l = degree + 1
+        elif kind < 0.45 and inside > 0:
+            length_l = degree - 1
+        else:
+            length_l = degree
+        # A locator of degree above L keeps at most L roots below N, which the
+        # root count assertion of the unit takes for granted
+        if degree > length_l:
+            length_l = max(length_l, inside)
+        erased = [rng.randint(0, 2) for _ in range(rows)]
+        job = search_job(prof, lam, length_l, decode=int(rng.random() > 0.15),
+                         capacity=int(rng.random() < 0.03), ambiguous=int(rng.random() < 0.05),
+                         erased=erased)
+        cases.append((f"mixed {n}", job))
     return cases
 
 
@@ -503,8 +590,11 @@ def main():
     parser.add_argument("--seed", type=int, default=5)
     args = parser.parse_args()
     rng = random.Random(args.seed)
+    # The mixed jobs draw from a generator of their own, so the evaluator cases
+    # stay those of the same seed
+    mix_rng = random.Random(args.seed + 1000)
     args.out.mkdir(parents=True, exist_ok=True)
-    write_search(args.out / "root_search_cases.svh", search_cases(rng))
+    write_search(args.out / "root_search_cases.svh", search_cases(rng, mix_rng))
     write_evaluator(args.out / "error_eval_cases.svh", evaluator_cases(rng))
 
 

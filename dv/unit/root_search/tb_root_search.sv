@@ -119,6 +119,8 @@ tk_root_search dut (
         checked++;
       end
     end
+    // The assertions sample the last offer on the next rising edge
+    repeat (2) @(posedge clk);
     $display("root search latency %0d clocks, %0d with two passes", worst, worst_two);
     if (errors != 0) begin
       $display("TEST root_search: FAIL %0d of %0d cases differ", errors, RS_CASES);
