@@ -652,9 +652,11 @@ module tk_root_search
   `TK_ASSERT(
       LocatedMatchesLength_A,
       (eval_valid_o && eval_o.decode && (eval_o.cause == CAUSE_NONE)) |-> (eval_o.found == eval_o.len))
+  // A locator with a coefficient above L may have more than L roots
   `TK_ASSERT(
       RootsWithinDegree_A,
-      (eval_valid_o && eval_o.decode && ((eval_o.cause == CAUSE_BEYOND) || (eval_o.cause == CAUSE_ROOTS))) |-> (eval_o.found <= eval_o.len))
+      (eval_valid_o && eval_o.decode && exact_q[head_q]
+       && ((eval_o.cause == CAUSE_BEYOND) || (eval_o.cause == CAUSE_ROOTS))) |-> (eval_o.found <= eval_o.len))
 
   // Entries
   `TK_ASSERT(DoneOnlyHeld_A, (done_q & ~held_q) == '0)

@@ -193,6 +193,7 @@ def search_cases(rng, mix_rng):
     for name, prof, roots in above:
         cases.append((name, search_job(prof, times(locator(roots), quadratic), 3)))
     cases.append(("no roots, L = 0", search_job(short, quadratic, 0)))
+    cases.append(("above L, more roots than L", search_job(short, locator([80, 50, 20, 5]), 3)))
 
     # Roots at the group edges
     cases.append(("root at column N", search_job(short, locator([100, 40]), 2)))
