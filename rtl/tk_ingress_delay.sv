@@ -402,9 +402,8 @@ module tk_ingress_delay
   logic [  COL_W-1:0] start_length;
   logic [  ROW_W-1:0] start_index;
   logic [  ROW_W-1:0] depth_index;
-  pos_t [  LANES-1:0] beat_pos;
-  pos_t [  LANES-1:0] pos_d;
-  logic [  LANES-1:0] lane_valid;
+  pos_t  [  LANES-1:0] pos_d;
+  lane_t [  LANES-1:0] lanes;
 
   assign start_rows   = head_frame.header ? result.prof.rows : head_frame.desc.prof.rows;
   assign start_length = head_frame.header ? result.prof.length : head_frame.desc.prof.length;
@@ -417,6 +416,8 @@ module tk_ingress_delay
     pos_t                 run_next;
     pos_t                 start_pos;
     pos_t                 start_next;
+    lane_t                run_lane;
+    lane_t                start_lane;
 
     assign row_sum = ROW_SUM_W'(pos_q[lane].row) + ROW_SUM_W'(stride_row_tab[depth_index]);
     assign wrap    = (row_sum >= desc_q.prof.rows);
@@ -430,9 +431,16 @@ module tk_ingress_delay
     assign start_next.col = POS_COL_W'(start_length)
                             - POS_COL_W'(second_end_tab[start_index][lane]);
 
-    assign beat_pos[lane]   = head.first ? start_pos : pos_q[lane];
+    // Lane outputs, a negative column is past the frame
+    assign run_lane.valid   = !pos_q[lane].col[POS_COL_W-1];
+    assign run_lane.row     = run_lane.valid ? pos_q[lane].row : '0;
+    assign run_lane.col     = run_lane.valid ? pos_q[lane].col[COL_W-1:0] : '0;
+    assign start_lane.valid = !start_pos.col[POS_COL_W-1];
+    assign start_lane.row   = start_lane.valid ? start_pos.row : '0;
+    assign start_lane.col   = start_lane.valid ? start_pos.col[COL_W-1:0] : '0;
+
     assign pos_d[lane]      = head.first ? start_next : run_next;
-    assign lane_valid[lane] = !beat_pos[lane].col[POS_COL_W-1];
+    assign lanes[lane]      = head.first ? start_lane : run_lane;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -518,21 +526,20 @@ module tk_ingress_delay
   logic  [ LANES-1:0]   flags_q;
   lane_t [ LANES-1:0]   lane_q;
   logic  [ LANES-1:0]   flags;
-  lane_t [ LANES-1:0]   lanes;
 
   if (ERASURE_EN) begin : g_flags
+    logic [LANES-1:0] lane_valid;
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_valid
+      assign lane_valid[lane] = lanes[lane].valid;
+    end
+
     assign flags = head.flags & lane_valid;
   end else begin : g_no_flags
     logic unused_flags;
 
     assign unused_flags = ^head.flags;
     assign flags        = '0;
-  end
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_out
-    assign lanes[lane].valid = lane_valid[lane];
-    assign lanes[lane].row   = lane_valid[lane] ? beat_pos[lane].row : '0;
-    assign lanes[lane].col   = lane_valid[lane] ? beat_pos[lane].col[COL_W-1:0] : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
