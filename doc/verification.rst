@@ -626,6 +626,17 @@ tag hit (8 clocks against 15 to 17 for a frame that derives), and it kills
 the row, whose test column now names it. Mutant 54 sits in a function that
 only an assertion calls and is proved equivalent (Section 6.5).
 
+6.7 Root Search of Column Groups
+--------------------------------
+
+The root search was rewritten to scan only the column groups of the frame
+and to hold two jobs. Rows 8 to 10 followed their text to the new lines.
+Rows 67 and 68 were drawn with the seed ``root-search-groups`` on the new
+RTL (398 lines of logic, two rows) and committed before their run. Both are
+killed by ``test-root-search``, as are rows 8 to 10. The changes of the delay
+buffer and of the encoder intake kept the text of every row on their lines,
+and rows 17, 41 to 43, 49, 56 and 59 were run again on them and killed.
+
 7. Formal Proofs
 ================
 
