@@ -162,7 +162,10 @@ module tk_root_search
   logic                                     flag_whole_q;
   group_t                                   flag_group_q;
   job_idx_t                                 flag_job_q;
-  col_t                                     flag_length_q;
+  logic        [      SPAN-1:0]             inside_d;
+  logic        [      SPAN-1:0]             inside_q;
+  logic        [      SPAN-1:0]             outside_d;
+  logic        [      SPAN-1:0]             outside_q;
   logic        [      SPAN-1:0]             zero_d;
   logic        [      SPAN-1:0]             zero_q;
 
@@ -376,14 +379,19 @@ module tk_root_search
   logic [  SPAN-1:0][RANK_W-1:0] prefix;
   logic [RANK_W-1:0]             group_count;
 
+  // Columns of the group inside and past the frame, compared a stage ahead
+  // so that the compare stays off the count
   always_comb begin
     col_t column;
     for (int j = 0; j < SPAN; j++) begin
-      column = column_of(flag_group_q, SPAN_W'(j));
-      hit_d[j] = zero_q[j] && (column < flag_length_q);
-      beyond_hits[j] = zero_q[j] && (column >= flag_length_q) && (column != col_t'(MAX_LENGTH));
+      column       = column_of(group_q, SPAN_W'(j));
+      inside_d[j]  = (column < search_length_q);
+      outside_d[j] = (column >= search_length_q) && (column != col_t'(MAX_LENGTH));
     end
   end
+
+  assign hit_d       = zero_q & inside_q;
+  assign beyond_hits = zero_q & outside_q;
 
   // Inclusive prefix count in five doubling levels
   always_comb begin
@@ -616,7 +624,8 @@ module tk_root_search
     chien_q         <= chien_d;
     search_length_q <= search_length_d;
     flag_group_q    <= group_q;
-    flag_length_q   <= search_length_q;
+    inside_q        <= inside_d;
+    outside_q       <= outside_d;
     zero_q          <= zero_d;
     rank_group_q    <= flag_group_q;
     hit_q           <= hit_d;
