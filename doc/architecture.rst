@@ -952,7 +952,9 @@ K) and a count of the frames that use it. A frame whose captured entry
 matches a live tag uses that buffer without reading the table. Any other
 frame derives into a buffer that no frame uses. A tag also dies when the
 bank or the commit state of its profile changes, because every commit
-switches the bank. A stream of one profile, or of two profiles in turn,
+switches the bank. It dies in the clock after the change, so the generator
+banks stay off the admission path. A hit in the clock of the change is
+still right, because the frame compares the bank and entry it captured. A stream of one profile, or of two profiles in turn,
 therefore reads the table only on its first frames.
 
 The first beat of a frame is accepted only while one buffer stays unused,

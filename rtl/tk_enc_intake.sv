@@ -102,10 +102,14 @@ module tk_enc_intake
 
   assign entry_changed      = (gen_bank_i ^ bank_seen_q) | (profile_valid_i ^ valid_seen_q);
 
+  // A tag dies in the clock after its entry changes, which keeps the
+  // generator banks off the admission path. A hit in the clock of the change
+  // is still right: the frame compares the bank and shape it captured, and
+  // the entry cannot return to the tag's bank before another expansion.
   always_comb begin
     for (int b = 0; b < int'(VEC_BUFFERS); b++) begin
       tag_live[b] = tag_valid_q[b] && !entry_changed[tag_profile_q[b]];
-      tag_hit[b]  = tag_live[b] && (tag_profile_q[b] == frame_profile_id_q)
+      tag_hit[b]  = tag_valid_q[b] && (tag_profile_q[b] == frame_profile_id_q)
                     && (tag_bank_q[b] == frame_bank_q) && (tag_shape_q[b] == frame_shape);
     end
   end
