@@ -1235,6 +1235,32 @@ void test_hdr_enc_corner(Env& env, const CornerOptions& options) {
   std::printf("hdr_enc_corner: %llu short header frames, header beat timing checked\n",
               (unsigned long long)header_frames);
 
+  // The same rotation with the sink stalling, so that header beats queued
+  // ahead of their frame's admission also leave after an empty output clock.
+  // Only the content is checked here.
+  {
+    env.enc_out_ready.shape = ReadyShape{0.35, 0.02, 12};
+    env.enc_out_ready.release();
+    const size_t from = env.enc_out.size();
+    std::vector<std::vector<tkm::InBeat>> want;
+    std::vector<std::string> names;
+    for (int i = 0; i < 40 * rounds; ++i) {
+      const int id = i % 5;
+      const std::vector<tkm::InBeat> beats = enc_input(env.rng, id, shorts[size_t(id)], true);
+      want.push_back(model.encode_frame(beats).beats);
+      names.push_back("stalled sink, header frame " + std::to_string(i) + " of profile " +
+                      std::to_string(id));
+      enc_push(env, beats);
+    }
+    size_t total = 0;
+    for (const auto& frame : want) total += frame.size();
+    wait_encoder(from + total);
+    enc_compare(env, want, names, from);
+    env.enc_out_ready.hold(true);
+    std::printf("hdr_enc_corner: %zu short header frames with the sink stalling, content checked\n",
+                want.size());
+  }
+
   // HEADER on later beats only, and HEADER on an uncommitted profile
   uint32_t frames = env.read(TK_IRS_ENC_FRAMES);
   uint32_t wrong = env.read(TK_IRS_ENC_LEN_ERR);
