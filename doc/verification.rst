@@ -643,16 +643,29 @@ syndrome proofs (HeaderErrorLeaves_C).
 The ingress proofs limit every committed profile to ``MAX_BEATS`` beats
 (ProfileInScope_R), which gives one or two rows, and up to three in the wide
 run, where the rows of a three-row frame wrap between beats. At one or two
-rows no row wraps, so the wide run is the one that checks the wrap. Header
-frames are out of scope (CommittedOnly_R). The ingress proofs also set the
+rows no row wraps, so the wide run is the one that checks the wrap. The
+profile of a header is limited in the same way (ResultInScope_R). Header
+frames are in formal-ingress-header and in both ingress cover tasks.
+formal-ingress and formal-ingress-wide still leave them out
+(CommittedOnly_R), because with header frames PDR did not finish within the
+time-out of 1,200 s (Section 7.5). The header decoder is read as a black
+box whose outputs are held to its contract (Section 7.4). The decoder
+answers exactly ``HDR_LATENCY`` clocks after beat 1, but the proofs let a
+result come at any clock from one to ``HDR_LATENCY`` clocks after it, so
+they do not rest on the exact figure. The ingress proofs also set the
 parameter ``DELAY_SPARE`` of ``tk_ingress`` to 0 (42 as shipped), which
 sizes the delay buffer for one frame and the end of the frame ahead, so a
-frame is taken only while the buffer is empty. With the shipped spare
-entries a PDR run was stopped unfinished after 1,200 s. The wide run holds
-``start_ready`` and ``start_pair_ready`` high (ReadyStart_R), because with
-frames waiting in the delay buffer for a set it ran close to the same
-limit. Frames that wait for a set are proved in the two-row run and reached
-in both cover tasks. The egress proofs restrict frames to one or two rows,
+frame is taken only while the buffer is empty. ``DELAY_SPARE`` = 1 is the
+smallest value that lets a frame be taken behind another (a room limit of
+two entries at both sizes), and the two-row proof of committed-profile
+frames with it was stopped unfinished after 1,200 s. The other ingress
+tasks were not run with it. Frames that wait in the delay buffer for an
+accumulator set are in every ingress task, the wide run included. Every
+ingress proof also proves invariants of the delay buffer (DelayReadInRange_I, FramesReserved_I, ReserveBounded_I,
+HeadersReserved_I, HeadersOwned_I, FirstPushSound_I, FirstEntrySound_I).
+They relate its entries, frame queue and result FIFO to the frames taken
+and the headers sent, and PDR did not find them alone once header frames
+were in. The egress proofs restrict frames to one or two rows,
 N - K <= 4 and at most ``MAX_BEATS`` beats (ProfileInScope_R), and reduce
 the status FIFO to four entries, which they fill (StatusFull_C). The egress keeps ``MAX_ROWS = 8``,
 because its intake reads fixed row indices past the second. Header frames
@@ -686,7 +699,8 @@ tk_ingress         write and beat data, flags and lane map and the frame event l
                    without a load, which removes the data path and the positions of
                    every lane but lane 0. The header decoder and the two data banks
                    of the delay buffer are read as black boxes, so their outputs are
-                   free values
+                   free values. The decoder's outputs are then held to its contract
+                   by assumptions (Section 7.4)
 tk_root_search     the job at the evaluator port other than slot and decode flag
                    left without a load, which removes the root search, the rank
                    and count stages and the validity checks
@@ -724,9 +738,10 @@ machine at a load average of 10 to 18 from other jobs. The whole run took
 403 s with the four simulator runs of Section 7.6, and was set by the
 engine proof and the evaluator's rows proof (289 s each). That run had
 neither formal-egress-header nor formal-egress-header-cover, and the whole
-run has not been measured with them. The ingress rows are from a later run of the ingress tasks, after the change to the delay
-buffer (architecture specification, Section 9.2). In that run
-formal-ingress-cover took 7 s and formal-ingress-wide-cover 13 s. The
+run has not been measured with them. The ingress rows are from a later
+run of the ingress tasks, with header frames in formal-ingress-header and
+the cover tasks, at a load average of 15 to 18. In that run formal-ingress-cover took 8 s and
+formal-ingress-wide-cover 10 s. The
 egress rows are from a later run of the egress tasks, with header frames in
 the proofs. In that run formal-egress-cover took 130 s and
 formal-egress-header-cover 74 s. The syndrome rows are from the whole run.
@@ -747,7 +762,7 @@ formal-store-ring          no live beat of the ring is overwritten             k
                            an offer stays until taken (OfferHeld_A), the
                            claim inside the ring (ClaimInRing_I) and over
                            every written beat (ClaimCoversWrites_I)
-formal-ingress             closes in the order of takes, each once, with the   unbounded (PDR)  258 s
+formal-ingress             closes in the order of takes, each once, with the   unbounded (PDR)  271 s
                            slot of the take (CloseInTakeOrder_A,
                            FirstBeatOfTake_A, BeatOfTake_A), numbered from
                            reset (CloseNumbered_A), the store close two
@@ -757,10 +772,31 @@ formal-ingress             closes in the order of takes, each once, with the   u
                            syndrome unit at or after its store close, with
                            no more frames between the two than taken
                            (CloseAfterStoreClose_A, StoreAheadOfTakes_A),
-                           and what the store and the syndrome unit assume
-                           of the ingress (Section 7.4), at one or two rows
-formal-ingress-wide        the same at up to three rows, with the              unbounded (PDR)  75 s
-                           accumulator sets always ready (ReadyStart_R)
+                           the claim of each take (ClaimOfProfile_A) and
+                           the writes of each frame (WritesOfFrame_A), no
+                           beat from a frame without writes
+                           (QuietFrameSendsNothing_A), a profile error
+                           exactly for a take without claim
+                           (ProfileErrorUnclaimed_A), no overflow of the
+                           delay buffer's entries, frame queue and result
+                           FIFO (DelayEntryRoom_A, DelayFrameRoom_A,
+                           DelayResultRoom_A), and what the store and the
+                           syndrome unit assume of the ingress
+                           (Section 7.4), at one or two rows, for
+                           committed-profile frames (CommittedOnly_R)
+formal-ingress-header      header frames with the rest, at one or two rows:    unbounded (PDR)  415 s
+                           the properties of formal-ingress on the store
+                           side (TakeOffered_A to WritesOfFrame_A,
+                           StoreCloseAfterLastBeat_A), the delay buffer's
+                           room, starts only with a free accumulator set
+                           (StartWhenReady_A, FirstOnBeat_A), header beats
+                           as the header decoder assumes them
+                           (HeaderStartWhenReady_A, HeaderFirstWhenClosed_A,
+                           HeaderSecondWhenOpen_A) and at most ``SLOTS``
+                           headers awaiting a result (HeadersBounded_A),
+                           under the decoder's contract (Section 7.4)
+formal-ingress-wide        the properties of formal-ingress at up to three     unbounded (PDR)  651 s
+                           rows
 formal-syndrome            every context write, raw or from the erasure        k-induction,     46 s
                            unit, names a slot held by a frame in the unit      depth 4
                            (WriteOwnSlot_A) and closed there
@@ -864,6 +900,17 @@ TwoRowsClosed_C         a two-row frame closed                              8, 8
 RowWrapClosed_C         a three-row frame, rows wrapping between beats      10
 SecondTurn_C (ingress)  the take queue wraps twice                          11, 11
 RingWrap_C (ingress)    a write at the last ring position                   12, 12
+HeaderDisabledClosed_C  a header frame closed as a profile error while      5, 5
+                        HDR_CFG.ENABLE is 0
+ShortHeaderClosed_C     a header frame ended on a header beat, closed with  5, 5
+                        its whole claim returned
+HeaderClaimReturned_C   a header frame's store close giving back the part   7, 7
+                        of its claim it did not write
+HeaderErrorClosed_C     a header error frame closed                         8, 8
+HeaderHeldBack_C        a header frame's close held in the delay buffer     8, 8
+                        past its store close
+TwoHeadersPending_C     two headers awaiting their results                  8, 8
+HeaderFrameClosed_C     a header frame closed with its beats sent           9, 9
 AllSlotsOwned_C         both slots held by frames in the syndrome unit      4
 HeaderErrorLeaves_C     a header error frame with zero profile leaves the   4
                         syndrome unit
@@ -956,12 +1003,14 @@ Link                What the proof gives the next link                   Proof
 ==================  ===================================================  =========================
 store slots         a slot is offered and taken only while free          formal-store-slots
 ingress             closes leave in the order of takes, each exactly     formal-ingress,
-                    once, with the slot of the take and numbered from    formal-ingress-wide
-                    reset. The store close comes two clocks after the
+                    once, with the slot of the take and numbered from    formal-ingress-wide,
+                    reset. The store close comes two clocks after the    formal-ingress-header
                     last beat, and the close to the syndrome unit in
                     that clock or later. Writes stay inside the claim
                     from its base, and beats to the syndrome unit
-                    inside the claim of their take
+                    inside the claim of their take. For header frames
+                    only the store side, the buffer room and the starts
+                    with a free accumulator set are proved
 store ring          no live beat is overwritten, a frame's base follows  formal-store-ring
                     the last beat written
 syndrome unit       descriptors leave in close order, never more than    formal-syndrome,
@@ -1000,13 +1049,18 @@ leaves is an in-order prefix of what entered, with nothing lost or
 duplicated in between. That every frame eventually leaves is not proved for
 the whole chain (Section 7.5).
 
-The ingress proofs still leave header frames out (CommittedOnly_R), so for
-header frames the chain is complete only from the syndrome unit to the
-egress, and their passage through the ingress is checked in simulation
-only. The syndrome proofs take header error and short-header frames, whose
-profile is all zero (Section 7.2). The tracker, root search and evaluator
-proofs put no restriction on the header flag, which they leave without a
-load. At the egress, header frames are proved with the rest. The content of
+The ingress's order and count proofs (formal-ingress, formal-ingress-wide)
+still leave header frames out (CommittedOnly_R), so for header frames the
+chain is complete only from the syndrome unit to the egress. With header
+frames in, formal-ingress-header proves the ingress's takes, claims and
+writes at the store, the room of its delay buffer, its starts with a free
+accumulator set and its header beats. The order of their starts and
+closes towards the syndrome unit is checked in simulation only
+(Section 7.5). The syndrome proofs take header error and short-header
+frames, whose profile is all zero (Section 7.2). The tracker, root search
+and evaluator proofs put no restriction on the header flag, which they
+leave without a load. At the egress, header frames are proved with the
+rest. The content of
 the header beat is proved in two parts joined at the packer's input, as the
 evaluator is joined at its row handshake. formal-egress-data proves that at
 each header beat the profile given at the packer's last start is the
@@ -1033,6 +1087,25 @@ The neighbour assumptions of each link are proved as follows.
   ``SLOTS`` frames are in that span (SlotHeldToClose_M), which follows from
   OfferFreeSlot_A in the store and the slot release after the verdict
   (SlotReleaseHeld_A in formal-egress).
+- The header decoder is a black box in the ingress proofs, and the ingress
+  assumes its contract (architecture specification, Section 9.1):
+  ``start_ready`` stays high until a beat 0 (HeaderReadyHeld_M), a result
+  comes only while a header is awaiting one, one per beat 1 and in order
+  (ResultForHeader_M), the oldest header gets its result within
+  ``HDR_LATENCY`` clocks of its beat 1 (ResultInLatency_M), and a result of
+  cause 0 carries a profile that passes the commit checks
+  (ResultProfileSane_M). No proof gives these. test-hdr_decoder checks
+  every result in order at exactly ``HDR_LATENCY`` clocks and
+  ``start_ready`` high from ``HDR_GAP`` clocks after each beat 0, and
+  FixedLatency_A of ``tk_hdr_decoder`` checks the latency in every
+  simulation. That ``start_ready`` does not rise earlier and fall again
+  rests on the decoder's gap counter, which counts down to 0 and stays
+  there. The profile of each good header is compared
+  with the model there, and its rows, length and dimensions pass the checks
+  of ``tk_profile_check``. In turn the ingress proves what the decoder
+  assumes of its beats (StartWhenReady_A, FirstWhenClosed_A and
+  SecondWhenOpen_A of ``tk_hdr_decoder``) as HeaderStartWhenReady_A,
+  HeaderFirstWhenClosed_A and HeaderSecondWhenOpen_A.
 - The store's StartFreeSlot_M and CloseFreeSlot_M of the syndrome unit follow
   from FirstBeatOfTake_A and CloseInTakeOrder_A in the ingress, TakeFreeSlot_A
   in the store, and the slot staying held until the egress releases it after
@@ -1084,11 +1157,23 @@ every property of the checkers runs as an assertion (Section 7.6):
   ingress), which holds because only a start takes an accumulator set and
   every frame in the unit holds a decode slot, and its room for a close
   without beats (CloseOnlyRoom_M of the syndrome unit);
-* the ingress with the shipped spare entries of its delay buffer
-  (``DELAY_SPARE`` = 42), where several frames wait in the buffer at once,
-  frames that wait for an accumulator set at three rows (ReadyStart_R), and
-  header frames (CommittedOnly_R), so that the proofs of header frames begin
-  at the syndrome unit (Section 7.4);
+* the ingress with spare entries in its delay buffer (``DELAY_SPARE`` = 42
+  as shipped, 1 tried), where several frames wait in the buffer at once;
+* the starts, beats and closes of header frames towards the syndrome unit
+  and their order (CommittedOnly_R of formal-ingress and
+  formal-ingress-wide). With header frames in, no PDR run of all the
+  properties finished within 1,200 s. At two rows with the buffer
+  invariants, the run stopped at 1,200 s had proved 35 of the 43
+  properties and left open BeatInFrame_A, BeatInsideClaim_A,
+  BeatOfTake_A, CloseInTakeOrder_A, CloseNumbered_A, CloseSaneProfile_A,
+  FirstBeatOfTake_A and ProfileErrorUnclaimed_A. The last properties it
+  proved took 19 to 20 minutes. formal-ingress-header therefore leaves out
+  the 16 properties of beats and closes towards the syndrome unit, and the
+  proofs of the order of header frames begin at the syndrome unit
+  (Section 7.4);
+* the header decoder's contract (HeaderReadyHeld_M, ResultForHeader_M,
+  ResultInLatency_M, ResultProfileSane_M), checked by test-hdr_decoder
+  (Section 7.4);
 * the context store answering only requests (ResponseRequested_M of the
   tracker and the evaluator), the store answering each read once and in
   order (ResponseRequested_M of the egress), and the outcome of a verdict
