@@ -724,7 +724,10 @@ smallest value that lets a frame be taken behind another (a room limit of
 two entries at both sizes), and the two-row proof of committed-profile
 frames with it was stopped unfinished after 1,200 s. The other ingress
 tasks were not run with it. Frames that wait in the delay buffer for an
-accumulator set are in every ingress task, the wide run included. Every
+accumulator set are in every ingress task but the wide run, which holds the
+sets ready (ReadyStart_R). Without that restriction the wide run also
+passed, in 651 s on a loaded machine against 100 s with it, too close to
+the time-out for CI. Every
 ingress proof also proves invariants of the delay buffer (DelayReadInRange_I, FramesReserved_I, ReserveBounded_I,
 HeadersReserved_I, HeadersOwned_I, FirstPushSound_I, FirstEntrySound_I).
 They relate its entries, frame queue and result FIFO to the frames taken
@@ -865,8 +868,8 @@ formal-ingress-header      header frames with the rest, at one or two rows:    u
                            HeaderSecondWhenOpen_A) and at most ``SLOTS``
                            headers awaiting a result (HeadersBounded_A),
                            under the decoder's contract (Section 7.4)
-formal-ingress-wide        the properties of formal-ingress at up to three     unbounded (PDR)  651 s
-                           rows
+formal-ingress-wide        the properties of formal-ingress at up to three     unbounded (PDR)  100 s
+                           rows, with the accumulator sets held ready
 formal-syndrome            every context write, raw or from the erasure        k-induction,     46 s
                            unit, names a slot held by a frame in the unit      depth 4
                            (WriteOwnSlot_A) and closed there

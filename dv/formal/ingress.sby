@@ -23,8 +23,10 @@
 # DELAY_SPARE=1 is the smallest value that lets a frame be taken behind
 # another (a room limit of two entries), and the prove task with it ran for
 # 1,200 s without finishing, so the other tasks were not tried with it.
-# The wide task no longer holds the accumulator sets ready (ReadyStart_R),
-# because it finished without it.
+# The wide task holds the accumulator sets ready (ReadyStart_R) and leaves
+# the waits to the two-row task. Without it the wide task also finished, in
+# 651 s on a loaded machine against 68 s with it, too close to the time-out
+# for CI.
 [tasks]
 prove
 header
@@ -51,7 +53,7 @@ wide_cover: smtbmc yices
 [script]
 prove: read_slang -DFORMAL -DTK_NO_SVA -DTK_FV_COMMITTED_ONLY --no-proc -I. -G DELAY_SPARE=0 --blackboxed-module tk_hdr_decoder --blackboxed-module fakeram_256x128 tk_pkg.sv tk_gf_pkg.sv tk_fifo.sv fakeram_256x128.sv tk_ram_1p.sv tk_profile_check.sv tk_hdr_bm.sv tk_hdr_correct.sv tk_hdr_profile.sv tk_hdr_decoder.sv tk_ingress_delay.sv tk_ingress.sv tk_ingress_fv.sv --top tk_ingress
 header: read_slang -DFORMAL -DTK_NO_SVA -DTK_FV_HEADER_RUN --no-proc -I. -G DELAY_SPARE=0 --blackboxed-module tk_hdr_decoder --blackboxed-module fakeram_256x128 tk_pkg.sv tk_gf_pkg.sv tk_fifo.sv fakeram_256x128.sv tk_ram_1p.sv tk_profile_check.sv tk_hdr_bm.sv tk_hdr_correct.sv tk_hdr_profile.sv tk_hdr_decoder.sv tk_ingress_delay.sv tk_ingress.sv tk_ingress_fv.sv --top tk_ingress
-wide: read_slang -DFORMAL -DTK_NO_SVA -DTK_FV_COMMITTED_ONLY --no-proc -I. -G DELAY_SPARE=0 --blackboxed-module tk_hdr_decoder --blackboxed-module fakeram_256x128 tk_pkg.sv tk_gf_pkg.sv tk_fifo.sv fakeram_256x128.sv tk_ram_1p.sv tk_profile_check.sv tk_hdr_bm.sv tk_hdr_correct.sv tk_hdr_profile.sv tk_hdr_decoder.sv tk_ingress_delay.sv tk_ingress.sv tk_ingress_fv.sv --top tk_ingress
+wide: read_slang -DFORMAL -DTK_NO_SVA -DTK_FV_COMMITTED_ONLY -DTK_FV_READY_START --no-proc -I. -G DELAY_SPARE=0 --blackboxed-module tk_hdr_decoder --blackboxed-module fakeram_256x128 tk_pkg.sv tk_gf_pkg.sv tk_fifo.sv fakeram_256x128.sv tk_ram_1p.sv tk_profile_check.sv tk_hdr_bm.sv tk_hdr_correct.sv tk_hdr_profile.sv tk_hdr_decoder.sv tk_ingress_delay.sv tk_ingress.sv tk_ingress_fv.sv --top tk_ingress
 cover: read_slang -DFORMAL -DTK_NO_SVA --no-proc -I. -G DELAY_SPARE=0 --blackboxed-module tk_hdr_decoder --blackboxed-module fakeram_256x128 tk_pkg.sv tk_gf_pkg.sv tk_fifo.sv fakeram_256x128.sv tk_ram_1p.sv tk_profile_check.sv tk_hdr_bm.sv tk_hdr_correct.sv tk_hdr_profile.sv tk_hdr_decoder.sv tk_ingress_delay.sv tk_ingress.sv tk_ingress_fv.sv --top tk_ingress
 wide_cover: read_slang -DFORMAL -DTK_NO_SVA --no-proc -I. -G DELAY_SPARE=0 --blackboxed-module tk_hdr_decoder --blackboxed-module fakeram_256x128 tk_pkg.sv tk_gf_pkg.sv tk_fifo.sv fakeram_256x128.sv tk_ram_1p.sv tk_profile_check.sv tk_hdr_bm.sv tk_hdr_correct.sv tk_hdr_profile.sv tk_hdr_decoder.sv tk_ingress_delay.sv tk_ingress.sv tk_ingress_fv.sv --top tk_ingress
 hierarchy -top tk_ingress

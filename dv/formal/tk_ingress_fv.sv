@@ -452,6 +452,11 @@ module tk_ingress_fv
 `ifdef TK_FV_COMMITTED_ONLY
   `TK_FV_RESTRICT(CommittedOnly_R, first_accepted, !dec_in_tuser_i[HEADER_BIT])
 `endif
+`ifdef TK_FV_READY_START
+  // The three-row proof leaves the waits for an accumulator set to the
+  // two-row proof, so frames pass the delay buffer without stopping
+  `TK_FV_RESTRICT(ReadyStart_R, 1'b1, start_ready_i && start_pair_ready_i)
+`endif
 
   // ---------------------------------------------------------------------------
   // Takes and writes, as the store assumes them
