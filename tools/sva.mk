@@ -7,7 +7,7 @@
 POPPY        ?= poppy
 SVA_BUILD    := $(BUILD_DIR)/sva
 SVA_BIN      := $(SVA_BUILD)/obj/tb_top
-SVA_TESTS    := contention store_wrap reorder slot_pressure
+SVA_TESTS    := contention store_wrap reorder slot_pressure hdr_random
 SVA_TARGETS  := $(addprefix formal-sva-,$(SVA_TESTS))
 SVA_BINDS    := $(wildcard dv/formal/tk_*_fv.sv)
 SVA_VFLAGS   := --cc --exe --top-module tk_irs_top \
