@@ -571,53 +571,109 @@ run on the netlist.
 8. Header Frames
 ================
 
-Sections 2 to 7 give the RTL of release 1.0. The RTL with header frames
-(``BUILD.VERSION`` 0x0101) adds the header decoder and the delay buffer to
-the ingress, whose beat data sit in two ``fakeram_256x128`` macros, and
-changes the egress, the encoder, the register and statistics units, the
-syndrome unit and the error evaluator. Its synthesis by ``make synth`` is
+8.1 Synthesis
+-------------
+
+Sections 2 to 7 give the RTL of release 1.0. Release 1.1 (``BUILD.VERSION``
+0x0101) adds the header decoder and the delay buffer to the ingress, whose
+beat data sit in two ``fakeram_256x128`` macros, changes the egress, the
+encoder, the register and statistics units, the syndrome unit and the error
+evaluator, and replaces the root search by one that scans only the column
+groups of the frame and holds two jobs. Its synthesis by ``make synth`` is
 summarized in the next table.
 
 ==============================  ==========================================
 Figure                          Value
 ==============================  ==========================================
-cells                           1,080,916
-registers                       130,016
-total area                      163,774.2 um²
+cells                           1,090,549
+registers                       130,873
+total area                      165,245.4 um²
 macros                          10
-worst negative slack (WNS)      0 ps (worst slack +18.4 ps)
+worst negative slack (WNS)      0 ps (worst slack +67.2 ps)
 total negative slack (TNS)      0 ps
-slack by the layout estimate    +5 ps
+slack by the layout estimate    +9 ps
 ==============================  ==========================================
 
-The worst path runs in the delay buffer of the ingress, from its read
-pointer ``u_delay.entry_rd_q`` to the lane positions ``u_delay.pos_q``
-(depth 35). A first run missed the clock by 146.9 ps on the same path
-through a count compare of the earlier flop buffer, and the standalone
-synthesis of the header decoder once missed by 154 ps in its cap
-computation. Both were restructured, and the decoder alone now has
-+245.1 ps. The read of the 172-entry buffer array is guarded, so no
-netlist reads an undefined word.
+The worst path of this run is in the error evaluator (``u_locator``, depth
+19), and the ingress has +118.1 ps. The results of the tool vary between
+runs by more than the margins of this section, also for a unit whose RTL did
+not change. The ingress of the first header tree gave +18.4 ps in one run
+and -60.8 ps in the next, after a change to the root search alone, and the
+root search gave +83.6 ps and +17.4 ps for RTL that differed only in an
+assertion. The worst paths were therefore shortened in the RTL rather than
+run again. The delay buffer builds the next lane positions and the lane
+outputs of a running frame apart from those of a starting frame and selects
+them by the head entry, steps its counts by selection, and loads its frame
+registers without the pop in their paths. The root search compares the
+columns of a group with N one stage ahead of its root count, and the encoder
+intake kills a vector tag in the clock after its generator entry changes, so
+the generator banks are off its admission path. The runs of the RTL along
+the way are listed in the next table.
 
-The changed units were laid out one at a time by ``make pnr-<unit>`` from
-this netlist with the settings of Section 5, and each routed netlist was
-checked by ``make equivalence-<unit>``. The results are listed in the next
+==============================================  ===========  =================================
+RTL                                             Worst slack  Worst path
+==============================================  ===========  =================================
+first header tree                               +18.4 ps     delay buffer, lane positions
+root search of column groups                    -60.8 ps     delay buffer, lane positions
+delay buffer positions and counts               +58.6 ps     delay buffer, lane positions
+encoder header beats ahead of admission         +23.3 ps     delay buffer, lane outputs
+delay buffer lane outputs                       +17.4 ps     root search, root count
+root search masks a stage ahead                 +75.0 ps     delay buffer, lane outputs
+encoder tags killed a clock later (release)     +67.2 ps     error evaluator
+==============================================  ===========  =================================
+
+8.2 Layout and Equivalence
+--------------------------
+
+Every unit whose RTL changed was laid out alone by ``make pnr-<unit>`` with
+the settings of Section 5 and checked by ``make equivalence-<unit>``. The
+ingress and the root search were laid out from the run with +75.0 ps, whose
+RTL of both units is that of the release, and the encoder from the release
+run. The egress, the syndrome unit, the error evaluator and the register
+and statistics units were laid out from the run of the first header tree,
+and their RTL has not changed since. The results are listed in the next
 table in the columns of Sections 5.4 and 6.
 
 ====================  =======  ==========  ======  =============  ============  ===  ==================  ======  ===========
 Layout                Cells    Area (um²)  Macros  Setup WC (ps)  Hold BC (ps)  DRC  Routed nets         Result  Equivalence
 ====================  =======  ==========  ======  =============  ============  ===  ==================  ======  ===========
-``tk_encoder``        671,213  40,572.1    0       +33.7          +20.6         0    321,295 of 321,295  PASS    proved
+``tk_encoder``        674,038  41,179.9    0       +179.6         +22.0         0    325,571 of 325,571  PASS    proved
 ``tk_syndrome``       413,145  25,480.1    0       +115.4         +19.5         0    201,938 of 201,938  PASS    proved
-``tk_error_eval``     373,046  22,990.5    0       +599.8         +13.3         0    192,230 of 192,230  PASS    running
-``tk_ingress``        317,148  21,791.7    2       +505.4         +20.6         0    152,651 of 152,651  PASS    proved
+``tk_error_eval``     373,046  22,990.5    0       +599.8         +13.3         0    192,230 of 192,230  PASS    proved
+``tk_ingress``        317,106  21,803.1    2       +481.6         +19.9         0    153,489 of 153,489  PASS    proved
 ``tk_egress``         237,492  19,275.5    0       +687.8         +19.6         0    163,255 of 163,255  PASS    proved
+``tk_root_search``    89,252   5,562.9     0       +362.3         +17.1         0    46,846 of 46,846    PASS    proved
 ``tk_regs``           39,826   2,509.8     0       +613.2         +17.5         0    19,462 of 19,462    PASS    proved
 ``tk_stats``          26,065   1,720.4     0       +1,018.5       +31.5         0    12,425 of 12,425    PASS    proved
 ====================  =======  ==========  ======  =============  ============  ===  ==================  ======  ===========
 
-Every changed unit passes its layout. The check of the error evaluator was
-still running when this table was written. The thinnest setup slack is again
-the encoder's (+33.7 ps at ``WC``, against +38.6 ps for release 1.0), and
-the units whose RTL did not change keep their layouts of Section 5.4. The netlist of this section has not been simulated
-(``make gls``, ``make reset-x``).
+Every changed unit passes its layout. The first layout of the encoder, from
+the run with +75.0 ps, failed setup at WC by 7.0 ps, from the generator bank
+input through the vector tag check of the intake to the profile register of
+a new frame, a path that hold repair had also lengthened with five buffers.
+With the tag killed a clock later (Section 8.1) the encoder's worst setup
+slack is +179.6 ps, against +33.7 ps for the first header tree. The proof of
+the error evaluator took 2,191 s, that of the ingress 757 s, that of the
+encoder 114 s and that of the root search 92 s, on a loaded machine. The
+units whose RTL did not change keep their layouts of Section 5.4.
+
+8.3 Gate-Level Simulation
+-------------------------
+
+The netlist of the release run passed ``make reset-x`` (every control output
+known from the assertion of reset, both ingress readies up on the third
+clock after the release) and the top-level tests in the next table, with
+the bench and the checks of Section 7. The header tests run on the netlist
+as on the RTL, with the header decoder, the delay buffer and the egress
+header beat in the gates.
+
+==============  ==============================================  =======  ======
+Test            Frames                                          Cycles   Result
+==============  ==============================================  =======  ======
+``store_wrap``  640: 7 clean, 219 corrected, 211 failed, 69 short,    43,079   pass
+                66 long, 68 profile error
+``hdr_random``  600 header frames of random codes: 72 clean,        39,658   pass
+                335 corrected, 193 failed
+``enc_header``  48 looped header frames, 24 short header frames     9,166    pass
+                with a new profile on every frame
+==============  ==============================================  =======  ======

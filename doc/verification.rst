@@ -1286,7 +1286,8 @@ every property of the checkers runs as an assertion (Section 7.6):
 
 The checkers are bound into the default build of the top level and run as
 concurrent SVA under the simulator on the tests contention, store_wrap,
-reorder and slot_pressure (``formal-sva-<test>``, part of ``make formal``).
+reorder, slot_pressure and hdr_random (``formal-sva-<test>``, part of
+``make formal``).
 A failed assertion stops the test. Each checker prints at the end of the run
 how many slot takes, ring writes, context writes, results, verdicts, status
 records, header beats and frames it checked, and a run without these lines
@@ -1298,11 +1299,14 @@ proofs only. The tool commands are in ``tools/``. In the run of Section 7.3 the 
 (store_wrap, 640 frames, 20,131 ring writes, 3,310 context writes and
 15,218 egress store reads checked). With the header checks in, the four
 tests passed in 2 s (contention), 19 s (store_wrap), 1 s (reorder) and
-9 s (slot_pressure) in a later run. These tests send no header frames, so
-the header properties are exercised by the proofs and by a run of 14
-header tests of the top level with the egress checkers bound, which is not
-a make target. Every test passed, with 3 to 270 header beats checked per
-test.
+9 s (slot_pressure) in a later run. Those four tests send no header
+frames. hdr_random sends 600 header frames with random codes, so the header
+properties of the egress checkers and the header decoder's contract as the
+ingress checker assumes it run on the top level. It passed with 600 slot
+takes and closes checked at the ingress and 284 header beats at the egress.
+Before it was added, 14 header tests of the top level were run once with
+the egress checkers bound, outside the make targets, and passed with 3 to
+270 header beats checked per test.
 
 Faults were planted in copies of the RTL, outside ``rtl/``, to show that
 the proofs catch them. They are listed in the next table and are not part of
