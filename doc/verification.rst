@@ -295,10 +295,10 @@ hdr_irq              HDR_ERR under four IRQ_ENABLE patterns and its write one to
 hdr_enc_corner       short encoder header frames, a new profile on every frame or one
                      profile: header beats straight after the last beat ahead and data
                      straight after the header as Architecture 8.4 and 8.5 give them,
+                     the same rotation with the sink stalling (content only),
                      HEADER on later beats ignored, HEADER on an uncommitted profile
                      without output, a commit to the profile of a header frame in
-                     flight, also run in the build without erasures (listed in
-                     ``dv/known_issues.txt``)
+                     flight, also run in the build without erasures
 ===================  ===========================================================
 
 The builds without the encoder or without erasure support run build_options,
@@ -1431,42 +1431,53 @@ have no row.
 Unit                   Lines         Branches        Cover points
 =====================  ============  ==============  ============
 tk_ctx_store.sv        12 of 12      30 of 30        5 of 5
-tk_egress.sv           37 of 37      91 of 91        4 of 4
-tk_egress_erasure.sv   27 of 27      16 of 16        0 of 0
-tk_egress_pack.sv      59 of 59      55 of 55        1 of 1
+tk_egress.sv           38 of 38      94 of 94        5 of 5
+tk_egress_erasure.sv   27 of 27      18 of 18        0 of 0
+tk_egress_pack.sv      60 of 60      67 of 67        2 of 2
 tk_enc_intake.sv       21 of 21      53 of 53        0 of 0
-tk_enc_lfsr.sv         33 of 33      53 of 53        2 of 2
+tk_enc_lfsr.sv         36 of 36      60 of 60        4 of 4
 tk_enc_lookahead.sv    16 of 16      51 of 51        2 of 2
-tk_enc_pkg.sv          8 of 8        0 of 0          0 of 0
-tk_enc_plan.sv         13 of 13      15 of 15        0 of 0
+tk_enc_pkg.sv          11 of 11      0 of 0          0 of 0
+tk_enc_plan.sv         24 of 24      23 of 23        0 of 0
 tk_encoder.sv          1 of 1        2 of 2          0 of 0
 tk_erasure.sv          32 of 32      54 of 54        3 of 3
 tk_erasure_capture.sv  23 of 23      21 of 21        2 of 2
 tk_errata_locator.sv   64 of 64      107 of 107      2 of 2
-tk_errata_values.sv    79 of 79      92 of 92        2 of 2
+tk_errata_values.sv    80 of 80      93 of 93        2 of 2
 tk_fifo.sv             5 of 5        17 of 17        0 of 0
 tk_frame_store.sv      39 of 39      89 of 89        6 of 6
 tk_frame_tracker.sv    36 of 36      63 of 63        3 of 3
 tk_gen_expand.sv       20 of 20      43 of 43        2 of 2
 tk_gen_table.sv        2 of 2        6 of 6          1 of 1
 tk_gf_pkg.sv           7 of 7        4 of 4          0 of 0
-tk_ingress.sv          15 of 15      47 of 47        0 of 0
+tk_hdr_bm.sv           17 of 17      16 of 16        2 of 2
+tk_hdr_correct.sv      22 of 22      14 of 14        2 of 2
+tk_hdr_decoder.sv      17 of 17      17 of 17        3 of 3
+tk_hdr_profile.sv      27 of 27      35 of 35        6 of 6
+tk_ingress.sv          19 of 19      71 of 71        1 of 1
+tk_ingress_delay.sv    21 of 21      104 of 104      5 of 5
 tk_irs_top.sv          1 of 1        6 of 6          0 of 0
 tk_profile_check.sv    21 of 21      20 of 20        3 of 3
 tk_ram_1p.sv           1 of 1        4 of 4          0 of 0
-tk_regs.sv             39 of 39      62 of 62        2 of 2
+tk_regs.sv             42 of 42      67 of 67        2 of 2
 tk_reset_sync.sv       1 of 1        2 of 2          0 of 0
-tk_root_search.sv      44 of 44      44 of 44        0 of 0
+tk_root_search.sv      51 of 51      63 of 63        2 of 2
 tk_stats.sv            14 of 14      20 of 20        0 of 0
 tk_syndrome.sv         42 of 42      105 of 105      5 of 5
 tk_synth_engine.sv     49 of 49      88 of 88        4 of 4
-block                  761 of 761    1260 of 1260    49 of 49
+block                  899 of 899    1,527 of 1,527  74 of 74
 =====================  ============  ==============  ============
 
-All 761 line points and all 1260 branch points outside the exclusions are
-reached (targets 90% each), with all 49 cover points and all 80
-covergroup bins. The figures are from the CI run of this tree, after the egress registers
-were reduced to real state bits and its erasure values moved into
+All 899 line points and all 1,527 branch points outside the exclusions are
+reached (targets 90% each), with all 74 cover points and all 80
+covergroup bins. The figures are from the CI run of release 1.1. The first
+run of that RTL missed one cover point, a header beat of the encoder queued
+ahead of its frame's admission that issues after an empty output clock
+(HeaderAhead_C). The test hdr_enc_corner now sends its profile rotation a
+second time with the sink stalling and reaches it. In release 1.0 the
+figures were 761 of 761 lines and 1,260 of 1,260 branches, after the
+egress registers were reduced to real state bits and its erasure values
+moved into
 ``tk_egress_erasure``. An earlier run found one branch
 never taken, in the ingress, where a commit that switched the entry of a
 profile in the clock that accepts the first beat of a frame on that profile
@@ -1505,8 +1516,9 @@ tk_errata_locator.sv   ``default`` of the build case    all four states of a 2-b
 tk_gen_expand.sv       ``default`` of the state case    all eight states of a 3-bit enum are listed
 tk_errata_values.sv    ``default`` of the state case    the state register only takes its five named
                                                         states
-tk_root_search.sv      root count saturated at 63       a locator of degree at most 32 has at most 32
-                                                        roots
+tk_root_search.sv      root count saturated at 63       the tracker sets Lambda_0 to 1, so the
+                                                        locator is a nonzero polynomial of degree at
+                                                        most 32, with at most 32 roots
 tk_synth_engine.sv     job of no rows                   the tracker queues jobs for decoded frames
                                                         only, whose committed profile has 1 to 8 rows
 =====================  ===============================  ============================================
@@ -1530,7 +1542,7 @@ reaches it, a unit test first where one does, read from the per-run coverage
 files. The full list of tests per point is in ``build/coverage/report.txt``.
 
 =====================  =====================  ====================================
-Unit                   Cover point            Reached by                          
+Unit                   Cover point            Reached by
 =====================  =====================  ====================================
 tk_ctx_store.sv        ErasedRead_C           test-syndrome, consistent
 tk_ctx_store.sv        ErasedZero_C           test-syndrome
@@ -1538,13 +1550,18 @@ tk_ctx_store.sv        EvalBlocksLoad_C       test-syndrome, backpressure
 tk_ctx_store.sv        ModifiedLoad_C         test-syndrome, consistent
 tk_ctx_store.sv        WriteBlocksEval_C      test-syndrome, backpressure
 tk_egress.sv           BufferWrap_C           test-egress, above_cap
+tk_egress.sv           HeaderBackToBack_C     enc_header
 tk_egress.sv           OrderQueueFull_C       test-egress, above_cap
 tk_egress.sv           ReadRingEnd_C          test-egress, ambiguous
 tk_egress.sv           VerdictHeld_C          test-egress, above_cap
 tk_egress_pack.sv      ErasureApplied_C       test-egress, erasures
-tk_enc_lfsr.sv         ShortFrameZeros_C      test-encoder-smoke, enc_length
+tk_egress_pack.sv      HeaderBeat_C           enc_header
+tk_enc_lfsr.sv         HeaderAhead_C          hdr_enc_corner
+tk_enc_lfsr.sv         HeaderBeforeVectors_C  enc_header
+tk_enc_lfsr.sv         ShortFrameZeros_C      test-encoder-smoke, enc_header
 tk_enc_lfsr.sv         TwoPops_C              test-encoder-smoke, enc_backpressure
-tk_enc_lookahead.sv    ChainStep_C            test-encoder-smoke, build_options
+tk_enc_lookahead.sv    ReadStalled_C          test-encoder-smoke
+tk_enc_lookahead.sv    RowInOneClock_C        test-encoder-smoke, commit_live
 tk_erasure.sv          FullRow_C              test-syndrome, erasures
 tk_erasure.sv          QueueFull_C            test-syndrome, erasures
 tk_erasure.sv          WriterStall_C          test-syndrome, erasure_overflow
@@ -1559,20 +1576,44 @@ tk_frame_store.sv      HoldPairedWhileRead_C  test-ingress
 tk_frame_store.sv      ReadFromBuffer_C       test-ingress, above_cap
 tk_frame_store.sv      ReadFromHold_C         test-ingress, clean
 tk_frame_store.sv      ReadFromWord_C         test-ingress
+tk_frame_store.sv      ShortClaimReturned_C   test-ingress, bad_back_to_back
 tk_frame_tracker.sv    AllSlotsQueued_C       test-tracker, contention
 tk_frame_tracker.sv    HeadBypass_C           test-tracker, above_cap
 tk_frame_tracker.sv    HeadFromQueue_C        test-tracker, above_cap
 tk_gen_expand.sv       BankWait_C             test-regs
 tk_gen_expand.sv       WriteStall_C           test-regs
-tk_gen_table.sv        ReadBesideWrite_C      test-regs, commit_live
 tk_gen_table.sv        WriteBlocked_C         test-regs
+tk_hdr_bm.sv           LoadAfterResult_C      test-hdr_decoder
+tk_hdr_bm.sv           Long_C                 test-hdr_decoder, hdr_correct
+tk_hdr_correct.sv      Corrected_C            test-hdr_decoder, hdr_backpressure
+tk_hdr_correct.sv      Uncorrectable_C        test-hdr_decoder, hdr_bad_then_good
+tk_hdr_decoder.sv      FullRate_C             test-hdr_decoder
+tk_hdr_decoder.sv      SecondBeatsClose_C     test-hdr_decoder
+tk_hdr_decoder.sv      UnitReusedAtOnce_C     test-hdr_decoder
+tk_hdr_profile.sv      CapFromRate_C          test-hdr_decoder, enc_header
+tk_hdr_profile.sv      Dim_C                  test-hdr_decoder, hdr_priority
+tk_hdr_profile.sv      Good_C                 test-hdr_decoder, enc_header
+tk_hdr_profile.sv      Length_C               test-hdr_decoder, hdr_irq
+tk_hdr_profile.sv      Policy_C               test-hdr_decoder, hdr_cfg_live
+tk_hdr_profile.sv      Spare_C                test-hdr_decoder, hdr_bad_then_good
+tk_ingress.sv          WaitForDelayRoom_C     test-ingress
+tk_ingress_delay.sv    BufferDeep_C           test-ingress, bad_back_to_back
+tk_ingress_delay.sv    HeaderWaits_C          test-ingress, backpressure
+tk_ingress_delay.sv    HoldWrite_C            test-ingress, backpressure
+tk_ingress_delay.sv    NoRoom_C               test-ingress
+tk_ingress_delay.sv    WaitForSet_C           test-ingress, backpressure
+tk_profile_check.sv    Accepted_C             test-hdr_decoder, above_cap
+tk_profile_check.sv    HeadroomRefused_C      test-regs, regs_commit
+tk_profile_check.sv    RateRefused_C          test-regs, regs_commit
 tk_regs.sv             CollideAtEnd_C         commit_at_end
 tk_regs.sv             CommitCollide_C        test-regs, commit_at_end
+tk_root_search.sv      BackToBackPasses_C     test-root-search, above_cap
+tk_root_search.sv      OuterPass_C            test-root-search, above_cap
 tk_syndrome.sv         BackToBack_C           test-syndrome, above_cap
 tk_syndrome.sv         DrainAheadOfDesc_C     test-syndrome, erasures
 tk_syndrome.sv         ErasureWriteWaits_C    test-syndrome, erasure_overflow
 tk_syndrome.sv         Overflow_C             test-syndrome, erasure_overflow
-tk_syndrome.sv         SetReuse_C             test-syndrome, backpressure
+tk_syndrome.sv         SetReuse_C             test-syndrome, backpressure_l1
 tk_synth_engine.sv     Ambiguous_C            test-engine, above_cap
 tk_synth_engine.sv     BothDone_C             test-engine
 tk_synth_engine.sv     BothRunning_C          test-engine, above_cap

@@ -10,10 +10,8 @@ corrected past half the minimum distance of the rows (up to 28 columns for
 eight rows of RS(255,223)). A systematic encoder on its own pair of streams
 produces the frames that the decoder takes.
 
-Release 1.0 is the tag `v1.0` (`BUILD.VERSION` 0x0100). This tree adds
-in-band profile headers, the feature of release 1.1, and reads
-`BUILD.VERSION` 0x0101. Release 1.1 is not tagged, because parts of its
-sign-off have not been run (see the known issues).
+Release 1.1 is the tag `v1.1` (`BUILD.VERSION` 0x0101). It adds in-band
+profile headers to release 1.0, the tag `v1.0` (`BUILD.VERSION` 0x0100).
 
 ```
  dec_in ─► ingress ─┬─► syndrome and erasure ─► frame tracker ─► synthesis engine ─► frame tracker ─► root search ─► error evaluator ─► egress ─► dec_out
@@ -60,7 +58,7 @@ The register header is `sw/tk_irs_regs.h`.
 make lint         # Verilator -Wall and slang on the four builds, module size
 make test         # unit and top-level tests, the target measurements at reduced counts
 make elab         # elaboration check of the four builds
-make formal       # proofs at reduced sizes, and their properties in four top-level tests
+make formal       # proofs at reduced sizes, and their properties in five top-level tests
 make coverage     # line, branch and cover point coverage of rtl/ over the test list
 make mutants      # the mutant table, each fault applied to a copy of the tree
 make synth        # synthesis and timing of the default build (outside CI)
@@ -76,15 +74,15 @@ passed and failed checks.
 The tool-specific commands and versions are kept in `tools/`
 (`tools/README.rst`). Verilator runs the unit and top-level tests and the
 coverage. The simulator named in `tools/` runs the properties of the proofs
-on four top-level tests and the netlist runs.
+on five top-level tests and the netlist runs.
 
 ## Measured results
 
 Figures are from the default build (three synthesis engines), measured by
 the make targets named in the table. The rows of synthesis, layout,
 equivalence, netlist runs, coverage, mutants and formal were measured on
-release 1.0 (tag `v1.0`); the header frames and the figures measured on
-this tree follow in the second table.
+release 1.0 (tag `v1.0`). The header frames and the figures measured on
+release 1.1 follow in the second table.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
@@ -103,7 +101,7 @@ this tree follow in the second table.
 | synthesized netlist passes a top-level test with every outcome and backpressure | pass | pass, store_wrap (640 frames of every outcome, 45,452 cycles in 103 s) | gls |
 | netlist from unknown state leaves reset with every control output known | pass | pass, every tvalid, tready and tlast, pready, pslverr and irq_o known from the first clock | reset-x |
 
-Header frames were measured on this tree by the targets in the next table.
+Header frames were measured on release 1.1 by the targets in the next table.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
@@ -111,12 +109,17 @@ Header frames were measured on this tree by the targets in the next table.
 | the same at l = 1 (18 beats per frame) | none | none, worst latency 136 cycles | test-measure-hdr-rate-l1 |
 | header correction | every header with up to 12 symbol errors corrected | 6,700 headers against galois, every error count to 32, corrected up to 12 and detected or decoded as the model predicts past it | test-hdr_decoder, test-top-hdr_correct |
 | header loss at a symbol error rate of 32/255 | stated from the code, confirmed by a run | 6.42e-5 from the code (more than 12 of 32 symbols in error); 9 of 100,000 headers lost, a count with probability 0.20 of being reached or passed | measure-hdr-loss |
-| a new random code on every header frame (l 1 to 8, N 32 to 255, K per row), alone and mixed with committed-profile frames | every frame matches the model, period within 10% of the formula | every frame matches; 41.15 cycles per frame against 41.20 alone, 39.8 against 36.9 mixed (+8%) | test-measure-hdr-period-random, test-measure-hdr-period-mixed |
+| a new random code on every header frame (l 1 to 8, N 32 to 255, K per row), alone and mixed with committed-profile frames | every frame matches the model, period within 10% of the formula | every frame matches; 41.15 cycles per frame against 41.20 alone, 36.68 against 36.85 mixed | test-measure-hdr-period-random, test-measure-hdr-period-mixed |
 | header frames of l = 1 at N = 32 and at N = 64, random K | every frame matches the model, period within 10% of the formula | every frame matches; 7.74 cycles per frame against 7.7 at N = 32, 7.88 against 8.1 at N = 64 | test-measure-hdr-period-l1_n32, test-measure-hdr-period-l1_n64 |
 | encoder with HEADER on every frame, all 16 profiles in turn at N = 255 | no empty output clock | no empty output clock | test-top-enc_header |
-| mutants, this tree | 30, at most 2 waived | 65 rows: 62 killed, 1 proved equivalent by eqy (a function that only an assertion calls), 2 waived as in release 1.0 (`doc/verification.rst`, sections 6.5 and 6.6) | mutants |
-| line and branch coverage of rtl/, this tree | ≥ 90% each | 889 of 889 line points and 1,496 of 1,496 branch points, 80 of 80 covergroup bins, 70 of 71 cover points in that run; the last (header beats issued while the encoder still derives vectors) is reached by the short header frames since added to test-top-enc_header, checked by a run with that cover turned into an assertion, not by a new coverage run | coverage |
-| clock at the slow corner after synthesis, this tree | 425 MHz (2,353 ps) | met, worst slack +18.4 ps (delay buffer of the ingress), no failing endpoint, 1,080,916 cells, 163,774 um², ten macros | synth |
+| mutants, release 1.1 | 30, at most 2 waived | MUT_FIG | mutants |
+| line and branch coverage of rtl/, release 1.1 | ≥ 90% each | 899 of 899 line points and 1,527 of 1,527 branch points after the exclusions of `doc/verification.rst` (section 8.4), every cover point (74) and covergroup bin (80) hit | coverage |
+| clock at the slow corner after synthesis, release 1.1 | 425 MHz (2,353 ps) | met, worst slack +67.2 ps (error evaluator), no failing endpoint, 1,090,549 cells, 165,245 um², ten macros (+9 ps by the layout estimate). Results vary between runs (known issues) | synth |
+| layout of every unit changed for release 1.1 at WC and BC, every net routed, no DRC violation | no negative setup or hold slack | met in all eight (encoder, syndrome unit, error evaluator, ingress, egress, root search, registers, statistics), worst setup +115.4 ps at WC (syndrome unit), worst hold +13.3 ps at BC (error evaluator), 0 DRC (`doc/synthesis.rst`, section 8.2) | pnr-<unit> |
+| each of those routed netlists equal to its RTL | proved | 8 of 8 proved (the error evaluator in 2,191 s) | equivalence-<unit> |
+| release netlist passes top-level tests with header frames | pass | pass, store_wrap (640 frames of every outcome), hdr_random (600 header frames of random codes) and enc_header (72 encoder header frames) | gls, gls GLS_TEST=<test> |
+| release netlist from unknown state leaves reset with every control output known | pass | pass | reset-x |
+| order, ownership and bounds by SymbiYosys, header frames in | proved | 16 of 17 proofs unbounded (the tracker's four-slot run bounded at 10 clocks), with header frames in the egress proofs and in formal-ingress-header (store, delay buffer, header beats); the ingress order proofs still leave them out (known issues) | formal |
 
 `measure-decode-full` (149,000 frames in 74 shards) runs outside CI. It was
 run again on the RTL of this release and gave the figures above, in about
@@ -169,8 +172,10 @@ not fail CI. No test is listed there now. The open items are these.
 
 | Item | Reason |
 |---|---|
-| Sign-off of release 1.1 | on this tree, make synth meets the clock (+18.4 ps), the layouts of the seven changed units (ingress, egress, syndrome unit, error evaluator, encoder, registers, statistics) pass, each laid out alone by make pnr-<unit>, and their routed netlists are proved equal to the RTL by make equivalence-<unit> except the error evaluator's, whose check was still running (`doc/synthesis.rst`, section 8). The netlist runs (make gls, make reset-x) of this tree were not run, and the release is not tagged |
-| Header frames in the proofs | the ingress proof leaves header frames out (`CommittedOnly_R`) and builds the delay buffer without spare entries (`DELAY_SPARE` = 0), so the order chain holds for header frames from the syndrome unit on. The header decoder is checked by simulation only (`doc/verification.rst`, section 7.5) |
+| Header frames in the proofs | the ingress's order and count proofs (formal-ingress, formal-ingress-wide) still leave header frames out (`CommittedOnly_R`), because with them PDR did not finish within the 1,200 s time-out. formal-ingress-header proves header frames at the store, the room of the delay buffer, starts with a free accumulator set and the header beats, under assumptions of the header decoder's contract that test-hdr_decoder checks. Every ingress proof builds the delay buffer without spare entries (`DELAY_SPARE` = 0, because 1 did not finish in 1,200 s), so the order chain holds for header frames from the syndrome unit on. The header decoder is checked by simulation only (`doc/verification.rst`, section 7.5) |
+| Encoder header beats behind a buffer wait | a header frame whose derivation waits for a free vector buffer, behind a frame of fewer than five beats with its header, sends its header beats up to 8 clocks after the last beat ahead, just before its data, where `doc/architecture.rst` (section 8.4) has them leave straight after that beat. Its data start when the section says. It was seen with the profiles (1, 255), (1, 32) and (1, 64) in turn in a run outside the suite, and no test of the suite covers it. The intake takes such a first beat only once the frame two back has freed its buffer, and a descriptor queue that passes an entry through in one clock would add a path from the datapath's issue into the intake's wide holding register |
+| Root search of failing frames | a job with an outer pass (a failing frame whose locator has roots beyond N or a coefficient above L) takes 8 to 11 clocks, and the rate rule of `doc/architecture.rst` (section 6) leaves such jobs out. A bypass job is taken only while the search is idle or on its last group, so decoded and bypass frames in turn at N = 255 take 6 clocks each, far below the 16 beats of such a frame |
+| Synthesis margin | make synth meets the clock on the release RTL (+67.2 ps), but the tool's results vary between runs by tens of picoseconds, also for units whose RTL did not change (the first header tree's ingress gave +18.4 ps and then -60.8 ps). The five runs after the first change to the delay buffer met the clock with +17.4 to +75.0 ps (`doc/synthesis.rst`, section 8.1) |
 | Encoder vector buffers | after a commit of one profile, its new derivation may take the buffer holding the other profile's live tag while a buffer with a dead tag is free, so the other profile derives once more. The specification asks only for a buffer that no frame uses, and the extra derivation costs T(l) cycles once |
 | Deep frames followed by many shallow ones | one l = 8 and five l = 1 frames in turn at N = 255 stall the ingress 27% of clocks (47.2 clocks per frame against 34.7 beats, 7,543 stall cycles in 600 frames, test-measure-depths-l8_5l1), because a frame keeps its decode slot until the verdicts ahead of it are taken. 32 slots clear it but cost 7.4% more area by make synth (`doc/synthesis.rst`, section 2.5), more than the 5% allowed for the change |
 | Layout | unit by unit, because the whole block had not started global placement after 7 minutes and would run well past an hour. Paths between units are timed only against the port budgets, the top level's own cells and clock tree are not laid out, and the fakeram Liberty files have one corner, used at WC and BC |
