@@ -818,9 +818,9 @@ formal-egress-header-cover 74 s. The syndrome rows are from the whole run.
 After the change to RowsInScope_R (Section 7.2) formal-syndrome,
 formal-syndrome-era0, formal-syndrome-bound and formal-syndrome-cover
 passed in 6 to 9 s each. The root search rows give the checker of the unit
-with two job entries (architecture specification, Section 3.4). Its proof
-and cover task have not been run on that RTL, so the tables give no time or
-step for them.
+with two job entries (architecture specification, Section 3.4). Their times
+and steps are from the CI run of release 1.1, where the proof took 86 s and
+the cover task 21 s.
 
 =========================  ==================================================  ===============  ========
 Target                     Properties                                          Kind             Time
@@ -895,7 +895,7 @@ formal-tracker             order port and root search port in arrival order    u
                            always taken (ResultAlwaysTaken_A)
 formal-tracker-bmc         the same at four slots                              bounded,         11 s
                                                                                10 clocks
-formal-root-search         each job leaves once, in acceptance order, with     unbounded (PDR)  not run
+formal-root-search         each job leaves once, in acceptance order, with     unbounded (PDR)  86 s
                            its slot and decode flag (LeaveInOrder_A,
                            LeaveDecodeFlag_A), against a shadow of four
                            jobs, at most two jobs held (TwoJobsHeld_A),
@@ -996,12 +996,12 @@ OutOfOrder_C            the later job's result taken first                  6
 AllSlotsTracked_C       every slot in the tracker (pkg_two)                 4
 TagWrap_C               the arrival queue wraps                             5
 SecondTurn_C            the arrival queue wraps a second time               8
-HeldOffer_C             a root search offer held under backpressure         not run
-BypassLeaves_C          a bypassed job leaves the root search               not run
-SecondTurn_C (root)     a job leaves at the end of the checker queue's      not run
+HeldOffer_C             a root search offer held under backpressure         3
+BypassLeaves_C          a bypassed job leaves the root search               3
+SecondTurn_C (root)     a job leaves at the end of the checker queue's      10
                         second turn
-DecodeLeaves_C          a decoded job leaves the root search                not run
-LongestWait_C           a root search job waiting 20 clocks for its offer   not run
+DecodeLeaves_C          a decoded job leaves the root search                6
+LongestWait_C           a root search job waiting 20 clocks for its offer   23
 LocatorFull_C           two frames in the evaluator's locator               4
 HeldVerdict_C           a verdict held under backpressure                   8
 SkipLeaves_C            a skipped frame leaves the evaluator                8

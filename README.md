@@ -112,7 +112,7 @@ Header frames were measured on release 1.1 by the targets in the next table.
 | a new random code on every header frame (l 1 to 8, N 32 to 255, K per row), alone and mixed with committed-profile frames | every frame matches the model, period within 10% of the formula | every frame matches; 41.15 cycles per frame against 41.20 alone, 36.68 against 36.85 mixed | test-measure-hdr-period-random, test-measure-hdr-period-mixed |
 | header frames of l = 1 at N = 32 and at N = 64, random K | every frame matches the model, period within 10% of the formula | every frame matches; 7.74 cycles per frame against 7.7 at N = 32, 7.88 against 8.1 at N = 64 | test-measure-hdr-period-l1_n32, test-measure-hdr-period-l1_n64 |
 | encoder with HEADER on every frame, all 16 profiles in turn at N = 255 | no empty output clock | no empty output clock | test-top-enc_header |
-| mutants, release 1.1 | 30, at most 2 waived | MUT_FIG | mutants |
+| mutants, release 1.1 | 30, at most 2 waived | 67 rows: 64 killed, 1 proved equivalent by eqy (a function that only an assertion calls), 2 waived as in release 1.0 (`doc/verification.rst`, sections 6.5 to 6.7) | mutants |
 | line and branch coverage of rtl/, release 1.1 | ≥ 90% each | 899 of 899 line points and 1,527 of 1,527 branch points after the exclusions of `doc/verification.rst` (section 8.4), every cover point (74) and covergroup bin (80) hit | coverage |
 | clock at the slow corner after synthesis, release 1.1 | 425 MHz (2,353 ps) | met, worst slack +67.2 ps (error evaluator), no failing endpoint, 1,090,549 cells, 165,245 um², ten macros (+9 ps by the layout estimate). Results vary between runs (known issues) | synth |
 | layout of every unit changed for release 1.1 at WC and BC, every net routed, no DRC violation | no negative setup or hold slack | met in all eight (encoder, syndrome unit, error evaluator, ingress, egress, root search, registers, statistics), worst setup +115.4 ps at WC (syndrome unit), worst hold +13.3 ps at BC (error evaluator), 0 DRC (`doc/synthesis.rst`, section 8.2) | pnr-<unit> |
@@ -149,13 +149,12 @@ any of these runs:
 | N = 255 with l drawn from 1 to 8 for every frame, and l alternating 8 and 1 or 1 and 8, egress ready | no stall, 71.7 and 72.0 cycles per frame as the formula gives, latency 754 worst | test-measure-depths-random, -l8_l1, -l1_l8 |
 | frame period of shorter frames against the formula of `doc/architecture.rst` (section 6) | within 10% at l = 8 and l = 4, N = 128, and l = 2 and l = 1, N = 64 (84.9, 42.8, 22.5 and 11.8 cycles) | test-measure-rate-l8_n128 and others |
 
-CI (`.ci/run` on a clean clone with an empty HOME) took 24 minutes on eight
-cores shared with other jobs: 782 s for `make -k -j8 test lint elab formal`
-(the proofs run beside the tests), 439 s for `make coverage` and 214 s for
-the mutants. All 152 checks passed. That run was of release 1.0. On this
-tree a run on a machine loaded by other jobs took 43 minutes (940 s, 789 s
-and 872 s) and passed 216 checks. Its two failures, the cover point and the
-mutant above, were closed after it, and the run was not repeated. `.ci/run` installs ccache
+CI (`.ci/run` on a clean clone with an empty HOME) took 28 minutes on
+release 1.1, on eight cores shared with other jobs: 554 s for `make -k -j8
+test lint elab formal` (the proofs run beside the tests, the longest
+formal-ingress-header at 436 s), 256 s for `make coverage` and 893 s for the
+mutants. All 257 checks passed. Release 1.0 took 24 minutes for 152 checks.
+`.ci/run` installs ccache
 and keeps its cache in `/tmp/tackle-irs-ccache`, so a later run on the same
 machine recompiles only changed sources, and each mutant copy recompiles
 only the files its fault
