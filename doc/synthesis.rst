@@ -667,13 +667,13 @@ the bench and the checks of Section 7. The header tests run on the netlist
 as on the RTL, with the header decoder, the delay buffer and the egress
 header beat in the gates.
 
-==============  ==============================================  =======  ======
-Test            Frames                                          Cycles   Result
-==============  ==============================================  =======  ======
-``store_wrap``  640: 7 clean, 219 corrected, 211 failed, 69 short,    43,079   pass
-                66 long, 68 profile error
-``hdr_random``  600 header frames of random codes: 72 clean,        39,658   pass
+==============  ================================================  =======  ======
+Test            Frames                                            Cycles   Result
+==============  ================================================  =======  ======
+``store_wrap``  640: 7 clean, 219 corrected, 211 failed,          43,079   pass
+                69 short, 66 long, 68 profile error
+``hdr_random``  600 header frames of random codes: 72 clean,      39,658   pass
                 335 corrected, 193 failed
-``enc_header``  48 looped header frames, 24 short header frames     9,166    pass
+``enc_header``  48 looped header frames, 24 short header frames   9,166    pass
                 with a new profile on every frame
-==============  ==============================================  =======  ======
+==============  ================================================  =======  ======
