@@ -117,6 +117,31 @@ package tk_pkg;
   } hdr_cfg_t;
 
   // ---------------------------------------------------------------------------
+  // Trial erasures
+  // ---------------------------------------------------------------------------
+  // Trial k (1 to MAX_TRIALS) sits at index k-1. A column's score is the sum
+  // of REL over its rows.
+  localparam int unsigned REL_W      = 3;
+  localparam int unsigned MAX_TRIALS = 3;
+  localparam int unsigned TRIAL_W    = 2;
+  localparam int unsigned SCORE_W    = 6;
+
+  typedef struct packed {
+    logic [MAX_TRIALS-1:0][LEN_W-1:0] cap;
+    logic [MAX_TRIALS-1:0][LEN_W-1:0] erase;
+    logic [TRIAL_W-1:0]               count;
+  } trial_cfg_t;
+
+  // Candidates in stream order (descending column), packed from entry 0.
+  // level is the first trial that erases the column, 0 for an unused entry.
+  // taken[k-1] counts the columns trial k erases, min(e_k, candidates).
+  typedef struct packed {
+    logic [MAX_TRIALS-1:0][LEN_W-1:0]   taken;
+    logic [MAX_PARITY-1:0][TRIAL_W-1:0] level;
+    col_t [MAX_PARITY-1:0]              col;
+  } trial_list_t;
+
+  // ---------------------------------------------------------------------------
   // Frame descriptors
   // ---------------------------------------------------------------------------
   typedef enum logic [2:0] {

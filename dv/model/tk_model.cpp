@@ -1073,4 +1073,40 @@ EncOut Model::encode_frame(const std::vector<InBeat>& beats) {
   return out;
 }
 
+// -----------------------------------------------------------------------------
+// Trial selection
+// -----------------------------------------------------------------------------
+TrialList select_trials(const Rows& rel, const std::vector<bool>& candidate, int rows,
+                        int length, const TrialCfg& cfg) {
+  TrialList list;
+  std::vector<std::pair<int, int>> ranked;  // (score, stream position)
+  for (int c = length - 1; c >= 0; --c) {
+    if (!candidate[c]) continue;
+    int score = 0;
+    for (int r = 0; r < rows; ++r) score += rel[r][c];
+    ranked.emplace_back(score, length - 1 - c);
+  }
+  std::stable_sort(ranked.begin(), ranked.end());
+
+  const int in_use = std::max(0, std::min(cfg.count, kMaxTrials));
+  const int widest = in_use ? cfg.erase[in_use - 1] : 0;
+  const int picked = std::min<int>(widest, static_cast<int>(ranked.size()));
+  for (int k = 0; k < in_use; ++k)
+    list.taken[k] = std::min<int>(cfg.erase[k], static_cast<int>(ranked.size()));
+
+  std::vector<std::pair<int, int>> chosen;  // (column, level)
+  for (int rank = 0; rank < picked; ++rank) {
+    int level = 0;
+    for (int k = in_use - 1; k >= 0; --k)
+      if (rank < cfg.erase[k]) level = k + 1;
+    chosen.emplace_back(length - 1 - ranked[rank].second, level);
+  }
+  std::sort(chosen.begin(), chosen.end(), [](auto& a, auto& b) { return a.first > b.first; });
+  for (auto& [col, level] : chosen) {
+    list.cols.push_back(col);
+    list.level.push_back(level);
+  }
+  return list;
+}
+
 }  // namespace tkm

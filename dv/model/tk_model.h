@@ -230,6 +230,33 @@ std::vector<uint8_t> errata_locator(const std::vector<uint8_t>& lambda,
 bool errata_consistent(const std::vector<uint8_t>& syn, const std::vector<uint8_t>& gamma);
 
 // -----------------------------------------------------------------------------
+// Trial erasures
+// -----------------------------------------------------------------------------
+constexpr int kMaxTrials = 3;
+
+// Trial k (1..count) erases erase[k-1] columns and checks against cap[k-1]
+struct TrialCfg {
+  int count = 0;
+  int erase[kMaxTrials] = {0, 0, 0};
+  int cap[kMaxTrials] = {0, 0, 0};
+};
+
+// The columns of the trials in use, in descending column order, each with
+// the first trial that erases it. taken[k-1] is min(e_k, candidates).
+struct TrialList {
+  std::vector<int> cols;
+  std::vector<int> level;
+  int taken[kMaxTrials] = {0, 0, 0};
+};
+
+// rel[r][c] is the reliability (0..7) of row r in column c, for rows below
+// rows and columns below length. candidate[c] is false for a column with a
+// flag that the decoder takes in any row. Columns are ranked by the sum of
+// rel over their rows, ties by stream order (higher column first).
+TrialList select_trials(const Rows& rel, const std::vector<bool>& candidate, int rows,
+                        int length, const TrialCfg& cfg);
+
+// -----------------------------------------------------------------------------
 // Validity and decision
 // -----------------------------------------------------------------------------
 // Checks of the root search, capacity to errata (causes 1, 2, 3, 10, 4, 5, 6,
