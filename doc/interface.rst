@@ -16,7 +16,9 @@ of the code whose syndromes are ``c(alpha^j)`` for ``j = K_r`` to ``N-1``, so
 its generator is the product of ``(x - alpha^j)`` over the same ``j``. The
 decoder finds one error locator for all rows of a frame, so a frame whose
 errors share their columns is corrected up to the profile's radius cap, which
-can exceed half the minimum distance of the rows.
+can exceed half the minimum distance of the rows. A frame takes its code from
+one of 16 profiles committed through the registers (Section 7.5), or from a
+header of its own (Section 9).
 
 The block has one clock, ``clk_i`` (425 MHz), and one active-low asynchronous
 reset, ``rst_ni``.
@@ -37,12 +39,12 @@ rst_ni                 in     1       asynchronous reset, active low
 dec_in_tvalid_i        in     1       decoder ingress valid
 dec_in_tready_o        out    1       decoder ingress ready
 dec_in_tdata_i         in     128     16 received symbols
-dec_in_tuser_i         in     20      erasure flags and profile (Section 3.2)
+dec_in_tuser_i         in     21      erasure flags, profile, header (Section 3.2)
 dec_in_tlast_i         in     1       last beat of a frame
 dec_out_tvalid_o       out    1       decoder egress valid
 dec_out_tready_i       in     1       decoder egress ready
 dec_out_tdata_o        out    128     16 information symbols
-dec_out_tuser_o        out    17      erasure flags and mark (Section 3.3)
+dec_out_tuser_o        out    18      erasure flags, mark, header (Section 3.3)
 dec_out_tlast_o        out    1       last beat of a frame
 sts_tvalid_o           out    1       status record valid
 sts_tready_i           in     1       status record ready
@@ -61,12 +63,12 @@ irq_o                  out    1       level interrupt, active high
 enc_in_tvalid_i        in     1       encoder ingress valid
 enc_in_tready_o        out    1       encoder ingress ready
 enc_in_tdata_i         in     128     16 information symbols
-enc_in_tuser_i         in     4       profile number, sampled on the first beat
+enc_in_tuser_i         in     5       profile and header request (Section 3.5)
 enc_in_tlast_i         in     1       last beat of an encoder frame
 enc_out_tvalid_o       out    1       encoder egress valid
 enc_out_tready_i       in     1       encoder egress ready
 enc_out_tdata_o        out    128     16 code symbols in the decoder ingress format
-enc_out_tuser_o        out    20      decoder ingress tuser: flags 0, profile (Section 3.5)
+enc_out_tuser_o        out    21      decoder ingress tuser layout (Section 3.5)
 enc_out_tlast_o        out    1       last beat of an encoded frame
 =====================  =====  ======  ===============================================
 
@@ -98,13 +100,17 @@ Bits      Name      Description
 ========  ========  ==========================================================
 15:0      ERASE     erasure flag of lane k in bit k
 19:16     PROFILE   profile number, sampled on the first beat of a frame only
+20        HEADER    1 for a header frame (Section 9.1), sampled on the first
+                    beat of a frame only
 ========  ========  ==========================================================
 
 A frame ends at the beat with ``tlast``. Its length is checked against the
-``ceil(l*N/16)`` beats of its profile.
+``ceil(l*N/16)`` beats of its profile, and a header frame against two beats
+more (Section 9.4).
 
-* A frame whose profile is not committed is a profile error. Its beats up to
-  ``tlast`` are accepted and discarded.
+* A frame whose profile is not committed, or a header frame while
+  HDR_CFG.ENABLE is 0, is a profile error. Its beats up to ``tlast`` are
+  accepted and discarded.
 * A frame whose ``tlast`` comes before the expected beat count is short.
 * A frame without ``tlast`` on its expected last beat is long. Its remaining
   beats up to ``tlast`` are accepted and discarded.
@@ -112,10 +118,13 @@ A frame ends at the beat with ``tlast``. Its length is checked against the
 Short, long and profile-error frames produce a status record and no egress
 data, and are never decoded.
 
-``dec_in_tready_o`` is low at the first beat of a frame while all 16 decode
-slots are in use or the frame store has no room for a frame of 128 beats.
-Within a frame it stays high, so a frame is accepted at one beat
-per clock whenever the source offers it.
+Within a frame ``dec_in_tready_o`` stays high, so a frame is accepted at one
+beat per clock whenever the source offers it. At the first beat of a frame it
+is low while all 16 decode slots are in use or the block has no room to store
+a frame of 128 beats. It is also low in the two clocks after the first beat
+of any frame and can be low in the four clocks after the first beat of a
+header frame, so a frame that follows a frame of two beats, or a header frame
+of four beats, waits one clock.
 
 3.3 Decoder egress
 ------------------
@@ -124,8 +133,9 @@ The decoder egress carries information symbols only. Every parity symbol is
 removed, and the remaining symbols are packed 16 to a beat in stream order,
 with zero padding in the unused lanes of the last beat. A frame whose rows all
 have dimension ``K`` therefore produces ``ceil(l*K/16)`` beats, and these are
-the first ``l*K`` symbols of the corrected stream. ``tlast`` marks the last
-beat of a frame. The tuser is laid out as in the next table.
+the first ``l*K`` symbols of the corrected stream. A header frame sends one
+profile beat ahead of them (Section 9.5). ``tlast`` marks the last beat of a
+frame. The tuser is laid out as in the next table.
 
 ========  ========  ==========================================================
 Bits      Name      Description
@@ -133,6 +143,8 @@ Bits      Name      Description
 15:0      ERASE     received erasure flag of the symbol in lane k, for a failed
                     frame forwarded under the raw or marked policy, else 0
 16        MARK      1 on every beat of a failed frame under the marked policy
+17        HEADER    1 on the profile beat that leads the data of a header
+                    frame (Section 9.5), else 0
 ========  ========  ==========================================================
 
 In a build without erasure support the ingress flags are ignored, and ERASE
@@ -147,8 +159,8 @@ frame is offered no later than the first data beat of the same frame. The
 records wait in a FIFO of 16 entries, and the egress stops sending data
 while that FIFO is full.
 
-A frame that fails under the drop policy, and every short, long or
-profile-error frame, produces a record and no data. A sink must therefore
+A frame that fails under the drop policy, and every frame of outcome short,
+long, profile or header, produces a record and no data. A sink must therefore
 accept status records without waiting for data. It may hold the data stream
 until the record of the frame has arrived, and it may hold the status
 stream for any time while it does not wait for data. A sink that takes data
@@ -158,17 +170,28 @@ once 16 records of frames without data are queued.
 3.5 Encoder streams
 -------------------
 
-The encoder takes information symbols in the decoder egress format, with
-``enc_in_tuser_i`` naming the profile on the first beat of a frame, and
-returns complete frames in the decoder ingress format. A frame of profile
-``p`` takes ``ceil(sum K_r / 16)`` input beats and gives ``ceil(l*N/16)``
-output beats. Row ``r``'s information fills its first ``K_r`` columns, in the
+The encoder takes information symbols in the decoder egress format and
+returns complete frames in the decoder ingress format. Its ingress tuser is
+laid out as in the next table.
+
+========  ========  ==========================================================
+Bits      Name      Description
+========  ========  ==========================================================
+3:0       PROFILE   profile number, sampled on the first beat of a frame only
+4         HEADER    1 to send the frame as a header frame (Section 9.6),
+                    sampled on the first beat of a frame only
+========  ========  ==========================================================
+
+A frame of profile ``p`` takes ``ceil(sum K_r / 16)`` input beats and gives
+``ceil(l*N/16)`` output beats, preceded by two header beats when HEADER is
+set. Row ``r``'s information fills its first ``K_r`` columns, in the
 order the decoder egress gives them, and its parity fills its last
 ``N - K_r`` columns, so every row is a codeword of its code. The output
-tuser is laid out like the decoder ingress tuser: ERASE is 0, and PROFILE
-is ``p`` on every beat of the frame. Padding lanes of the last output beat
-are 0. The encoder gives 16 output symbols per clock whenever the source
-and the sink keep up, at every profile.
+tuser has the decoder ingress layout of Section 3.2. ERASE is 0, PROFILE
+is ``p`` on every beat of the frame, and HEADER is 1 on the first header
+beat of a header frame and 0 on every other beat. Padding lanes of the last
+output beat are 0. The encoder gives 16 output symbols per clock whenever
+the source and the sink keep up, at every profile.
 
 An input frame is checked against its expected beat count like a decoder
 frame, and every wrong one is counted in ENC_LEN_ERR and raises
@@ -197,7 +220,9 @@ Code       Outcome      Condition and egress data
 2          failed       a validity check fails, data by failure policy
 3          short        ``tlast`` before the expected beat count, no data
 4          long         no ``tlast`` on the expected last beat, no data
-5          profile      profile not committed, no data
+5          profile      profile not committed, or a header frame while
+                        HDR_CFG.ENABLE is 0, no data
+6          header       a header check fails (Section 9.3), no data
 =========  ===========  ========================================================
 
 A failed frame is forwarded according to its profile's policy, as listed in
@@ -247,8 +272,9 @@ Bits      Field        Description
                        reset, wrapping at 2^16
 19:16     PROFILE      profile number sampled on the first beat
 22:20     OUTCOME      outcome code (Section 4)
-23        reserved
-27:24     CAUSE        failure cause code (Section 4)
+23        HEADER       1 when the frame had HEADER on its first beat
+27:24     CAUSE        failure cause code (Section 4), or the failed header
+                       check for outcome header (Section 9.3)
 33:28     T            locator length ``L`` of a corrected or failed frame
                        (33 for capacity), 0 otherwise
 35:34     reserved
@@ -256,7 +282,9 @@ Bits      Field        Description
                        build or the profile disables erasures
 47:45     reserved
 56:48     CORRECTED    symbols changed by the correction, parity included
-63:57     reserved
+60:57     HDR_FIXED    header symbols changed by the header correction, 0 to 12,
+                       0 for a frame without HEADER
+63:61     reserved
 ========  ===========  ===========================================================
 
 6. Reset
@@ -282,9 +310,10 @@ the sequence number starts again from 0.
 
 The registers are 32 bits wide at word addresses. An access takes the APB
 setup and access phases, and ``apb_pready_o`` is high in every access phase,
-so no access has a wait state. Reads of unmapped addresses return 0, writes
-to them and to read-only registers are ignored, and ``apb_pslverr_o`` is
-always 0.
+so no access has a wait state. Reads of unmapped addresses and of write-only
+registers return 0, writes to unmapped addresses and to read-only registers
+are ignored, and ``apb_pslverr_o`` is always 0. Bits outside the fields of
+Sections 7.3 to 7.7 read 0 and ignore writes.
 
 7.2 Map
 -------
@@ -296,7 +325,7 @@ Offset         Name             Access  Reset       Description
 =============  ===============  ======  ==========  ================================
 0x000          ID               RO      0x54495253  block identifier
 0x004          BUILD            RO      see 7.3     build options
-0x008          CTRL             RW      0x0         control
+0x008          CTRL             WO      --          control
 0x00C          STATUS           RO      0x0         commit state
 0x010          IRQ_STATUS       W1C     0x0         interrupt status
 0x014          IRQ_ENABLE       RW      0x0         interrupt enable
@@ -304,6 +333,7 @@ Offset         Name             Access  Reset       Description
 0x024          STAGE_DIM0       RW      0x0         staged K of rows 0 to 3
 0x028          STAGE_DIM1       RW      0x0         staged K of rows 4 to 7
 0x02C          COMMIT           WO      --          commit the staged profile
+0x030          HDR_CFG          RW      0x0         header frame settings
 0x100+16p      PROF_CFG(p)      RO      0x0         committed profile p, p = 0 to 15
 0x104+16p      PROF_DIM0(p)     RO      0x0         committed K of rows 0 to 3
 0x108+16p      PROF_DIM1(p)     RO      0x0         committed K of rows 4 to 7
@@ -322,8 +352,8 @@ BUILD      0       ENCODER_EN     1 when the encoder is built
 BUILD      1       ERASURE_EN     1 when erasure decoding is built
 BUILD      7:4     ENGINES        number of synthesis engines
 BUILD      15:8    FIELD_POLY     field polynomial bits 7:0 (bit 8 is 1)
-BUILD      31:16   VERSION        0x0100
-CTRL       0       STATS_CLEAR    write 1 to clear every counter, reads 0
+BUILD      31:16   VERSION        0x0101
+CTRL       0       STATS_CLEAR    write 1 to clear every counter
 STATUS     0       COMMIT_BUSY    a commit is running
 STATUS     1       REFUSED        the last COMMIT write was refused
 STATUS     7:4     REASON         reason of the last refusal (Section 7.5)
@@ -346,6 +376,7 @@ Bit   Name         Event
 3     REFUSED      a commit is refused
 4     ENC_LEN_ERR  an encoder frame has the wrong length
 5     SATURATED    a statistics counter reaches its maximum
+6     HDR_ERR      a frame ends with outcome header
 ====  ===========  ============================================================
 
 7.5 Profiles
@@ -429,9 +460,28 @@ Offset         Name                   Counts
 0x21C          ERASURES               sum of ERASURES over status records
 0x220          ENC_FRAMES             encoder frames completed
 0x224          ENC_LEN_ERR            encoder frames with the wrong length
+0x228          FRAMES_HEADER          frames with outcome header
 0x240+4c       FAIL_CAUSE(c)          failed frames with cause c, c = 1 to 11
 0x280+4t       HIST_T(t)              corrected frames with T = t, t = 0 to 32
 =============  =====================  =============================================
+
+7.7 Header configuration
+------------------------
+
+HDR_CFG sets how the decoder takes header frames (Section 9). Its fields are
+listed in the next table. A header frame captures HDR_CFG with its first beat
+and keeps it to its end, as a committed-profile frame keeps its entry
+(Section 7.5).
+
+======  ===========  ==============================================================
+Bits    Field        Description
+======  ===========  ==============================================================
+0       ENABLE       1 to take header frames, else they are profile errors
+21:16   CAP          radius cap before the limit of Section 9.3
+24      ERASURE_EN   1 to decode the erasure flags of the data beats (reads 0 in a
+                     build without erasures)
+26:25   POLICY       failure policy of header frames (Section 4)
+======  ===========  ==============================================================
 
 8. Erasures
 ===========
@@ -460,17 +510,15 @@ support the flags are not stored, ERASURES is 0, and ERASE is 0.
 
 A header frame carries its own profile in a header of two beats ahead of its
 data, so a transmitter can change the code from frame to frame without a
-register commit. The ports, fields and registers of this section extend
-those of Sections 2 to 7, and the block has them when BUILD.VERSION reads
-0x0101 (Section 9.4). Release 1.0, with VERSION 0x0100, has the ports of
-Section 2.
+register commit. The decoder takes header frames while HDR_CFG.ENABLE is 1
+(Section 7.7), and the encoder sends them on request.
 
 9.1 Frame format
 ----------------
 
-A header frame is marked by HEADER, bit 20 of ``dec_in_tuser_i``, on its
-first beat. Its first two beats are the header and the beats that follow are
-the frame in the format of Section 3.1. A header frame of ``l`` rows and
+A header frame is marked by HEADER (Section 3.2) on its first beat. Its
+first two beats are the header, and the beats that follow are the frame in
+the format of Section 3.1. A header frame of ``l`` rows and
 length ``N`` therefore takes ``2 + ceil(l*N/16)`` beats. HEADER and PROFILE
 are sampled on the first beat only. The PROFILE field of a header frame is
 not looked up and is returned in the status record as a tag.
@@ -539,11 +587,11 @@ where ``S`` is the sum of ``N - K_r`` over the rows below ``l``. The last two
 terms are ``t_max`` of the header's code, so the applied cap always passes
 the commit checks 5 and 6.
 
-9.4 Outcomes, status and registers
-----------------------------------
+9.4 Outcomes and status
+-----------------------
 
-A header frame ends in one of the outcomes of Section 4 or in outcome 6,
-header. The conditions are taken in the next table's order.
+The outcome of a header frame is set by the first condition of the next
+table that it meets.
 
 ==========================================  ============  ========================
 Condition                                   Outcome       Data
@@ -558,44 +606,17 @@ otherwise                                   0, 1 or 2     as Section 4
 
 A frame of outcome header is never decoded. Its beats up to ``tlast`` are
 accepted, and its status record carries the check in CAUSE and 0 in T,
-ERASURES and CORRECTED. A profile-error header frame has CAUSE 0.
-
-The status record of Section 5 gains the fields of the next table. Both
-are 0 for a frame without HEADER.
-
-========  ===========  ===========================================================
-Bits      Field        Description
-========  ===========  ===========================================================
-23        HEADER       the frame had HEADER on its first beat
-60:57     HDR_FIXED    header symbols changed by the correction, 0 to 12
-========  ===========  ===========================================================
-
-HDR_CFG (offset 0x030, read-write, reset 0) sets how header frames are
-decoded. Its fields are listed in the next table. A header frame captures
-HDR_CFG with its first beat and keeps it to its end, as a committed-profile
-frame keeps its entry (Section 7.5).
-
-======  ===========  ==============================================================
-Bits    Field        Description
-======  ===========  ==============================================================
-0       ENABLE       1 to take header frames, else they are profile errors
-21:16   CAP          radius cap before the limit of Section 9.3
-24      ERASURE_EN   1 to decode the erasure flags of the data beats (reads 0 in a
-                     build without erasures)
-26:25   POLICY       failure policy of header frames (Section 4)
-======  ===========  ==============================================================
-
-Outcome header sets IRQ_STATUS bit 6 (HDR_ERR) and is counted in
-FRAMES_HEADER (offset 0x228). BUILD.VERSION is 0x0101 in the release that
-takes header frames.
+ERASURES and CORRECTED. A profile-error header frame has CAUSE 0. The
+status record of a header frame has HEADER set, and HDR_FIXED gives the
+header symbols that the correction changed (Section 5).
 
 9.5 Egress header beat
 ----------------------
 
 A header frame that sends data sends its profile first, as one beat marked
-by HEADER, bit 17 of ``dec_out_tuser_o``. The beat is laid out as in the next
-table, in the register layouts of Section 7.5, and is followed at once by the
-frame's data beats. ``tlast`` is never set on it, ERASE is 0 and MARK is as on
+by HEADER in the egress tuser (Section 3.3). The beat is laid out as in the
+next table, in the register layouts of Section 7.5, and is followed at once
+by the frame's data beats. ``tlast`` is never set on it, ERASE is 0 and MARK is as on
 the frame's data beats. A frame that sends no data sends no header beat, and
 every beat of a committed-profile frame has HEADER at 0.
 
@@ -612,25 +633,11 @@ Bits        Content
 9.6 Encoder headers
 -------------------
 
-HEADER, bit 4 of ``enc_in_tuser_i``, on the first beat of an encoder frame
-makes the encoder send the header of the frame's profile ahead of its beats.
-The header is built as in Section 9.2 from the committed entry that the frame
-captured, with 0 in the fields of rows at and past ``l`` and in every spare
-bit. The frame then takes ``2 + ceil(l*N/16)`` output beats, and
-``enc_out_tuser_o`` (21 bits, the decoder ingress layout) has HEADER on the
-first of them and PROFILE on all of them. The encoder still gives an output
-beat on every clock while the source and the sink keep up.
-
-9.7 Port widths
----------------
-
-With header frames the tuser ports have the widths of the next table.
-
-=================  =====  ===========================================
-Port               Width  Added bit
-=================  =====  ===========================================
-dec_in_tuser_i     21     20, HEADER
-dec_out_tuser_o    18     17, HEADER
-enc_in_tuser_i     5      4, HEADER
-enc_out_tuser_o    21     20, HEADER
-=================  =====  ===========================================
+HEADER in the encoder ingress tuser (Section 3.5), on the first beat of an
+encoder frame, makes the encoder send the header of the frame's profile ahead
+of its beats. The header is built as in Section 9.2 from the committed entry
+that the frame captured, with 0 in the fields of rows at and past ``l`` and
+in every spare bit. The frame then takes ``2 + ceil(l*N/16)`` output beats,
+with HEADER on the first of them and PROFILE on all of them. Header frames
+keep the encoder at one output beat per clock while the source and the sink
+keep up.
