@@ -6,8 +6,7 @@
 
 #include "tk_irs_regs.h"
 
-// BUILD.VERSION of the release that takes header frames (Tackle-IRS
-// Interface, Section 9.4)
+// BUILD.VERSION (Tackle-IRS Interface, Section 7.3)
 #define TB_VERSION_VALUE 0x0101u
 
 #endif  // TB_REGS_H
