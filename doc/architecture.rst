@@ -693,13 +693,13 @@ no erasures                                     11        4
 every row at 32 erasures                        73        17
 ==============================================  ========  ========
 
-The erasure path adds 132 general GF(2^8) multipliers (128 in the product
+The erasure path holds 132 general GF(2^8) multipliers (128 in the product
 stage, 4 in the quadratic and quartic stages), four 256-entry ``alpha^c``
 tables, two 512-entry power tables for the products of root pairs, and
 about 12,000 flops: 4,096 for the two sets of column lists, 4,096 for the
 job syndromes and columns, about 2,700 for the frame queue at 16 entries,
-and the rest in the pipeline, the product register and the writer. A build without erasures leaves out both modules and the store's
-flags.
+and the rest in the pipeline, the product register and the writer. A build
+without erasures leaves out both modules and the store's flags.
 
 6. Budgets
 ==========
@@ -1000,25 +1000,24 @@ clocks after frame ``k - 1`` when it derives, and ``B_(k-1) + H_k`` clocks
 after it otherwise. A derivation that waits for the buffer starts one clock
 after the previous frame, so in a stream without headers where ``B_(k-1)``
 equals ``T(l_k)`` on every frame, frames alternate between ``T`` and
-``T + 1`` clocks. The sustained rate of a stream of one l and N is listed in
-the next table.
+``T + 1`` clocks. The sustained rate of a stream of one l and N, in output
+symbols per clock, is listed in the next table. The header beats carry none
+of the frame's symbols.
 
-======================================================  ====================================
-Profile change pattern                                  Output symbols per clock
-======================================================  ====================================
-one profile, or two profiles in turn                    ``l * N / B``
-a new profile on every frame (more than two in turn)    ``l * N / max(B, T(l))``
-======================================================  ====================================
+=====================================================  ========================  ============================
+Profile change pattern                                 Frames without header     Header frames
+=====================================================  ========================  ============================
+one profile, or two profiles in turn                   ``l * N / B``             ``l * N / (B + 2)``
+a new profile on every frame (more than two in turn)   ``l * N / max(B, T(l))``  ``l * N / max(B + 2, T(l))``
+=====================================================  ========================  ============================
 
-In a stream of header frames ``B`` becomes ``B + 2`` in both rows, because
-the header beats carry none of the frame's symbols. At N = 255 every frame
-has at least 16 beats, more than the longest derivation (13 clocks), so any
-sequence of profiles runs at one beat per clock, with headers or without.
-The window and the holding register take 17 input beats, so the
-intake sees the next frame's profile at least 16 clocks before the current
-frame ends, even when its information fills every beat. Shorter frames run
-below one beat per clock once ``B < T(l)``, for example 11 clocks per frame
-of 4 beats at l = 1, N = 64.
+At N = 255 every frame has at least 16 beats, more than the longest
+derivation (13 clocks), so any sequence of profiles runs at one beat per
+clock, with headers or without. The window and the holding register take 17
+input beats, so the intake sees the next frame's profile at least 16 clocks
+before the current frame ends, even when its information fills every beat.
+Shorter frames run below one beat per clock once ``B < T(l)``, for example
+11 clocks per frame of 4 beats at l = 1, N = 64.
 
 The first frame after the encoder has been empty cannot overlap its
 derivation with any output, and the second frame's profile is seen only when
@@ -1133,16 +1132,17 @@ output FIFO                    8 x 133      beats, profile and last flag
 The encoder is synthesized with the rest of the block by ``make synth``
 (see the synthesis report). Its planner takes two stages, the per-lane row,
 index and slot base in the first and the per-row counts as balanced trees in
-the second, so a plan reaches the LFSR one clock later than the first
-design, at the same rate.
+the second, and it issues one plan per clock.
 
 9. Header Path
 ==============
 
-Header frames (Tackle-IRS Interface, Section 9) add a header decoder to the
-ingress path and a header beat to both egress streams. This section gives
-the design of the header path on the decoder side, which every build
-contains. The encoder's header beats are described in Section 8.5.
+The decoder takes header frames (Tackle-IRS Interface, Section 9) through a
+header decoder beside the ingress and a delay buffer that holds a frame's
+data until its header is decoded, and its egress sends the profile beat of
+Section 3.4. This section gives the design of the header decoder and the
+delay buffer, which every build contains. The encoder's header beats are
+described in Section 8.5.
 
 9.1 Header decoder
 ------------------
@@ -1292,21 +1292,26 @@ bits) stay in flops, 3,784 bits for the 172 entries, below the limit of
 9.3 Rate and latency
 --------------------
 
-A header frame of ``B`` data beats takes ``B + 2`` ingress beats, so the
-first term of the frame period of Section 6 becomes ``B + 2`` and the header
-decoder adds the term 4. The decoder sees beat 1 one clock after the ingress
-accepts it and gives its result ``HDR_LATENCY`` clocks later. The result is
-written into the result FIFO, and the frame's first entry can leave the
-delay buffer one clock after that. When the data beats follow the header
-without a gap, each reaches the syndrome unit ``HDR_LATENCY`` clocks later,
-counted from its own ingress beat, than a beat of a committed-profile frame,
-so the frame's latency grows by ``HDR_LATENCY``. Counted from the first beat, where
-the frame takes its slot and store claim, the delay is ``HDR_LATENCY + 2``,
-the two header beats included. The time its beats hold the store grows by
-that much, which enters the store term as
-``B (2B + 2S + 62 + HDR_LATENCY) / (896 + B)``. In the slot rule ``B_i``
-becomes ``B_i + 2`` and the decode time ``2 S_i + 8 l_i + 40`` grows by
-``HDR_LATENCY``. The root search term is the same as for other frames.
+The decoder sees beat 1 one clock after the ingress accepts it and gives its
+result ``HDR_LATENCY`` clocks later. The result is written into the result
+FIFO, and the frame's first entry can leave the delay buffer one clock after
+that. When the data beats follow the header without a gap, each reaches the
+syndrome unit ``HDR_LATENCY`` clocks later, counted from its own ingress
+beat, than a beat of a committed-profile frame, and the frame's latency is
+longer by the same amount. Counted from the first beat, where the frame
+takes its slot and store claim, the delay is ``HDR_LATENCY + 2``, the two
+header beats included, and its beats hold the store that much longer.
+
+A header frame of ``B`` data beats takes ``B + 2`` ingress beats, and a new
+header can start every ``HDR_GAP`` clocks. The decoder takes header frames
+every ``P`` clocks on average, with
+
+``P = max(B + 2, HDR_GAP, (2S + l + 9) / (2E), P_slot, P_root, B (2B + 2S + 62 + HDR_LATENCY) / (896 + B))``
+
+in the terms of Section 6. ``P_slot`` follows the slot rule of Section 6
+with ``B_i + 2`` beats per frame and a decode time of
+``2 S_i + 8 l_i + 40 + HDR_LATENCY``, and ``P_root`` is the rule of
+Section 6.
 
 At l = 1 the root search term is at most 2.5 clocks per frame at N = 32
 and 3 at N = 64, well below the slot and engine terms, so it does not set
