@@ -1313,3 +1313,631 @@ and 3 at N = 64, well below the slot and engine terms, so it does not set
 the period. ``test-measure-hdr-period-l1_n32`` and
 ``test-measure-hdr-period-l1_n64`` measure 7.74 and 7.88 clocks per frame,
 within 10% of the formula.
+
+10. Trial Erasures
+==================
+
+The selection unit (``tk_trial_select``) and the trials of the reference
+model are built. The ports, registers and retry loop of this section are
+not yet in the RTL, so the interface specification does not list them. They
+are planned for release 1.2.
+
+A frame that fails its first decode can often be decoded once its least
+reliable columns are erased. The decoder takes a reliability for every
+symbol from the inner decoder, ranks the columns of each frame by it, and
+decodes a failed frame again with its lowest-ranked columns erased in every
+row. Up to three such trials follow the first pass, each erasing more
+columns than the one before, and the first pass that decodes gives the
+frame's result. A frame that decodes on its first pass is decoded as in
+Sections 3 to 5.
+
+The units that change are listed in the next table.
+
+===========================  ==============================================================
+Module                       Change
+===========================  ==============================================================
+tk_ingress                   REL registered with every beat and pushed to the delay buffer
+tk_ingress_delay             REL banks beside the data banks (Section 10.2)
+tk_trial_select              new, column scores, ranking and trial list of every frame
+tk_syndrome                  trial list writes ahead of the descriptor, trial word and
+                             taken counts in the descriptor
+tk_erasure                   trial rows from the tracker, CTX_MOD written only
+tk_ctx_store                 CTX_TRIAL region, region named on the tracker's port
+tk_frame_tracker             search queue, outcome table, fit test, release when final
+tk_trial_job                 new, part of the tracker, trial rows for the erasure unit
+tk_root_search               jobs in completion order, outcome back to the tracker
+tk_errata_locator            trial columns in every row's errata, merged column list
+tk_errata_values             values of the trial columns into the column list
+tk_regs, tk_profile_check    trial words, commit rule 9
+tk_hdr_profile               check of HDR_TRIAL against the header's code
+tk_egress, tk_stats          TRIAL field, two counters
+tk_encoder                   REL of 7 on every output lane
+===========================  ==============================================================
+
+10.1 Soft information and ranking
+---------------------------------
+
+The decoder ingress tuser gains the field of the next table, which makes
+``dec_in_tuser_i`` 69 bits wide. The reliability of lane ``k`` is
+``REL[3k+2:3k]``.
+
+========  ========  ==========================================================
+Bits      Name      Description
+========  ========  ==========================================================
+68:21     REL       reliability of each lane, 0 least reliable, 7 most
+                    reliable, valid on every beat
+========  ========  ==========================================================
+
+REL is ignored in padding lanes and on the two header beats of a header
+frame. The encoder output sets REL to 7 on every lane, so
+``enc_out_tuser_o`` is 69 bits wide as well.
+
+Column ``c`` of a frame, from 0 to ``N - 1``, is a candidate unless one of
+its rows has a flag that the decoder takes. A flag is taken as in Section
+3.1, in a valid lane and only when the build has ERASURE_EN and the frame's
+erasure enable (of its profile, or of HDR_CFG for a header frame) is on.
+With the erasure enable off every column is a candidate. Trial erasures and flags therefore never meet on one symbol.
+
+The score of a column is the sum of REL over its ``l`` rows, from 0 to
+``7l`` (``SCORE_W`` is 6 bits). The candidates are ranked by score, lowest
+first, and a tie goes to the column sent first, which is the higher column.
+Trial ``k`` erases the first ``e_k`` candidates of the ranking in every row.
+Because ``e_1 < e_2 < e_3``, every column of trial ``k`` is also erased by
+trial ``k + 1``. A frame with fewer than ``e_k`` candidates would erase all
+of them in trial ``k``, and such a trial is never run (Section 10.4).
+
+For example, at l = 2 with candidate columns 9, 8, 7 and 6 scoring 3, 1, 3
+and 0, the ranking is 6, 8, 9, 7. With ``e_1 = 2`` trial 1 erases columns 6
+and 8, and with ``e_2 = 3`` trial 2 also erases column 9, which is sent
+before column 7 at the same score. The reference model forms the list with
+``tkm::select_trials``.
+
+10.2 Selection unit
+-------------------
+
+``tk_trial_select`` sits beside the syndrome unit at the output of the delay
+buffer (Section 9.2). It takes the same beats in the same clocks, with their
+lane map and counted flags, and their REL, so a header frame is ranked with
+the lane map of its decoded profile.
+
+The delay buffer holds 172 entries, and their REL would take 8,256 bits,
+over the limit of Section 6, while the two data banks are full (DR-30). REL
+is therefore held in two ``fakeram_256x128`` of its own behind
+``tk_ram_1p``, even entries in one and odd entries in the other, using 48 of
+the 128 bits of 86 words of each. The REL banks are written and read in the
+same clocks and at the same addresses as the data banks, through the same
+hold register, so the timing of the buffer does not change. A beat that
+passes the empty buffer takes its REL from the push.
+
+The unit has two column sets, which frames take in turn like the
+accumulator sets of the syndrome unit, and a pass buffer. A set holds a
+6-bit score and a candidate bit for each of 255 columns and a histogram of
+57 counts of 8 bits (scores 0 to 56), 2,241 bits. The pass buffer holds the
+scores and candidate bits of one frame, 1,785 bits. Every array is in
+flops. A frame is processed in the following steps.
+
+1. Column sums. The lanes of a beat are summed by column. The rows of a
+   column are consecutive lanes, and a column split across two beats
+   carries its partial sum into the next beat. A counted flag in any row
+   clears the candidate bit of the column.
+2. Histogram. A column's score is final with the lane of its row ``l - 1``.
+   The score of a candidate then increments its histogram count. Up to 16
+   columns end in one beat (l = 1), so each count adds the number of ending
+   candidates with its score.
+3. Hand-over. When the frame's last column is final, its scores and
+   candidate bits move to the pass buffer and its histogram to the
+   threshold stages in one clock, which frees the set for the frame after
+   next.
+4. Thresholds. From the cumulative counts ``C(s)`` (candidates with a score
+   of at most ``s``, ``C(-1) = 0``), every trial ``k`` in use gets
+   ``taken_k = min(e_k, C(7l))``, the threshold ``T_k``, the smallest
+   ``s`` with ``C(s) >= taken_k``, and the tie quota
+   ``q_k = taken_k - C(T_k - 1)``. Trial ``k`` takes every candidate scoring
+   below ``T_k`` and the first ``q_k`` candidates scoring ``T_k`` in stream
+   order.
+5. Stream-order pass. The pass buffer is read in groups of 32 columns from
+   ``N - 1`` down, one group per clock, the groups of the root search
+   (Section 3.4). For every trial a running count of the candidates at its
+   threshold, plus a prefix count within the group, settles the ties. A
+   column's level is the first trial that takes it. The columns taken by any
+   trial are packed into the list in stream order, each at the running count
+   of taken columns plus its prefix count within the group.
+6. Writes. The two CTX_TRIAL words of the frame's slot are written through
+   the write port of the syndrome unit, behind its raw writes and ahead of
+   erasure job writes.
+
+The list is complete ``ceil(N/32) + 5`` clocks after the frame's last beat
+reaches the unit, and its words are written in the next two clocks the write
+port allows. The syndrome unit offers the frame's descriptor only once both
+words are written, so the tracker never reads a list that is not in the
+store. The descriptor also carries the frame's trial word, captured with its
+profile, and the counts ``taken_k``. A frame whose ingress verdict is not ok,
+or whose trial word has TRIALS = 0, writes no list and does not wait. At
+N = 255 the second word is written 15 clocks after the last beat, against
+``l + 3`` clocks for the syndromes, so the descriptor of a frame with trials
+in use comes ``Y = max(0, ceil(N/32) + 4 - l)`` clocks later than without:
+4 clocks at l = 8, within the 16 of Section 6, and 11 at l = 1.
+
+A pass takes ``ceil(N/32)`` clocks, never more than the beats of its frame,
+and the threshold stages are pipelined, so the unit keeps one beat per clock
+at every profile, two-beat frames included. A frame's scores move to the
+pass buffer only while it is free. At N = 255 every frame has at least 16
+beats against a pass of at most 8 clocks, so this never delays a frame.
+Behind a longer frame, a frame of a few beats can wait a few clocks in the
+delay buffer, as it can behind the syndrome unit (Section 6).
+
+The list is the ``trial_list_t`` of ``tk_pkg``. Entry ``i`` holds a column
+``col[i]`` and its level ``level[i]``, the first trial that erases it. The
+entries are in stream order (descending column) and packed from entry 0,
+and an unused entry has column and level 0. ``taken[k-1]`` is the number of
+columns trial ``k`` erases, ``min(e_k, candidates)``. The list fills two
+words of the region CTX_TRIAL (``ctx_kind_e`` value 3), words ``128 + 8s``
+and ``129 + 8s`` of the second context macro for slot ``s``, 32 of the 128
+words of its upper half. Word 0 is bits 255:0 of the packed structure and
+word 1 its bits 337:256, as listed in the next table.
+
+======  ============  =========================================================
+Word    Bits          Field
+======  ============  =========================================================
+0       8i+7:8i       ``col[i]``, i = 0 to 31
+1       2i+1:2i       ``level[i]``, i = 0 to 31
+1       6j+69:6j+64   ``taken[j]``, j = 0 to 2
+1       255:82        0
+======  ============  =========================================================
+
+10.3 Settings
+-------------
+
+Each profile gains a trial word, which is staged and committed with the
+profile. Header frames take theirs from HDR_TRIAL0 and HDR_TRIAL1. The registers are listed
+in the next table. The group of a committed profile (``0x100 + 16p``) has
+only one free word, ``0x10C + 16p``, so the two committed words take a page
+of their own at 0x400 with the same stride, and the profile number is
+address bits 7:4 in both pages. Words ``0x408 + 16p`` and ``0x40C + 16p``
+stay free.
+
+=============  ===============  ======  ==========  ======================================
+Offset         Name             Access  Reset       Description
+=============  ===============  ======  ==========  ======================================
+0x018          STAGE_TRIAL0     RW      0x0         staged TRIALS and erasure counts
+0x01C          STAGE_TRIAL1     RW      0x0         staged trial radius caps
+0x034          HDR_TRIAL0       RW      0x0         TRIALS and erasure counts, header frames
+0x038          HDR_TRIAL1       RW      0x0         trial radius caps, header frames
+0x400+16p      PROF_TRIAL0(p)   RO      0x0         committed TRIALS and erasure counts
+0x404+16p      PROF_TRIAL1(p)   RO      0x0         committed trial radius caps
+=============  ===============  ======  ==========  ======================================
+
+The fields of the two words are listed in the next table, in the same
+layout for the staged, committed and header registers. The other bits are
+reserved and read 0. In ``trial_cfg_t`` the fields are ``count`` (TRIALS),
+``erase[k-1]`` (``e_k``) and ``cap[k-1]`` (``c_k``).
+
+=========  ======  ======  ====================================================
+Word       Bits    Field   Description
+=========  ======  ======  ====================================================
+TRIAL0     1:0     TRIALS  trials in use, 0 to 3
+TRIAL0     13:8    E1      ``e_1``, columns erased by trial 1
+TRIAL0     21:16   E2      ``e_2``, columns erased by trial 2
+TRIAL0     29:24   E3      ``e_3``, columns erased by trial 3
+TRIAL1     5:0     C1      ``c_1``, radius cap of trial 1
+TRIAL1     13:8    C2      ``c_2``, radius cap of trial 2
+TRIAL1     21:16   C3      ``c_3``, radius cap of trial 3
+=========  ======  ======  ====================================================
+
+Trial ``k`` has its own largest radius, the ``t_max`` of Section 5.3 with
+``e_k`` columns erased in every row:
+
+::
+
+  t_max_k = min(floor(sum over rows of (N - K_r - e_k) / (l + 1)),
+                min over rows of (N - K_r - e_k))
+
+A
+commit checks the trial word after the checks of the interface
+specification (Section 7.5) and is refused with reason 9 (TRIAL) when a rule
+of the next table fails for a trial ``k`` from 1 to TRIALS and a row ``r``
+below ``l``. Rules d and e are ``c_k <= t_max_k`` without a divide. The
+fields of trials past TRIALS are not checked and are stored as written.
+
+=====  =========================================================================
+Rule   Check
+=====  =========================================================================
+a      ``e_1 > 0``, and ``e_k > e_(k-1)`` for ``k > 1``
+b      ``e_k <= 32``
+c      ``e_k <= N - K_r``
+d      ``c_k * (l + 1) <= sum over rows of (N - K_r - e_k)``
+e      ``c_k <= N - K_r - e_k``
+=====  =========================================================================
+
+A refusal with reason 9 sets STATUS.REFUSED, STATUS.REASON and
+IRQ_STATUS.REFUSED like any other, and reason 9 is reported only when
+reasons 1 to 7 pass. The rules are part of ``tk_profile_check`` and are
+evaluated within ``PROFILE_CHECK_LATENCY``, so the commit timing and
+``HDR_LATENCY`` do not change. A frame captures the trial word with its
+profile entry at its first beat and keeps it to its end, so a commit while a
+frame is in its trials does not change them.
+
+A header frame captures HDR_TRIAL0 and HDR_TRIAL1 with HDR_CFG at its first
+beat. The header decoder checks the captured word with the same rules
+against the header's ``l``, ``N`` and ``K_r`` (DR-29). A word that fails
+runs no trial for that frame. The frame is decoded on pass 0 alone with
+TRIAL 0, and the failure is not a header cause, raises no interrupt and
+changes no outcome. HDR_CFG.CAP does not bound ``c_k``.
+
+In a build without erasures the six trial registers read 0 and ignore
+writes. TRIALS is then 0 for every frame, no commit is refused with reason
+9, and no frame runs a trial. The build leaves out ``tk_trial_select``, the
+REL banks and, with the second context macro, CTX_TRIAL. BUILD.VERSION reads
+0x0102 in release 1.2.
+
+10.4 Decode flow
+----------------
+
+Pass 0 is the decode of Sections 3 to 5, with the flags alone and the
+frame's radius cap. Trial ``k`` decodes the frame again with, in row ``r``,
+the row's ``f_r`` flagged columns (the ``erased`` field of the descriptor)
+and the ``e_k`` columns of trial ``k`` erased. Pass ``k + 1`` (trial
+``k + 1``) runs when all of the following hold:
+
+- pass ``k`` failed in the engine or the root search, with cause capacity,
+  radius, equations, ambiguous, degree, beyond or roots
+- ``k + 1 <= TRIALS``
+- every row keeps ``f_r + e_(k+1) <= N - K_r``
+- the frame has at least ``e_(k+1)`` candidates (``taken_(k+1) = e_(k+1)``)
+
+Otherwise pass ``k`` is final and no later trial runs. A failure found in
+the evaluator (errata, consistent, zero) is final and starts no trial.
+Fast-path, overflow, short, long, profile-error and header-error frames
+never run a trial. The parameters of trial ``k`` are listed in the next
+table.
+
+==================  ===========================================================
+Quantity            Trial ``k``
+==================  ===========================================================
+erased columns      row ``r``'s flags and the ``e_k`` columns of trial ``k``
+sequence length     ``len_r = N - K_r - f_r - e_k``
+radius              ``min(c_k, t_max_k)``, which is ``c_k`` for a word that
+                    passed its rules
+checks              those of Section 5.3, with ``e_r = f_r + e_k``
+==================  ===========================================================
+
+The loop of the tracker, the erasure unit, the engines and the root search
+is drawn below.
+
+::
+
+  tk_syndrome --(syn_desc_t)--> tk_frame_tracker --(engine_job_t)--> tk_synth_engine x 3
+                                 |  |  |  ^  ^                              |
+                                 |  |  |  |  +------ engine_result_t -------+
+                                 |  |  |  |
+                                 |  |  |  +--------------- outcome ---------------+
+                                 |  |  |                                          |
+                                 |  |  +--(locate_job_t, completion order)--> tk_root_search
+                                 |  |
+                                 |  +--(trial rows, tk_trial_job)--> tk_erasure --> CTX_MOD
+                                 |
+                                 +--(eval_job_t, arrival order)--> tk_error_eval
+
+An engine result is written into the slot's entry of the Lambda table as
+today, and its slot is pushed into the search queue, a FIFO of ``SLOTS``
+entries in completion order. The tracker forms the ``locate_job_t`` of the
+queue's head from its tables, with the pass's sequence lengths and radius.
+The root search takes jobs and searches them as in Section 3.4, and returns
+its outcome to the tracker (slot, cause, number of located columns and the
+columns) instead of offering it to the evaluator. A frame behind one in its
+trials is therefore searched as soon as its engine finishes, and can start
+its own trials without waiting.
+
+The tracker keeps the outcome of each slot in a table. The cause, count and
+pass (12 bits per slot) are flops. The located columns (256 bits per slot)
+are written only for an outcome without a cause, into a
+``fakeram7_256x256`` behind ``tk_ram_1p`` that uses 16 of its 256 words,
+because the table holds 4,288 bits in all. A write takes the macro ahead of
+a read for the release, which then waits one clock. A failed outcome
+is given the fit test, and a frame whose next trial fits enters the trial
+queue (``SLOTS`` entries). Any other outcome makes the frame final.
+
+``tk_trial_job`` builds the trial jobs one at a time in queue order, with
+its reads issued back to back. For trial ``k`` of slot ``s`` it works as
+follows.
+
+1. It reads both CTX_TRIAL words of the slot and packs the ``e_k`` columns
+   whose level is 1 to ``k`` into a list, by a prefix count over the 32
+   levels.
+2. For every row ``r`` below ``l`` it reads CTX_SYN, and CTX_ERASED when
+   ``f_r > 0``, and gives the erasure unit a row job with the raw
+   syndromes, the ``f_r`` flagged columns followed by the trial's columns
+   (the packed list shifted by ``f_r``), and the count ``f_r + e_k``.
+3. The erasure unit computes the modified syndromes of Section 5.5 and
+   writes CTX_MOD only, which sets the row's modified flag. CTX_SYN and the
+   flag list in CTX_ERASED stay for later trials and the evaluator.
+4. Once all ``l`` rows are written, the engine job with the trial's
+   sequence lengths joins the dispatch queue, and the engine loads CTX_MOD
+   as in Section 3.3.
+
+The tracker's port of the context store names the region, as the
+evaluator's does. CTX_ERASED is read only for rows with flags, because a
+trial sets the modified flag of every row and the CTX_ERASED word of a row
+without flags can still hold the list of an earlier frame in the slot.
+
+Trial rows take job entries of the erasure unit only while four of its
+eight entries stay free for the syndrome unit, and the multiply issues a
+row of the syndrome unit ahead of a trial row when both wait. The drain of a
+new frame is thus held up by at most four trial rows. The erasure unit
+reports the write of every trial row to the tracker.
+
+A frame's passes run strictly one after another (DR-28). Trial ``k + 1``
+starts only once pass ``k``'s outcome has returned, which is after pass
+``k``'s engine load and root search. The slot has one CTX_MOD word per row,
+one Lambda entry and one outcome entry. A trial started earlier would
+overwrite CTX_MOD, because writes come first at the store, while the
+engine load of pass ``k``, which has the lowest priority, still reads it.
+The engine would then run the trial's syndromes with pass ``k``'s lengths,
+and the result would depend on read timing. With one pass in flight per
+slot the results do not depend on timing, and the loop holds at most one
+job per slot. Its trial, dispatch and search queues have ``SLOTS`` entries
+each and cannot overflow, so the loop cannot deadlock. An assertion in the
+tracker checks that every slot is in at most one stage of the loop.
+
+The head of the in-order queue is released to the evaluator once it is
+final, a bypass frame at once and a decoded frame once the outcome of its
+last pass is in the table. The ``eval_job_t`` is formed from the
+descriptor, the Lambda entry and the outcome, with the located columns read
+from the table a clock ahead, and it carries the number of the last pass.
+A frame whose last pass failed in the root search carries its cause and is
+not evaluated. Bypass frames no longer pass through the root search. The
+evaluator and the egress still take frames in arrival order.
+
+10.5 Evaluation and column list
+-------------------------------
+
+For a frame whose last pass is trial ``k``, the errata locator first reads
+the two CTX_TRIAL words of the slot and packs the trial's ``e_k`` columns as
+the trial job does. It then reads CTX_SYN of every row and CTX_ERASED of the
+rows with flags, and the erased columns of row ``r`` are its ``f_r`` flags
+followed by the trial columns. These are at most ``N - K_r`` entries, so
+the 32 by 32 comparator matrix and the factor stages of Section 5.4 take
+them unchanged. The errata locator of row ``r`` is formed from Lambda, the
+row's flags and the trial columns, and the errata check uses
+``e_r = f_r + e_k``.
+
+The value unit evaluates the located columns and then the erased columns of
+each row, in ``ceil(L/4) + ceil((f_r + e_k)/4)`` issue clocks. The value of
+a flagged symbol goes to the erasure values as before. The value of a trial
+column goes to the column's entry in the column list, in every row. The
+trial columns are not subject to the zero check, as erased columns are not.
+A located column that is also a trial column is erased in every row, so it
+fails the zero check like a located column flagged in every row.
+
+The column list holds the located and the trial columns in descending
+column order, each with a value per row (0 for a located column in a row
+where it is flagged). It has at most 32 entries, because
+``L <= c_k <= N - K_r - e_k`` in every row. An entry's place is its index
+in its own list plus the number of entries of the other list with a higher
+column, which the locator takes from a 32 by 32 comparison of the two
+lists. The egress applies the list as today. At l = 8 with ``e_3 = 24`` and
+``L <= 7`` a row takes 9 clocks in the value unit, 72 for the frame, within
+the 100 clocks of Section 6.
+
+10.6 Outcomes and statistics
+----------------------------
+
+The status record gains the field of the next table. Bit 63 stays reserved.
+
+========  ===========  ===========================================================
+Bits      Field        Description
+========  ===========  ===========================================================
+62:61     TRIAL        the trial that decided a corrected frame, the last trial
+                       run for a failed one, 0 for a frame decided by pass 0
+========  ===========  ===========================================================
+
+OUTCOME, CAUSE, T and CORRECTED are those of the frame's last pass, and
+CORRECTED counts the changed symbols of the trial columns too. ERASURES is
+the flags taken (interface specification, Section 8) plus ``l * e_k`` for
+the frame's last pass ``k`` (``e_0 = 0``), whatever the profile's erasure
+enable (DR-31). A failed frame forwarded under the raw or marked policy
+carries the received flags in ERASE, never the trial columns.
+
+The statistics block gains the counters of the next table, at free words of
+the page of the interface specification (Section 7.6). The ERASURES counter
+sums the status field and so counts trial erasures. IRQ_STATUS.SATURATED
+covers the new counters, and no interrupt is added.
+
+=============  =====================  =============================================
+Offset         Name                   Counts
+=============  =====================  =============================================
+0x22C          FRAMES_TRIAL           frames with outcome corrected and TRIAL above 0
+0x230          TRIALS_RUN             sum of TRIAL over status records
+=============  =====================  =============================================
+
+TRIAL of a failed frame is the number of trials it ran, and TRIAL of a
+corrected frame the number it ran up to the one that decoded it, so
+TRIALS_RUN counts every trial run.
+
+10.7 Rate and latency
+---------------------
+
+Trial ``k`` of a frame costs the clocks of the next table when the erasure
+unit and an engine context are free. The dispatch and root search figures
+are the stage budgets of Section 6.
+
+============================================  ==========================================
+Step                                          Clocks
+============================================  ==========================================
+CTX_TRIAL and first CTX_SYN read, packing     6
+erasure unit multiply, rows back to back      sum over rows of ``ceil((f_r + e_k)/4)``
+erasure pipeline and last CTX_MOD write       6
+tracker dispatch and engine load              8 at l = 8, 4 at l = 1
+engine                                        ``2 S_k + 8``
+root search and outcome to the tracker        16 at l = 8, 12 at l = 1
+============================================  ==========================================
+
+Here ``S_k`` is the sum over rows of ``N - K_r - f_r - e_k``. A trial
+therefore takes
+
+``D_k = 2 S_k + sum over rows of ceil((f_r + e_k)/4) + 44``
+
+clocks at l = 8, and ``+ 36`` in place of ``+ 44`` at l = 1. A frame that
+runs trials adds ``X``, the sum of its ``D_k``, to its decode time. The
+frame period of Section 6 becomes
+
+``P = max(B, W / (2E), P_slot, P_root, P_store, P_era, P_ctx)``
+
+with these terms, each summed over a sequence of frames:
+
+- ``W = 2S + l + 9 + sum over trials run of (2 S_k + l + 9)`` for the
+  engine contexts
+- ``P_slot`` by the recurrence of Section 6 with the decode time
+  ``2S + 8l + 40 + Y + X``
+- ``P_root`` by the recurrence of Section 6 with every pass a decoded job
+  and the bypass frames left out
+- ``P_era`` for the erasure unit, ``sum over rows of ceil(f_r/4)`` plus
+  ``sum over trials and rows of ceil((f_r + e_k)/4)``
+- ``P_ctx`` for the context store, the accesses of the frame (Section 10.8)
+- ``P_store`` for the frame store, which releases beats in arrival order
+
+The store term of Section 6 averages the ring over the frames, which no
+longer holds when a frame in its trials keeps the beats of every later frame
+in the ring. For frames of one depth, of which ``m = floor(896/B) + 1``
+fit the ring, the first beat ``a_i`` and the release ``r_i`` of frame ``i``
+follow
+
+::
+
+  r_i = max(a_i + 2B + 2S + 60 + Y_i + X_i, r_(i-1) + ceil(K_i / 16))
+  a_i = max(a_(i-1) + B, r_(i-m) + 3)
+
+together with the slot rule, and ``P_store`` is ``(a_n + B - a_1) / n``.
+After a frame in its trials the frames behind it are released at the egress
+rate of ``ceil(K_i / 16)`` beats each.
+
+At l = 8, N = 255, K = 223 without flags and with the trials (8, 21),
+(16, 14), (24, 7), the trials cost the figures of the next table.
+
+=====  =====  =========  ========================  ======
+k      S_k    2 S_k      sum of ceil(e_k/4)        D_k
+=====  =====  =========  ========================  ======
+1      192    384        16                        444
+2      128    256        32                        332
+3      64     128        48                        220
+=====  =====  =========  ========================  ======
+
+``X`` is 996 clocks. A frame that runs every trial, as one with 31 error
+columns does when its error symbols have the lowest REL, therefore has a
+latency of 780 + 996 = 1,776 clocks from its last beat to its last egress
+beat, against the 2,000 required. Here 780 is the sum of the stage budgets
+of Section 6 (16 + 8 + 520 + 16 + 100 + 120).
+
+With one frame in 32 running every trial and the rest decoded on pass 0,
+the ring binds first, because eight frames fit it against 16 slots. A
+frame holds its beats for ``2B + 2S + 60 + Y = 832`` clocks, and the ring
+admits the frame eight places later ``8B - 3 = 1,021`` clocks after its
+first beat, a slack of 189 clocks. The frame in its trials stalls the
+ingress for 996 - 189 = 807 clocks in every 32 frames, so the ingress runs
+at 32 * 128 / (32 * 128 + 807) = 4,096 / 4,903 = 83.5% of one beat per
+clock, against the 75% required. The other terms stay below ``B = 128``.
+``W / (2E)`` is ``(32 * 529 + 401 + 273 + 145) / (6 * 32) = 92.4``,
+``P_root`` is ``35 * 8 / 32 = 8.75``, ``P_era`` is ``96 / 32 = 3`` and
+``P_ctx`` is ``(31 * 26 + 26 + 3 * 26 + 2) / 32 = 28.5`` (Section 10.8).
+The slots hold a frame for ``B + 2S + 8l + 40 + Y = 748`` clocks, and the
+frame in its trials for 1,744, against ``16B - 2 = 2,046``, so they do not
+bind.
+
+At l = 1 with the trials (8, 8), (16, 4), (24, 0) and one frame in 32 with 24
+errors, ``S_k`` is 24, 16 and 8, the multiply takes 2, 4 and 6 clocks, and
+``D_k`` is 48 + 2 + 36 = 86, 32 + 4 + 36 = 72 and 16 + 6 + 36 = 58, so
+``X`` is 216. Here the slots bind. A frame holds its slot for
+``B + 2S + 8l + 40 + Y = 16 + 64 + 8 + 40 + 11 = 139`` clocks, and the slot
+is needed again by the frame 16 places later ``16B - 2 = 254`` clocks after
+the first beat, a slack of 115 clocks. The stall is 216 - 115 = 101 clocks
+in every 32 frames, and the ingress runs at 512 / 613 = 83.5% of one beat
+per clock, against 75%. The other terms stay below ``B = 16``.
+``W / (2E)`` is ``(32 * 74 + 58 + 42 + 26) / (6 * 32) = 13.0``, ``P_root``
+is 8.75, ``P_era`` is ``12 / 32 = 0.4``, ``P_ctx`` is
+``(32 * 5 + 3 * 5 + 2) / 32 = 5.5``, and the ring holds 57 such frames.
+Both figures follow the
+recurrences, in which the frames behind the frame in its trials catch up at
+the egress rate without a further stall.
+
+10.8 Context store accesses
+---------------------------
+
+The accesses of each pass of a frame with ``l`` rows, ``f`` of them with
+flags, are listed in the next table (DR-31).
+
+=========================================  =======  ========
+Access                                     Pass 0   Trial k
+=========================================  =======  ========
+CTX_SYN write, syndrome unit               ``l``    0
+CTX_MOD write, erasure unit                ``f``    ``l``
+CTX_ERASED write, erasure unit             ``f``    0
+CTX_TRIAL write, selection unit            2        0
+CTX_TRIAL read, trial job                  0        2
+CTX_SYN read, trial job                    0        ``l``
+CTX_ERASED read, trial job                 0        ``f``
+CTX_MOD read, engine load                  ``l``    ``l``
+=========================================  =======  ========
+
+The evaluator reads CTX_SYN of every row and CTX_ERASED of the ``f`` rows
+with flags once per evaluated frame, and both CTX_TRIAL words when the last
+pass is a trial. At l = 8 a frame decoded on pass 0 makes 26 accesses
+without flags and 50 with flags in every row. A trial makes 26 to 34, of
+which 24 are on the first macro (a CTX_SYN read, a CTX_MOD write and a
+CTX_MOD read per row). A frame with flags in every row that runs three
+trials makes 104 accesses to the first macro and 154 in all.
+
+The store serves one access per clock over both macros, writes first, then
+the evaluator, then the tracker. At l = 8, N = 255 the rate target above
+makes 912 accesses in 4,903 clocks, 19% of the clocks, and the same
+sequence with flags in every row 31 * 50 + 154 = 1,704, 35%. The tracker's
+reads for trial jobs and engine loads, which come last, therefore find a
+free clock within a few clocks, and the ``2 + 2l + f`` reads of a trial job
+are small against its engine pass of several hundred clocks. The single
+port keeps up.
+
+``P_ctx`` is ``3l + 2`` to ``6l + 2`` for a frame with trials in use, and
+``3l`` to ``6l`` without. It binds only for frames of a few beats. At l = 1,
+N = 32 with one parity symbol per row and no flags, a frame with trials in
+use takes 5 clocks, where the slots alone allow about 3.6.
+
+10.9 Corner cases
+-----------------
+
+The tests must reach the following cases.
+
+- Scores tied across the boundary of a trial, including ``T_k = T_(k+1)``,
+  where the quotas decide by stream order.
+- Every REL equal, so the ranking is stream order alone.
+- Fewer candidates than ``e_k`` because of flags, so trial ``k`` does not
+  run and the failure of the pass before is final.
+- A trial that does not fit one row's redundancy, after which no later
+  trial runs.
+- Heterogeneous rows, with ``K_r`` different per row, in trials and in the
+  commit rules.
+- ``f_r + e_k`` equal to a row's redundancy, which gives that row a
+  sequence of length 0.
+- The frame of DR-27, which fails pass 0 on the equation count and is
+  decoded by trial 1.
+- Each of the seven causes that start a trial, and each evaluator cause
+  (errata, consistent, zero), which does not.
+- Pass 0 ambiguous, decoded by trial 1.
+- A trial that passes the root search and fails in the evaluator, which is
+  final with TRIAL ``k``.
+- Fast-path and overflow frames, which are never tried.
+- A frame in its trials with 15 frames queued behind it and the frame
+  store full, which then drain in order.
+- The erasure unit busy with new frames when a trial job arrives, and
+  trial jobs while other slots' engine loads and evaluator reads keep the
+  context store busy (DR-28).
+- A row without flags in a trial, in a slot whose previous frame left a
+  CTX_ERASED word for that row.
+- A located column that is also a trial column, which fails the zero check.
+- A profile's trial word committed while its frames are in their trials,
+  each frame keeping the word it captured.
+- Header frames with HDR_TRIAL, and with each of its rules broken, decoded
+  on pass 0 alone with TRIAL 0 (DR-29).
+- ERASURES and the erasure counter on trial frames with the profile's
+  erasure enable off (DR-31).
+- A reset in each stage of a trial (trial job, erasure rows, engine pass,
+  root search, evaluation), with an access in the first clock after the
+  reset.
