@@ -339,3 +339,94 @@ in the next table.
        l), test-top-hdr_random and test-top-hdr_cfg_live (HDR_CFG written
        while header frames flow), and test-top-enc_header (encoder headers
        looped into the decoder, every frame clean).
+
+2. Review of the Trial Erasures
+===============================
+
+The design of the reliability-driven trial erasures was read by one
+reviewer who had no part in it, against the specifications of the built
+block, and the design was fixed before the retry loop was built (DR-27 to
+DR-31). Each finding, its fix and the test or run that covers it are listed
+in the next table. A test marked planned is not yet in the suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-27
+     - Trials started only on the causes capacity, ambiguous, radius, roots
+       and beyond, so a frame that failed on equations or degree was final.
+       l = 4, RS(255,223), cap 25, trials (8, 19), (16, 12), (24, 6). Four
+       flagged error columns and 23 unflagged ones with REL 0 or 1: pass 0
+       ends with L = 23 and fails the equation count (4 * (28 - 23) = 20 is
+       below 23), while trial 1 (8 columns, radius 19) decodes the frame.
+     - medium
+     - Any cause that the engine or the root search sets (capacity, radius,
+       equations, ambiguous, degree, beyond, roots) starts the next trial
+       when it fits (architecture specification, Section 10.4).
+     - test-top-trial_dr27 (this frame, corrected with TRIAL 1),
+       test-top-trial_causes (a frame for each cause that starts a trial,
+       and for each evaluator cause, which does not) and the case in
+       test-model. Planned.
+   * - DR-28
+     - Trials started early or side by side share the slot's one CTX_MOD
+       word per row, Lambda entry and outcome entry. The erasure write of
+       trial 1, which comes first at the store, overwrites CTX_MOD while the
+       engine load of pass 0, which comes last, still reads it. The engine
+       then runs trial 1's syndromes with pass 0's lengths, and the result
+       depends on read timing.
+     - medium
+     - A frame's passes run one after another. Trial k + 1 starts only once
+       the engine load and root search of pass k are done, so at most one
+       pass of a slot is in flight, which also bounds the retry loop
+       (architecture specification, Section 10.4).
+     - OnePassPerSlot_A in tk_frame_tracker in every top-level test,
+       test-top-trial_store_busy (a trial starts while the engine loads of
+       other slots and the evaluator's reads keep the context store busy)
+       and test-top-trial_erasure_busy (trial rows while new frames fill the
+       erasure unit). Planned.
+   * - DR-29
+     - HDR_TRIAL was checked by no rule. With TRIALS = 2, e_1 = 16, e_2 = 8
+       and c_2 = 21, every top-ranked column gets level 1, trial 2 erases 16
+       columns while its lengths and fit test use 8, and the column list
+       reaches 37 entries. With e_1 = 0, trial 1 repeats pass 0 with a
+       radius past the frame's cap.
+     - medium
+     - The header decoder checks the captured HDR_TRIAL with the trial rules
+       of tk_profile_check against the header's code, and a word that fails
+       runs no trial for its frame. HDR_TRIAL reads 0 in a build without
+       erasures (architecture specification, Section 10.3).
+     - test-top-hdr_trial (header frames with each rule broken, decoded on
+       pass 0 alone with TRIAL 0, and with a valid word, decoded by their
+       trials), the trial rules in test-hdr_decoder and reason 9 in
+       test-regs. Planned.
+   * - DR-30
+     - REL had no storage in the header delay buffer. Its 172 entries of 48
+       bits (8,256 bits) on top of the buffer's flops break the 4,096-bit
+       rule, and the two data macros are full.
+     - low
+     - REL passes the delay buffer in two fakeram_256x128 of its own behind
+       tk_ram_1p, written and read with the data banks (architecture
+       specification, Section 10.2), and synthesis counts their area.
+     - test-measure-trial-hdr-rate-l8 and -l1 (header frames with trials at
+       l = 8 and l = 1, one frame in 32 running every trial) and make synth.
+       Planned.
+   * - DR-31
+     - The context store figures left out the engine's reload of CTX_MOD in
+       a trial (24 accesses a trial at l = 8, not 16), and the 338-bit list
+       of CTX_TRIAL needs two words per slot. ERASURES read 0 when the
+       profile disables erasures, although trials still erase.
+     - low
+     - The access counts and the CTX_TRIAL layout are restated (architecture
+       specification, Sections 10.2 and 10.8). ERASURES and the erasure
+       counter include the trial erasures whatever the profile's erasure
+       enable (Section 10.6).
+     - test-measure-trial-rate-l8 (one frame in 32 running every trial,
+       ingress rate and period against the formula) and
+       test-top-trial_erasures_off (ERASURES against the model on trial
+       frames with the erasure enable off). Planned.
