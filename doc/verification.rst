@@ -584,7 +584,9 @@ waived. Its test column names ``mutant-equiv-<module>``, which runs
 ``dv/mutants/prove_equiv.sh`` in the mutant's copy. The script elaborates
 the module from the copy and from the unchanged tree with the assertions
 compiled out (``TK_NO_SVA``, as in the proofs), the SRAM macros as black
-boxes and the arrays mapped to flops, and eqy proves the two equal. Only a
+boxes and the arrays mapped to flops. Where the two elaborated netlists,
+written without source locations, are the same text, they are equal and
+the row is handled at once. Otherwise eqy proves the two equal. Only a
 passing proof handles the row. A difference, an undecided partition, an
 error, a missing tool or a run past ``MUTANT_EQUIV_TIMEOUT`` leaves it
 unhandled, and ``make mutants`` fails.
@@ -592,7 +594,9 @@ unhandled, and ``make mutants`` fails.
 Mutant 54 sets ``match`` to 1 in ``rows_by_distance`` of
 ``tk_egress_pack``, a function that only the assertion
 ``SameRowByDistance_A`` calls. With the assertions compiled out the two
-netlists are the same, and the proof passed in 548 s on a loaded machine.
+netlists are the same text, so the row is handled by that comparison,
+about two minutes of elaboration on a loaded machine, where the eqy proof
+took 548 s to 20 minutes.
 
 6.6 Header Frame Units
 ----------------------

@@ -45,7 +45,7 @@ read_design() {
   echo "opt_clean"
 }
 
-rm -rf "$work" "$work.eqy" "$work.log"
+rm -rf "$work" "$work.eqy" "$work.log" "$work".gold.* "$work".gate.*
 mkdir -p "$(dirname "$work")"
 {
   echo "[gold]"
@@ -67,7 +67,24 @@ mkdir -p "$(dirname "$work")"
   echo "engine abc pdr"
 } > "$work.eqy"
 
+# Identical netlists need no proof. Both trees are read by the same script
+# and written without source locations; only where the texts differ does
+# eqy run.
 start=$(date +%s)
+for side in gold gate; do
+  tree=$gold
+  [ "$side" = gate ] && tree=$gate
+  { read_design "$tree"; echo "attrmap -remove src"; echo "attrmap -modattr -remove src"
+    echo "write_rtlil $work.$side.il"; } > "$work.$side.ys"
+  yosys -q -s "$work.$side.ys" > "$work.$side.log" 2>&1 &
+done
+wait
+if [ -s "$work.gold.il" ] && [ -s "$work.gate.il" ] && cmp -s "$work.gold.il" "$work.gate.il"; then
+  echo "netlists identical after elaboration, $(( $(date +%s) - start )) s"
+  echo "TEST $name: PASS"
+  exit 0
+fi
+
 eqy -j 2 -d "$work" "$work.eqy" 2>&1 | tee "$work.log"
 status=${PIPESTATUS[0]}
 echo "eqy time $(( $(date +%s) - start )) s"
