@@ -90,7 +90,7 @@ TB_HDR_TESTS := hdr_random hdr_correct hdr_rules hdr_short hdr_bad_then_good hdr
                 hdr_disabled hdr_cap hdr_switch hdr_slots hdr_reset hdr_galois hdr_backpressure \
                 hdr_rows_past hdr_cfg_fields hdr_loss enc_header hdr_cfg_mid hdr_priority \
                 hdr_header_flags hdr_egress_gapless hdr_ingress_b2b hdr_ring_full hdr_reset_wait \
-                hdr_irq hdr_enc_corner
+                hdr_irq hdr_enc_corner enc_hdr_wait
 
 TB_TESTS     := regs_reset regs_rw regs_commit irq clean below_tg galois galois_hetero \
                 galois_erasures beyond_root beyond_tg reorder contention above_cap proportional \
@@ -214,12 +214,17 @@ TB_ARGS_hdr_galois      = $(TB_HEADER_ARG)
 TB_ARGS_hdr_loss        = --tail 11 --count 2000
 TB_ARGS_build_options   = --build enc1_era1
 
+# Time limits in seconds below TB_TIMEOUT, for tests that finish in about a
+# minute and would otherwise hang a run for half an hour
+TB_LIMIT_enc_hdr_wait   = 600
+TB_LIMIT                = $(or $(TB_LIMIT_$(1)),$(TB_TIMEOUT))
+
 $(TB_LOGS)/random_s%.log: $(TB_BIN) TB_FORCE
 	-@$(TB_RUN) random_s$* $(TB_TIMEOUT) $@ $(TB_BIN) --test random --name random_s$* \
 	  --seed $* $(TB_TEST_ARGS) $(call TB_PLUSARGS,$*)
 
 $(TB_LOGS)/%.log: $(TB_BIN) TB_FORCE
-	-@$(TB_RUN) $* $(TB_TIMEOUT) $@ $(TB_BIN) --test $* --seed 1 $(TB_ARGS_$*) $(TB_TEST_ARGS) \
+	-@$(TB_RUN) $* $(call TB_LIMIT,$*) $@ $(TB_BIN) --test $* --seed 1 $(TB_ARGS_$*) $(TB_TEST_ARGS) \
 	  $(call TB_PLUSARGS,1)
 
 test-top: $(addprefix $(TB_LOGS)/,$(addsuffix .log,$(TB_TESTS)))
@@ -233,7 +238,7 @@ define TB_TEST_RULE
 .PHONY: test-top-$(1)
 TEST_TARGETS += test-top-$(1)
 test-top-$(1): $(TB_BIN)
-	@$$(RUN_TEST) test-top-$(1) $(TB_TIMEOUT) $(TB_BIN) --test $(2) --name test-top-$(1) \
+	@$$(RUN_TEST) test-top-$(1) $(call TB_LIMIT,$(2)) $(TB_BIN) --test $(2) --name test-top-$(1) \
 	  --seed $(3) $$(TB_ARGS_$(1)) $(TB_TEST_ARGS) $$(call TB_PLUSARGS,$(3))
 endef
 
@@ -253,7 +258,8 @@ TB_OPTION_HDR_TESTS := hdr_random hdr_correct hdr_rules hdr_short hdr_bad_then_g
                        hdr_cfg_fields hdr_cfg_mid hdr_priority hdr_header_flags hdr_reset_wait \
                        hdr_egress_gapless hdr_ingress_b2b hdr_ring_full hdr_irq
 TB_OPTION_TESTS   := build_options commit_live random store_wrap $(TB_OPTION_HDR_TESTS)
-TB_OPTION_TESTS_enc1_era0 := enc_loopback enc_length enc_header enc_reuse hdr_enc_corner
+TB_OPTION_TESTS_enc1_era0 := enc_loopback enc_length enc_header enc_reuse hdr_enc_corner \
+                             enc_hdr_wait
 TB_OPTION_BIN      = $(TB_BUILD)/obj_$(1)/tb_top
 TB_OPTION_VFLAGS   = $(subst --Mdir $(TB_OBJ),--Mdir $(TB_BUILD)/obj_$(1),$(subst \
                      -f $(TB_FILELIST),-f $(TB_ROOT)/rtl/tk_irs_$(1).f,$(TB_VFLAGS)))
@@ -275,7 +281,7 @@ define TB_OPTION_RULE
 .PHONY: test-top-$(1)-$(2)
 TEST_TARGETS += test-top-$(1)-$(2)
 test-top-$(1)-$(2): $(call TB_OPTION_BIN,$(1))
-	@$$(RUN_TEST) test-top-$(1)-$(2) $(TB_TIMEOUT) $(call TB_OPTION_BIN,$(1)) --test $(2) \
+	@$$(RUN_TEST) test-top-$(1)-$(2) $(call TB_LIMIT,$(2)) $(call TB_OPTION_BIN,$(1)) --test $(2) \
 	  --name test-top-$(1)-$(2) --build $(1) --seed 1 $$(call TB_PLUSARGS,1)
 endef
 

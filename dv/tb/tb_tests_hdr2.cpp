@@ -1354,6 +1354,305 @@ void test_hdr_enc_corner(Env& env, const CornerOptions& options) {
 }
 
 // -----------------------------------------------------------------------------
+// Encoder header beats behind a derivation
+// -----------------------------------------------------------------------------
+// Clocks from the start of a derivation to the frame's first beat, T(l) of
+// Architecture Section 8.3
+int derive_clocks(int rows) {
+  static const int table[9] = {0, 11, 11, 12, 11, 13, 9, 10, 11};
+  return table[rows];
+}
+
+std::string shape_text(const tkm::Profile& prof) {
+  return "(" + std::to_string(prof.rows) + "," + std::to_string(prof.length) + ")";
+}
+
+// Every output row a codeword of its code and the header a codeword of the
+// header code naming the frame's entry, independent of the model
+void check_codewords(Env& env, const std::vector<EncBeat>& beats, const tkm::Profile& prof,
+                     const std::string& name) {
+  tkm::HeaderWord word{};
+  for (int s = 0; s < tkm::kHdrLength; ++s) {
+    word[size_t(s)] = beats[size_t(s / 16)].data[size_t(s % 16)];
+  }
+  const tkm::HeaderResult result = tkm::header_decode(word, hdr_cfg(63), env.erasure_built);
+  bool same = result.cause == tkm::kCauseNone && result.fixed == 0 &&
+              result.prof.rows == prof.rows && result.prof.length == prof.length;
+  for (int r = 0; same && r < prof.rows; ++r) same = result.prof.dim[r] == prof.dim[r];
+  require(env, same, name + ": the header is not the codeword of its entry");
+
+  std::vector<tkm::InBeat> data;
+  for (size_t b = size_t(tkm::kHdrBeats); b < beats.size(); ++b) {
+    tkm::InBeat beat;
+    beat.data = beats[b].data;
+    data.push_back(beat);
+  }
+  tkm::Rows rows;
+  tkm::from_beats(data, prof.rows, prof.length, &rows, nullptr);
+  for (int r = 0; r < prof.rows; ++r) {
+    for (uint8_t syndrome : tkm::syndromes(rows[size_t(r)], prof.dim[r])) {
+      require(env, syndrome == 0, name + ": row " + std::to_string(r) + " is not a codeword");
+    }
+  }
+}
+
+// Lateness of header beat 0 per pair of frame shapes
+struct PairTally {
+  uint64_t    frames = 0;
+  uint64_t    late = 0;
+  int         worst = 0;
+  std::string first;
+};
+
+struct WaitResult {
+  uint64_t frames = 0;
+  uint64_t timed = 0;
+  uint64_t late = 0;
+  int      worst = 0;
+  std::string worst_case;
+  std::vector<std::string> problems;
+  std::map<std::string, PairTally> pairs;
+};
+
+// Output and first input beat clocks of the encoder streams
+struct EncClocks {
+  std::vector<uint64_t> out;
+  std::vector<uint64_t> first_in;
+  bool next_first = true;
+
+  void sample(const Env& env, const PinsOut& out_pins) {
+    if (!env.active()) return;
+    const PinsIn& in = env.pins_in();
+    if (out_pins.enc_out_tvalid && in.enc_out_tready) out.push_back(env.cycles);
+    if (in.enc_in_tvalid && out_pins.enc_in_tready) {
+      if (next_first) first_in.push_back(env.cycles);
+      next_first = in.enc_in_tlast;
+    }
+  }
+};
+
+// Header frames on every frame, no profile among the two frames ahead, so
+// every frame derives into the buffer that the frame two ahead releases.
+// Sink and source always ready unless the sink is shaped, in which case only
+// the content and order are checked. Expected clocks (Architecture 8.4 and
+// 8.5): header beat 0 on the clock after the last beat ahead and beat 1 on
+// the next, and the data without a gap. After an empty encoder the data
+// follow the header at once. Later data start at most
+// max(B(k-1) + 2, T(l) + 1) clocks after the frame ahead, the extra clock
+// being that of a derivation which waits for its buffer, and the second
+// frame of a stream is left out because it may start late.
+void run_wait_stream(Env& env, tkm::Model& model, const std::vector<tkm::Profile>& profiles,
+                     const std::vector<int>& order, const std::string& label, bool timed,
+                     EncClocks& clocks, WaitResult& result) {
+  const size_t from = env.enc_out.size();
+  const size_t cycles_from = clocks.out.size();
+  const size_t first_from = clocks.first_in.size();
+  const std::vector<uint64_t>& out_cycles = clocks.out;
+  std::vector<std::vector<tkm::InBeat>> want;
+  std::vector<std::string> names;
+  for (size_t f = 0; f < order.size(); ++f) {
+    const int id = order[f];
+    const std::vector<tkm::InBeat> beats = enc_input(env.rng, id, profiles[size_t(id)], true);
+    want.push_back(model.encode_frame(beats).beats);
+    names.push_back(label + ", frame " + std::to_string(f) + " of profile " + std::to_string(id) +
+                    " " + code_text(profiles[size_t(id)]));
+    enc_push(env, beats);
+  }
+  size_t total = 0;
+  for (const auto& frame : want) total += frame.size();
+  env.wait_for([&] { return env.enc_in.empty() && env.enc_out.size() >= from + total; }, 400000,
+               label + ": the encoder output");
+  env.run(100);
+  enc_compare(env, want, names, from);
+
+  size_t at = from;
+  for (size_t f = 0; f < want.size(); ++f) {
+    const std::vector<EncBeat> beats(env.enc_out.begin() + long(at),
+                                     env.enc_out.begin() + long(at + want[f].size()));
+    check_codewords(env, beats, profiles[size_t(order[f])], names[f]);
+    at += want[f].size();
+  }
+  result.frames += want.size();
+  if (!timed) return;
+
+  require(env,
+          out_cycles.size() - cycles_from == total &&
+              clocks.first_in.size() - first_from == want.size(),
+          label + ": port clocks not recorded");
+  size_t index = cycles_from;
+  uint64_t data_ahead = 0;
+  for (size_t f = 0; f < want.size(); ++f) {
+    const tkm::Profile& prof = profiles[size_t(order[f])];
+    const int beats = tkm::frame_beats(prof.rows, prof.length);
+    const uint64_t beat0 = out_cycles[index];
+    const uint64_t beat1 = out_cycles[index + 1];
+    const uint64_t data0 = out_cycles[index + 2];
+    for (int b = 1; b < beats; ++b) {
+      if (out_cycles[index + 2 + size_t(b)] != data0 + uint64_t(b)) {
+        result.problems.push_back(names[f] + ": data beat " + std::to_string(b) + " after a gap");
+        break;
+      }
+    }
+    if (beat1 != beat0 + 1) {
+      result.problems.push_back(names[f] + ": header beat 1 " + std::to_string(beat1 - beat0 - 1) +
+                                " clocks after beat 0");
+    }
+    if (f == 0) {
+      if (data0 != beat1 + 1) {
+        result.problems.push_back(names[f] + ": after an empty encoder the data start " +
+                                  std::to_string(data0 - beat1 - 1) + " clocks after the header");
+      }
+    } else {
+      const tkm::Profile& ahead = profiles[size_t(order[f - 1])];
+      const int beats_ahead = tkm::frame_beats(ahead.rows, ahead.length);
+      const uint64_t last_ahead = out_cycles[index - 1];
+      const int late = int(beat0 - last_ahead - 1);
+      const int period = std::max(beats_ahead + tkm::kHdrBeats, derive_clocks(prof.rows) + 1);
+      const uint64_t data_due = data_ahead + uint64_t(period);
+      std::string pair = shape_text(prof) + " behind " + shape_text(ahead);
+      if (f >= 2) pair += " behind " + shape_text(profiles[size_t(order[f - 2])]);
+      PairTally& tally = result.pairs[pair];
+      ++tally.frames;
+      ++result.timed;
+      char text[400];
+      std::snprintf(text, sizeof text,
+                    "%s, behind %s: first input beat taken at clock %llu, last beat ahead at "
+                    "%llu, header beat 0 due at %llu, seen at %llu (%d late), data at %llu, due "
+                    "by %llu",
+                    names[f].c_str(), code_text(ahead).c_str(),
+                    (unsigned long long)clocks.first_in[first_from + f],
+                    (unsigned long long)last_ahead, (unsigned long long)(last_ahead + 1),
+                    (unsigned long long)beat0, late, (unsigned long long)data0,
+                    (unsigned long long)data_due);
+      if (late > 0) {
+        ++tally.late;
+        ++result.late;
+        tally.worst = std::max(tally.worst, late);
+        if (tally.first.empty()) tally.first = text;
+        result.problems.push_back(text);
+      }
+      if (late > result.worst) {
+        result.worst = late;
+        result.worst_case = text;
+      }
+
+      // The second frame after an empty encoder may start late (Section 8.4)
+      if (f >= 2 && data0 > data_due) {
+        result.problems.push_back(std::string(text) + ", data late");
+      }
+    }
+    data_ahead = data0;
+    index += want[f].size();
+  }
+}
+
+// Random order over the pool, never a profile of the two frames ahead
+std::vector<int> wait_order(Rng& rng, const std::vector<int>& pool, int frames) {
+  std::vector<int> order;
+  while (int(order.size()) < frames) {
+    const int id = pool[size_t(uniform(rng, 0, int(pool.size()) - 1))];
+    const size_t n = order.size();
+    if ((n >= 1 && order[n - 1] == id) || (n >= 2 && order[n - 2] == id)) continue;
+    order.push_back(id);
+  }
+  return order;
+}
+
+// Header frames whose derivation must wait for the vector buffer that the
+// frame two ahead releases, behind frames of two to four beats: the three
+// shapes (1,255), (1,32) and (1,64) in both rotations, then a random order
+// over ten shapes from 2 to 25 beats and T(l) from 9 to 13, then the same
+// with the sink stalling at random.
+void test_enc_hdr_wait(Env& env, const CornerOptions& options) {
+  require(env, env.encoder_built, "the build has no encoder, so the test cannot run");
+  tkm::Model model(env.field_poly, tkm::Build{env.erasure_built, true});
+  std::vector<tkm::Profile> profiles(16);
+  auto commit_both = [&](int id, const tkm::Profile& prof) {
+    commit_ok(env, id, prof);
+    tkm::Profile taken = prof;
+    if (!env.erasure_built) taken.erasure_en = 0;
+    model.commit(id, taken);
+    profiles[size_t(id)] = prof;
+  };
+  EncClocks clocks;
+  env.sample_hook = [&](const PinsOut& out) { clocks.sample(env, out); };
+  env.enc_out_ready.hold(true);
+
+  // Rotations of the three shapes
+  commit_both(0, make_profile(1, 255, {223}, -1, 0));
+  commit_both(1, make_profile(1, 32, {16}, -1, 0));
+  commit_both(2, make_profile(1, 64, {40}, -1, 0));
+  const int rounds = options.count > 0 ? options.count : 12;
+  WaitResult result;
+  for (int turn = 0; turn < 2; ++turn) {
+    std::vector<int> order;
+    for (int i = 0; i < 3 * rounds; ++i) {
+      order.push_back(turn == 0 ? i % 3 : (3 - i % 3) % 3);
+    }
+    run_wait_stream(env, model, profiles, order,
+                    turn == 0 ? "rotation (1,255) (1,32) (1,64)" : "rotation (1,255) (1,64) (1,32)",
+                    true, clocks, result);
+  }
+
+  // Random order over ten shapes
+  commit_both(3, random_code(env.rng, 1, 255));
+  commit_both(4, random_code(env.rng, 1, 32));
+  commit_both(5, random_code(env.rng, 1, uniform(env.rng, 33, 48)));
+  commit_both(6, random_code(env.rng, 1, uniform(env.rng, 49, 64)));
+  commit_both(7, random_code(env.rng, 2, 32));
+  commit_both(8, random_code(env.rng, 5, 32));
+  commit_both(9, random_code(env.rng, 3, 40));
+  commit_both(10, random_code(env.rng, 2, 200));
+  commit_both(11, random_code(env.rng, 6, 32));
+  commit_both(12, random_code(env.rng, 1, 128));
+  const std::vector<int> pool = {3, 4, 5, 6, 7, 8, 9, 10, 11, 12};
+  for (int run = 0; run < 4; ++run) {
+    run_wait_stream(env, model, profiles, wait_order(env.rng, pool, 60),
+                    "random order " + std::to_string(run), true, clocks, result);
+  }
+
+  std::printf("enc_hdr_wait: %llu header frames, %llu timed, %llu with header beat 0 late, worst "
+              "lateness %d clocks\n",
+              (unsigned long long)result.frames, (unsigned long long)result.timed,
+              (unsigned long long)result.late, result.worst);
+  for (const auto& item : result.pairs) {
+    if (item.second.late == 0) continue;
+    std::printf("enc_hdr_wait:   %-40s %4llu frames, %4llu late, worst %d clocks\n"
+                "enc_hdr_wait:     first %s\n",
+                item.first.c_str(), (unsigned long long)item.second.frames,
+                (unsigned long long)item.second.late, item.second.worst, item.second.first.c_str());
+  }
+  if (result.worst > 0) std::printf("enc_hdr_wait: worst case %s\n", result.worst_case.c_str());
+
+  // Sink stalling, content and order only
+  env.enc_out_ready.shape = ReadyShape{0.35, 0.02, 12};
+  env.enc_out_ready.release();
+  const std::vector<int> stalled = {0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12};
+  const uint64_t timed_frames = result.frames;
+  for (int run = 0; run < 2; ++run) {
+    run_wait_stream(env, model, profiles, wait_order(env.rng, stalled, 60),
+                    "stalled sink " + std::to_string(run), false, clocks, result);
+  }
+  env.enc_out_ready.hold(true);
+  std::printf("enc_hdr_wait: %llu header frames with the sink stalling, content checked\n",
+              (unsigned long long)(result.frames - timed_frames));
+  env.sample_hook = nullptr;
+
+  const uint32_t frames = env.read(TK_IRS_ENC_FRAMES);
+  require(env, frames == uint32_t(result.frames),
+          "ENC_FRAMES reads " + std::to_string(frames) + ", expected " +
+              std::to_string(result.frames));
+  if (!result.problems.empty()) {
+    std::string list;
+    for (size_t i = 0; i < result.problems.size() && i < 10; ++i) {
+      list += "\n  " + result.problems[i];
+    }
+    env.fail(std::to_string(result.problems.size()) + " timing faults, worst header lateness " +
+             std::to_string(result.worst) + " clocks, first " + result.problems.front() + list);
+  }
+}
+
+// -----------------------------------------------------------------------------
 // Registry
 // -----------------------------------------------------------------------------
 const std::map<std::string, CornerTestFn>& corner_registry() {
@@ -1367,6 +1666,7 @@ const std::map<std::string, CornerTestFn>& corner_registry() {
       {"hdr_reset_wait", test_hdr_reset_wait},
       {"hdr_irq", test_hdr_irq},
       {"hdr_enc_corner", test_hdr_enc_corner},
+      {"enc_hdr_wait", test_enc_hdr_wait},
   };
   return tests;
 }
