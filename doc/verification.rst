@@ -299,6 +299,14 @@ hdr_enc_corner       short encoder header frames, a new profile on every frame o
                      HEADER on later beats ignored, HEADER on an uncommitted profile
                      without output, a commit to the profile of a header frame in
                      flight, also run in the build without erasures
+enc_hdr_wait         encoder header frames on every frame, each deriving its vectors
+                     into the buffer that the frame two ahead releases, behind
+                     frames of two to four beats: (1,255), (1,32) and (1,64) in both
+                     rotations and 240 frames over ten random codes, header beats
+                     straight after the last beat ahead and data no later than
+                     Architecture 8.4 gives, every frame against the model and its
+                     codes, then the sink stalling (content only), also run in the
+                     build without erasures
 ===================  ===========================================================
 
 The builds without the encoder or without erasure support run build_options,
