@@ -167,12 +167,13 @@ parallel.
 ## Known issues
 
 A failing test listed in `dv/known_issues.txt` stays in the suite and does
-not fail CI. No test is listed there now. The open items are these.
+not fail CI. It lists the two runs of enc_hdr_wait (default build and the
+build without erasures). The open items are these.
 
 | Item | Reason |
 |---|---|
 | Header frames in the proofs | the ingress's order and count proofs (formal-ingress, formal-ingress-wide) still leave header frames out (`CommittedOnly_R`), because with them PDR did not finish within the 1,200 s time-out. formal-ingress-header proves header frames at the store, the room of the delay buffer, starts with a free accumulator set and the header beats, under assumptions of the header decoder's contract that test-hdr_decoder checks. Every ingress proof builds the delay buffer without spare entries (`DELAY_SPARE` = 0, because 1 did not finish in 1,200 s), so the order chain holds for header frames from the syndrome unit on. The header decoder is checked by simulation only (`doc/verification.rst`, section 7.5) |
-| Encoder header beats behind a buffer wait | a header frame whose derivation waits for a free vector buffer, behind a frame of fewer than five beats with its header, sends its header beats up to 8 clocks after the last beat ahead, just before its data, where `doc/architecture.rst` (section 8.4) has them leave straight after that beat. Its data start when the section says. It was seen with the profiles (1, 255), (1, 32) and (1, 64) in turn in a run outside the suite, and no test of the suite covers it. The intake takes such a first beat only once the frame two back has freed its buffer, and a descriptor queue that passes an entry through in one clock would add a path from the datapath's issue into the intake's wide holding register |
+| Encoder header beats behind a buffer wait | a header frame whose derivation waits for a free vector buffer, behind a frame of fewer than five beats with its header, sends its header beats up to 10 clocks after the last beat ahead, just before its data, where `doc/architecture.rst` (section 8.4) has them leave straight after that beat. Its data start when the section says. The test enc_hdr_wait covers it and fails on it (listed in `dv/known_issues.txt`). Every late frame follows a 2-beat (1, 32) frame, and its first input beat is taken 6 clocks before that frame's last beat. Behind a (1, 32) frame whose own derivation was hidden by a long frame, as with (1, 255), (1, 32) and (1, 64) in turn, the header is 8 clocks late (10 at l = 5). Behind one that followed an 8-beat frame, the header of an l = 1 frame leaves 8 clocks after its first input beat and is 1 clock late, so the straight-after timing needs a path of at most 7 clocks from the first input beat to header beat 0. The intake takes such a first beat only once the frame two back has freed its buffer, and a descriptor queue that passes an entry through in one clock would add a path from the datapath's issue into the intake's wide holding register |
 | Root search of failing frames | a job with an outer pass (a failing frame whose locator has roots beyond N or a coefficient above L) takes 8 to 11 clocks, and the rate rule of `doc/architecture.rst` (section 6) leaves such jobs out. A bypass job is taken only while the search is idle or on its last group, so decoded and bypass frames in turn at N = 255 take 6 clocks each, far below the 16 beats of such a frame |
 | Synthesis margin | make synth meets the clock on the release RTL (+67.2 ps), but the tool's results vary between runs by tens of picoseconds, also for units whose RTL did not change (the first header tree's ingress gave +18.4 ps and then -60.8 ps). The five runs after the first change to the delay buffer met the clock with +17.4 to +75.0 ps (`doc/synthesis.rst`, section 8.1) |
 | Encoder vector buffers | after a commit of one profile, its new derivation may take the buffer holding the other profile's live tag while a buffer with a dead tag is free, so the other profile derives once more. The specification asks only for a buffer that no frame uses, and the extra derivation costs T(l) cycles once |
