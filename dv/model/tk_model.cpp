@@ -96,7 +96,44 @@ int validate(const Profile& p) {
   if (p.cap * (p.rows + 1) > sum_parity) return 5;
   if (p.cap > p.length - max_dim) return 6;
   if (p.policy == 3) return 7;
+  return check_trials(p);
+}
+
+int check_trials(const Profile& p) {
+  const TrialCfg& cfg = p.trial;
+  if (cfg.count < 0 || cfg.count > kMaxTrials) return kReasonTrial;
+  for (int k = 1; k <= cfg.count; k++) {
+    const int erase = cfg.erase[k - 1];
+    const int below = k > 1 ? cfg.erase[k - 2] : 0;
+    if (erase <= below || erase > kMaxTrialCol) return kReasonTrial;
+    int sum = 0;
+    int smallest = kMaxParity;
+    for (int r = 0; r < p.rows; r++) {
+      const int left = p.length - p.dim[r] - erase;
+      if (left < 0) return kReasonTrial;
+      sum += left;
+      smallest = std::min(smallest, left);
+    }
+    const int cap = cfg.cap[k - 1];
+    if (cap < 0 || cap * (p.rows + 1) > sum || cap > smallest) return kReasonTrial;
+  }
   return 0;
+}
+
+int trial_t_max(const Profile& p, int k) {
+  const int erase = p.trial.erase[k - 1];
+  int sum = 0;
+  int smallest = kMaxParity;
+  for (int r = 0; r < p.rows; r++) {
+    const int left = std::max(0, p.length - p.dim[r] - erase);
+    sum += left;
+    smallest = std::min(smallest, left);
+  }
+  return std::min(sum / (p.rows + 1), smallest);
+}
+
+int trial_radius(const Profile& p, int k) {
+  return std::min(p.trial.cap[k - 1], trial_t_max(p, k));
 }
 
 int frame_beats(int rows, int length) { return (rows * length + kLanes - 1) / kLanes; }
@@ -112,6 +149,7 @@ uint64_t pack_status(const Status& s) {
   v |= static_cast<uint64_t>(s.corrected & 0x1ff) << 48;
   v |= static_cast<uint64_t>(s.header & 1) << 23;
   v |= static_cast<uint64_t>(s.hdr_fixed & 0xf) << 57;
+  v |= static_cast<uint64_t>(s.trial & 0x3) << 61;
   return v;
 }
 
@@ -126,6 +164,7 @@ Status unpack_status(uint64_t v) {
   s.corrected = static_cast<int>((v >> 48) & 0x1ff);
   s.header = static_cast<int>((v >> 23) & 1);
   s.hdr_fixed = static_cast<int>((v >> 57) & 0xf);
+  s.trial = static_cast<int>((v >> 61) & 0x3);
   return s;
 }
 
@@ -133,7 +172,8 @@ Status unpack_status(uint64_t v) {
 // Streams
 // =============================================================================
 std::vector<InBeat> to_beats(const std::vector<std::vector<uint8_t>>& rows, int profile,
-                             const std::vector<std::vector<uint8_t>>* flags) {
+                             const std::vector<std::vector<uint8_t>>* flags,
+                             const std::vector<std::vector<uint8_t>>* rel) {
   const int l = static_cast<int>(rows.size());
   const int n = l ? static_cast<int>(rows[0].size()) : 0;
   std::vector<InBeat> beats(frame_beats(l, n));
@@ -143,6 +183,7 @@ std::vector<InBeat> to_beats(const std::vector<std::vector<uint8_t>>& rows, int 
       InBeat& beat = beats[s / kLanes];
       beat.data[s % kLanes] = rows[r][c];
       if (flags && (*flags)[r][c]) beat.flags |= static_cast<uint16_t>(1u << (s % kLanes));
+      if (rel) beat.rel[s % kLanes] = static_cast<uint8_t>((*rel)[r][c] & kRelMax);
     }
   }
   for (InBeat& beat : beats) beat.profile = static_cast<uint8_t>(profile);
@@ -152,15 +193,18 @@ std::vector<InBeat> to_beats(const std::vector<std::vector<uint8_t>>& rows, int 
 
 void from_beats(const std::vector<InBeat>& beats, int rows, int length,
                 std::vector<std::vector<uint8_t>>* symbols,
-                std::vector<std::vector<uint8_t>>* flags) {
+                std::vector<std::vector<uint8_t>>* flags,
+                std::vector<std::vector<uint8_t>>* rel) {
   symbols->assign(rows, std::vector<uint8_t>(length, 0));
   if (flags) flags->assign(rows, std::vector<uint8_t>(length, 0));
+  if (rel) rel->assign(rows, std::vector<uint8_t>(length, 0));
   for (int c = length - 1; c >= 0; c--) {
     for (int r = 0; r < rows; r++) {
       const int s = (length - 1 - c) * rows + r;
       const InBeat& beat = beats.at(s / kLanes);
       (*symbols)[r][c] = beat.data[s % kLanes];
       if (flags) (*flags)[r][c] = (beat.flags >> (s % kLanes)) & 1;
+      if (rel) (*rel)[r][c] = beat.rel[s % kLanes] & kRelMax;
     }
   }
 }
@@ -640,6 +684,118 @@ void evaluate(const Profile& prof, const std::vector<std::vector<uint8_t>>& syn,
 }
 
 // =============================================================================
+// Trials
+// =============================================================================
+bool starts_trial(int cause) {
+  switch (cause) {
+    case kCauseCapacity:
+    case kCauseRadius:
+    case kCauseEquation:
+    case kCauseAmbiguous:
+    case kCauseDegree:
+    case kCauseBeyond:
+    case kCauseRoots:
+      return true;
+    default:
+      return false;
+  }
+}
+
+bool trial_fits(const Profile& prof, const Erasures& erasures, const TrialList& list, int k) {
+  if (k < 1 || k > std::min(prof.trial.count, kMaxTrials)) return false;
+  const int erase = prof.trial.erase[k - 1];
+  if (list.taken[k - 1] != erase) return false;
+  for (int r = 0; r < prof.rows; r++) {
+    const int flags = r < static_cast<int>(erasures.cols.size())
+                          ? static_cast<int>(erasures.cols[r].size())
+                          : 0;
+    if (flags + erase > prof.length - prof.dim[r]) return false;
+  }
+  return true;
+}
+
+std::vector<int> trial_columns(const TrialList& list, int k) {
+  std::vector<int> cols;
+  for (size_t i = 0; i < list.cols.size(); i++) {
+    if (list.level[i] >= 1 && list.level[i] <= k) cols.push_back(list.cols[i]);
+  }
+  return cols;
+}
+
+namespace {
+
+// Column list of a corrected decision: located and trial columns, descending
+void fill_columns(const Profile& prof, Decision* dec) {
+  Decision& out = *dec;
+  out.columns.clear();
+  out.fixes.assign(prof.rows, {});
+  if (out.outcome != kOutCorrected) return;
+  out.columns = out.located;
+  for (int c : out.trial_cols) {
+    if (!contains(out.columns, c)) out.columns.push_back(c);
+  }
+  std::sort(out.columns.rbegin(), out.columns.rend());
+  if (static_cast<int>(out.columns.size()) > kMaxTrialCol) {
+    throw std::logic_error("decide: column list past 32 entries");
+  }
+  for (int r = 0; r < prof.rows; r++) {
+    out.fixes[r].assign(out.columns.size(), 0);
+    for (size_t i = 0; i < out.columns.size(); i++) {
+      const int c = out.columns[i];
+      const auto at = std::find(out.located.begin(), out.located.end(), c);
+      if (at != out.located.end()) out.fixes[r][i] = out.values[r][at - out.located.begin()];
+      if (!contains(out.trial_cols, c)) continue;
+      const auto erased = std::find(out.erased[r].begin(), out.erased[r].end(), c);
+      out.fixes[r][i] = out.erasure_values[r][erased - out.erased[r].begin()];
+    }
+  }
+}
+
+}  // namespace
+
+Decision decide_trial(const Profile& prof, const std::vector<std::vector<uint8_t>>& syn,
+                      const Erasures& erasures, const TrialList& list, int k) {
+  Profile applied = prof;
+  applied.cap = trial_radius(prof, k);
+
+  Decision out;
+  out.synth.lambda.assign(1, 1);
+  out.trial = k;
+  out.trial_cols = trial_columns(list, k);
+  out.erasures = erasures.count + prof.rows * static_cast<int>(out.trial_cols.size());
+
+  // Flags, then the trial's columns, in every row
+  out.erased.assign(prof.rows, {});
+  out.seqs.assign(prof.rows, {});
+  for (int r = 0; r < prof.rows; r++) {
+    if (r < static_cast<int>(erasures.cols.size())) out.erased[r] = erasures.cols[r];
+    out.erased[r].insert(out.erased[r].end(), out.trial_cols.begin(), out.trial_cols.end());
+    out.seqs[r] = modified_syndromes(syn[r], out.erased[r]);
+  }
+  out.synth = synthesize(out.seqs);
+  out.t = out.synth.L;
+  out.cause = check_locator(applied, out.synth, &out.located, &out.erased);
+  if (out.cause == kCauseNone) {
+    evaluate(applied, syn, &out);
+  } else {
+    out.outcome = kOutFailed;
+  }
+  fill_columns(prof, &out);
+  return out;
+}
+
+Decision decide(const Profile& prof, const std::vector<std::vector<uint8_t>>& syn,
+                const Erasures& erasures, const TrialList& list) {
+  Decision out = decide(prof, syn, erasures);
+  fill_columns(prof, &out);
+  for (int k = 1; out.outcome == kOutFailed && starts_trial(out.cause); k++) {
+    if (!trial_fits(prof, erasures, list, k)) break;
+    out = decide_trial(prof, syn, erasures, list, k);
+  }
+  return out;
+}
+
+// =============================================================================
 // Encoder
 // =============================================================================
 std::vector<uint8_t> generator(int N, int K) {
@@ -834,6 +990,7 @@ void Model::reset() {
   profiles_.fill(Profile{});
   valid_.fill(false);
   hdr_cfg_ = HdrCfg{};
+  hdr_trial_ = TrialCfg{};
   seq_ = 0;
   enc_frames_ = 0;
   enc_len_err_ = 0;
@@ -841,9 +998,11 @@ void Model::reset() {
 
 int Model::commit(int id, const Profile& p) {
   if (id < 0 || id >= kProfiles) return -1;
-  const int reason = validate(p);
+  Profile staged = p;
+  if (!build_.erasure) staged.trial.count = 0;
+  const int reason = validate(staged);
   if (reason == 0) {
-    profiles_[id] = p;
+    profiles_[id] = staged;
     if (!build_.erasure) profiles_[id].erasure_en = 0;
     valid_[id] = true;
   }
@@ -858,6 +1017,8 @@ void Model::set_hdr_cfg(const HdrCfg& cfg) {
   hdr_cfg_ = cfg;
   if (!build_.erasure) hdr_cfg_.erasure_en = 0;
 }
+
+void Model::set_hdr_trial(const TrialCfg& cfg) { hdr_trial_ = build_.erasure ? cfg : TrialCfg{}; }
 
 FrameOut Model::frame(const std::vector<InBeat>& beats) {
   FrameOut out;
@@ -900,6 +1061,7 @@ FrameOut Model::header_frame(const std::vector<InBeat>& beats, int count, Status
   out.lambda.assign(1, 1);
   st.header = 1;
   const HdrCfg cfg = hdr_cfg_;
+  const TrialCfg trial = hdr_trial_;
   if (!cfg.enable) {
     st.outcome = kOutProfile;
     out.status = pack_status(st);
@@ -928,7 +1090,10 @@ FrameOut Model::header_frame(const std::vector<InBeat>& beats, int count, Status
     out.status = pack_status(st);
     return out;
   }
-  const Profile& prof = hdr.prof;
+  // A trial word that breaks a rule for the header's code runs no trial
+  Profile prof = hdr.prof;
+  prof.trial = trial;
+  if (check_trials(prof) != 0) prof.trial = TrialCfg{};
   const int expected = frame_beats(prof.rows, prof.length);
   const int data_count = count - kHdrBeats;
   out.has_profile = true;
@@ -960,20 +1125,31 @@ void Model::decode_data(const Profile& prof, const std::vector<InBeat>& beats, S
   // Decode
   std::vector<std::vector<uint8_t>> rows;
   std::vector<std::vector<uint8_t>> flags;
-  from_beats(beats, prof.rows, prof.length, &rows, &flags);
+  std::vector<std::vector<uint8_t>> rel;
+  from_beats(beats, prof.rows, prof.length, &rows, &flags, &rel);
   if (!build_.erasure) {
     for (auto& row : flags) std::fill(row.begin(), row.end(), 0);
   }
   std::vector<std::vector<uint8_t>> syn(prof.rows);
   for (int r = 0; r < prof.rows; r++) syn[r] = syndromes(rows[r], prof.dim[r]);
   const Erasures erasures = capture_erasures(prof, flags, build_.erasure);
-  Decision dec = decide(prof, syn, erasures);
+
+  // Candidates: columns without a flag the decoder takes
+  Profile applied = prof;
+  if (!build_.erasure) applied.trial = TrialCfg{};
+  std::vector<bool> candidate(prof.length, true);
+  for (const auto& row : erasures.cols) {
+    for (int c : row) candidate[c] = false;
+  }
+  const TrialList list = select_trials(rel, candidate, prof.rows, prof.length, applied.trial);
+  Decision dec = decide(applied, syn, erasures, list);
 
   st.outcome = dec.outcome;
   st.cause = dec.cause;
   st.t = dec.t;
   st.corrected = dec.corrected;
   st.erasures = dec.erasures;
+  st.trial = dec.trial;
   out.status = pack_status(st);
   out.lambda = dec.synth.lambda;
   out.L = dec.synth.L;
@@ -981,21 +1157,35 @@ void Model::decode_data(const Profile& prof, const std::vector<InBeat>& beats, S
   out.ambiguous = dec.synth.ambiguous;
   out.located = dec.located;
   out.seqs = dec.seqs;
+  out.trial = dec.trial;
+  out.trial_cols = dec.trial_cols;
+  out.columns = dec.columns;
+  out.fixes = dec.fixes;
+
+  // Row flags apart from the trial columns
   out.erased = dec.erased;
   out.erasure_values = dec.erasure_values;
+  for (int r = 0; r < static_cast<int>(out.erased.size()); r++) {
+    const size_t own = r < static_cast<int>(erasures.cols.size()) ? erasures.cols[r].size() : 0;
+    out.erased[r].resize(std::min(own, out.erased[r].size()));
+    if (r < static_cast<int>(out.erasure_values.size())) {
+      out.erasure_values[r].resize(std::min(own, out.erasure_values[r].size()));
+    }
+  }
 
-  // Fixes, then erasure values by the order of each row's flags
+  // Fixes of the column list, then erasure values by the order of each
+  // row's flags
   if (dec.outcome == kOutCorrected) {
     for (int r = 0; r < prof.rows; r++) {
-      for (size_t i = 0; i < dec.located.size(); i++) rows[r][dec.located[i]] ^= dec.values[r][i];
+      for (size_t i = 0; i < dec.columns.size(); i++) rows[r][dec.columns[i]] ^= dec.fixes[r][i];
     }
     std::vector<int> seen(prof.rows, 0);
     for (int c = prof.length - 1; c >= 0; c--) {
       for (int r = 0; r < prof.rows; r++) {
         if (!prof.erasure_en || !flags[r][c]) continue;
         const int k = seen[r]++;
-        if (k < static_cast<int>(dec.erasure_values[r].size())) {
-          rows[r][c] ^= dec.erasure_values[r][k];
+        if (k < static_cast<int>(out.erasure_values[r].size())) {
+          rows[r][c] ^= out.erasure_values[r][k];
         }
       }
     }

@@ -77,13 +77,37 @@ uint8_t poly_eval(const std::vector<uint8_t>& poly, uint8_t x);
 // -----------------------------------------------------------------------------
 // Profiles and status record
 // -----------------------------------------------------------------------------
+constexpr int kMaxTrials   = 3;
+constexpr int kMaxTrialCol = 32;
+constexpr int kRelMax      = 7;
+constexpr int kReasonTrial = 9;
+
+// Trial k (1..count) erases erase[k-1] columns and checks against cap[k-1]
+struct TrialCfg {
+  int count = 0;
+  int erase[kMaxTrials] = {0, 0, 0};
+  int cap[kMaxTrials] = {0, 0, 0};
+};
+
 struct Profile {
   int rows = 0, length = 0, cap = 0, erasure_en = 0, policy = 0;
   int dim[8] = {0};
+  TrialCfg trial;
 };
 
-// 0 when accepted, else the refusal reason 1..7
+// 0 when accepted, else the refusal reason 1..7 or 9 (trial word)
 int validate(const Profile&);
+
+// 0 when prof.trial keeps the trial rules against the code of prof, else 9.
+// Only the trials in use are checked, and count 0 always passes.
+int check_trials(const Profile& prof);
+
+// t_max of trial k (1..3): min(floor(S_k / (l + 1)), min over rows of
+// N - K_r - e_k), S_k the sum of N - K_r - e_k over rows
+int trial_t_max(const Profile& prof, int k);
+
+// min(c_k, t_max of trial k)
+int trial_radius(const Profile& prof, int k);
 
 int frame_beats(int rows, int length);
 
@@ -97,6 +121,7 @@ struct Status {
   int corrected = 0;
   int header = 0;
   int hdr_fixed = 0;
+  int trial = 0;
 };
 
 uint64_t pack_status(const Status&);
@@ -108,6 +133,7 @@ Status unpack_status(uint64_t record);
 struct InBeat {
   std::array<uint8_t, 16> data{};
   uint16_t flags = 0;
+  std::array<uint8_t, 16> rel{7, 7, 7, 7, 7, 7, 7, 7, 7, 7, 7, 7, 7, 7, 7, 7};
   uint8_t profile = 0;
   bool header = false;
   bool last = false;
@@ -121,10 +147,15 @@ struct OutBeat {
   bool last = false;
 };
 
-// Decoder result. seqs, erased and erasure_values are those of the
-// decision (empty for frames that are not decoded). prof is the profile the
-// data beats were checked against, the committed entry or the one a header
-// gave, and has_profile is set when the frame had one.
+// Decoder result. lambda, L, seqs and located are those of the last pass,
+// erased and erasure_values hold the row flags and their values (empty for
+// frames that are not decoded). trial is the trial that decided or was last
+// run (0 for pass 0) and trial_cols its columns, descending. columns is the
+// column list of a corrected frame (located and trial columns, descending),
+// and fixes[r][i] the value added to row r in columns[i]. prof is the profile
+// the data beats were checked against, the committed entry or the one a
+// header gave (with the trial word the frame runs), and has_profile is set
+// when the frame had one.
 struct FrameOut {
   uint64_t status = 0;
   bool has_profile = false;
@@ -138,17 +169,24 @@ struct FrameOut {
   std::vector<std::vector<uint8_t>> seqs;
   std::vector<std::vector<int>> erased;
   std::vector<std::vector<uint8_t>> erasure_values;
+  int trial = 0;
+  std::vector<int> trial_cols;
+  std::vector<int> columns;
+  std::vector<std::vector<uint8_t>> fixes;
 };
 
-// rows[r][c] is coefficient c of row r, flags alike (optional)
+// rows[r][c] is coefficient c of row r, flags and REL alike (optional, REL 7
+// when absent)
 std::vector<InBeat> to_beats(const std::vector<std::vector<uint8_t>>& rows,
                              int profile,
-                             const std::vector<std::vector<uint8_t>>* flags = nullptr);
+                             const std::vector<std::vector<uint8_t>>* flags = nullptr,
+                             const std::vector<std::vector<uint8_t>>* rel = nullptr);
 
 // Inverse of to_beats for a frame of the expected length
 void from_beats(const std::vector<InBeat>& beats, int rows, int length,
                 std::vector<std::vector<uint8_t>>* symbols,
-                std::vector<std::vector<uint8_t>>* flags);
+                std::vector<std::vector<uint8_t>>* flags,
+                std::vector<std::vector<uint8_t>>* rel = nullptr);
 
 // -----------------------------------------------------------------------------
 // Algorithms
@@ -232,15 +270,6 @@ bool errata_consistent(const std::vector<uint8_t>& syn, const std::vector<uint8_
 // -----------------------------------------------------------------------------
 // Trial erasures
 // -----------------------------------------------------------------------------
-constexpr int kMaxTrials = 3;
-
-// Trial k (1..count) erases erase[k-1] columns and checks against cap[k-1]
-struct TrialCfg {
-  int count = 0;
-  int erase[kMaxTrials] = {0, 0, 0};
-  int cap[kMaxTrials] = {0, 0, 0};
-};
-
 // The columns of the trials in use, in descending column order, each with
 // the first trial that erases it. taken[k-1] is min(e_k, candidates).
 struct TrialList {
@@ -256,6 +285,16 @@ struct TrialList {
 TrialList select_trials(const Rows& rel, const std::vector<bool>& candidate, int rows,
                         int length, const TrialCfg& cfg);
 
+// Causes of the engine and the root search, the ones that start a trial
+bool starts_trial(int cause);
+
+// Trial k (1..3) fits the frame: every row keeps f_r + e_k <= N - K_r and the
+// list has e_k candidates for it
+bool trial_fits(const Profile& prof, const Erasures& erasures, const TrialList& list, int k);
+
+// Columns of trial k, descending
+std::vector<int> trial_columns(const TrialList& list, int k);
+
 // -----------------------------------------------------------------------------
 // Validity and decision
 // -----------------------------------------------------------------------------
@@ -266,7 +305,9 @@ TrialList select_trials(const Rows& rel, const std::vector<bool>& candidate, int
 int check_locator(const Profile& prof, const SynthResult& synth, std::vector<int>* located,
                   const std::vector<std::vector<int>>* erased = nullptr);
 
-// Full decision on the raw syndromes of a frame (rows below prof.rows)
+// Full decision on the raw syndromes of a frame (rows below prof.rows). In a
+// trial, erased[r] holds the row's flags followed by the trial columns, and
+// erasures counts both.
 struct Decision {
   int outcome = kOutClean;
   int cause = kCauseNone;
@@ -279,13 +320,27 @@ struct Decision {
   Rows values;                               // [row][located index], 0 where erased
   std::vector<std::vector<int>> erased;      // [row] erased columns, arrival order
   Rows erasure_values;                       // [row][erased index]
+  int trial = 0;                             // pass that decided or ran last
+  std::vector<int> trial_cols;               // descending
+  std::vector<int> columns;                  // column list of a corrected frame
+  Rows fixes;                                // [row][column list index]
 };
 
 Decision decide(const Profile& prof, const std::vector<std::vector<uint8_t>>& syn);
 
-// With erasures: overflow fails with cause overflow before the fast path
+// Pass 0 alone, whatever prof.trial. Overflow fails with cause overflow
+// before the fast path.
 Decision decide(const Profile& prof, const std::vector<std::vector<uint8_t>>& syn,
                 const Erasures& erasures);
+
+// Pass 0, then the trials of prof.trial from the list while the last pass
+// failed with a cause that starts a trial and the next trial fits
+Decision decide(const Profile& prof, const std::vector<std::vector<uint8_t>>& syn,
+                const Erasures& erasures, const TrialList& list);
+
+// Trial k (1..3) alone, with the trial's columns of the list
+Decision decide_trial(const Profile& prof, const std::vector<std::vector<uint8_t>>& syn,
+                      const Erasures& erasures, const TrialList& list, int k);
 
 // The evaluator's part on a locator that passed the root search: takes
 // dec->synth, located, erased and cause, then applies consistency, errata
@@ -380,7 +435,8 @@ std::array<uint8_t, 16> header_beat_data(const Profile& prof);
 // Decoder model
 // -----------------------------------------------------------------------------
 // Build options of tk_irs_top. Without erasures the ingress flags are
-// ignored, ERASURES and ERASE are 0, and a commit stores erasure_en 0.
+// ignored, ERASURES and ERASE are 0, a commit stores erasure_en 0 and
+// TRIALS 0, and HDR_TRIAL reads 0.
 // Without the encoder, encode_frame gives no output and counts nothing.
 struct Build {
   bool erasure = true;
@@ -398,6 +454,9 @@ class Model {
   // HDR_CFG as a frame starting now captures it
   void set_hdr_cfg(const HdrCfg& cfg);
   const HdrCfg& hdr_cfg() const { return hdr_cfg_; }
+  // HDR_TRIAL as a frame starting now captures it
+  void set_hdr_trial(const TrialCfg& cfg);
+  const TrialCfg& hdr_trial() const { return hdr_trial_; }
   FrameOut frame(const std::vector<InBeat>& beats);
   EncOut encode_frame(const std::vector<InBeat>& beats);
   int next_seq() const { return seq_; }
@@ -409,6 +468,7 @@ class Model {
   std::array<Profile, kProfiles> profiles_{};
   std::array<bool, kProfiles> valid_{};
   HdrCfg hdr_cfg_;
+  TrialCfg hdr_trial_;
   int seq_ = 0;
   uint32_t enc_frames_ = 0;
   uint32_t enc_len_err_ = 0;
