@@ -28,6 +28,25 @@ length-255 code whose support holds the B columns beyond N, so it has
 N - K_r + 1 - B errors inside the frame. A decoder that finds the B-column
 locator must then report a root beyond N. It needs N < 255.
 
+With --reliability, every symbol gets a reliability REL (0 least reliable)
+in a rel line per row, one digit per column with column 0 first: "ideal" gives a symbol in error REL 0 or 1 and every other
+symbol 2 to 7, "uninformative" draws every REL from 0 to 7, all uniformly.
+
+With --trials, the frame's profile runs trial erasures after its first pass:
+trial k erases the e_k least reliable columns and accepts at most
+min(c_k, t_max_k) errors besides its erasures. The columns are ranked here,
+apart from the model: a column flagged in some row is no candidate, the
+score of the others is the sum of REL over the rows, and the ranking is by
+score, then by stream order (higher column first). A trials line holds the
+first pass's radius (--cap) and the trial pairs, and a tcol line per trial
+its columns. For l = 1 frames, --decode runs reedsolo on the schedule of the
+decoder: the first pass with the flags alone, then while the last pass
+failed, trial k + 1 if it exists, f + e_(k+1) <= N - K and there are e_(k+1)
+candidates, each with the flags and the trial's columns as erasures. A pass
+succeeds when reedsolo decodes and its errors outside the erasures are at
+most the pass's radius and leave 2 t + erasures <= N - K. A tdec line gives
+the trial that decided or ran last, and the dec line its result.
+
 With --header, every frame also gets the header of its profile (Interface
 Section 9.2, built by tk_header.py) in an hdr line and, with --header-errors
 symbol errors at random positions, the received header in an hdrrx line, both
@@ -90,6 +109,18 @@ class RowCode:
             return None
         return np.array(list(word)[::-1], dtype=np.uint8)
 
+    def decode_bounded(self, received, erased, radius):
+        """reedsolo decode with the given erasures, accepted only with at most
+        radius errors besides them and 2 errors + erasures <= N - K."""
+        decoded = self.decode_erasures(received, erased)
+        if decoded is None:
+            return None
+        errors = [c for c in range(self.length)
+                  if decoded[c] != received[c] and c not in erased]
+        if len(errors) > radius or 2 * len(errors) + len(erased) > self.parity:
+            return None
+        return decoded
+
 
 
 def min_weight_word(support, dim, length):
@@ -129,6 +160,12 @@ def parse_args(argv):
                         help="flagged columns per row, one value or one per row")
     parser.add_argument("--decode", action="store_true",
                         help="add single-row decodes (reedsolo with --erasures, else galois)")
+    parser.add_argument("--reliability", choices=("ideal", "uninformative"), default=None,
+                        help="write a REL per symbol")
+    parser.add_argument("--trials", type=int, nargs="+", default=None,
+                        help="trial pairs e_k c_k, up to three")
+    parser.add_argument("--cap", type=int, default=None,
+                        help="radius of the first pass, t_max by default")
     parser.add_argument("--header", action="store_true",
                         help="add the header of the frame's profile")
     parser.add_argument("--header-errors", type=int, default=0,
@@ -170,11 +207,84 @@ def parse_args(argv):
         parser.error("--errors exceeds N")
     if not 0 <= args.header_errors <= tk_header.HDR_LENGTH:
         parser.error("--header-errors must be 0 to 32")
+    parities = [args.length - k for k in args.dims]
+    if args.cap is None:
+        args.cap = min(sum(parities) // (args.rows + 1), min(parities))
+    if args.trials is not None:
+        if len(args.trials) % 2 or not 2 <= len(args.trials) <= 6:
+            parser.error("--trials takes one to three pairs e_k c_k")
+        if args.reliability is None:
+            parser.error("--trials needs --reliability")
+        args.trials = list(zip(args.trials[0::2], args.trials[1::2]))
+        last = 0
+        for erase, cap in args.trials:
+            left = [p - erase for p in parities]
+            if not last < erase <= 32 or min(left) < 0:
+                parser.error("--trials needs 0 < e_1 < e_2 < e_3 <= 32 and e_k <= N - K")
+            if cap < 0 or cap > trial_t_max(left, args.rows):
+                parser.error("--trials needs c_k at most t_max of the trial")
+            last = erase
     return args
 
 
 def hex_row(values):
     return "".join(f"{int(v):02x}" for v in values)
+
+
+# -----------------------------------------------------------------------------
+# Reliability and trials
+# -----------------------------------------------------------------------------
+def trial_t_max(left, rows):
+    """left holds N - K_r - e_k of every row."""
+    return min(sum(left) // (rows + 1), min(left))
+
+
+def draw_reliability(kind, words, received, rng):
+    rel = []
+    for word, row in zip(words, received):
+        error = np.asarray(word) != np.asarray(row)
+        if kind == "ideal":
+            values = np.where(error, rng.integers(0, 2, len(row)), rng.integers(2, 8, len(row)))
+        else:
+            values = rng.integers(0, 8, len(row))
+        rel.append([int(v) for v in values])
+    return rel
+
+
+def rank_columns(rel, erased, length):
+    """Candidates from least to most reliable."""
+    flagged = set()
+    for cols in erased or []:
+        flagged.update(cols)
+    scored = []
+    for c in range(length):
+        if c in flagged:
+            continue
+        score = sum(row[c] for row in rel)
+        scored.append((score, length - 1 - c, c))
+    scored.sort()
+    return [c for _, _, c in scored]
+
+
+def trial_sets(ranking, trials):
+    return [sorted(ranking[:erase], reverse=True) for erase, _ in trials]
+
+
+def decode_schedule(code, received, flags, ranking, args):
+    """Returns (trial, codeword or None) of the last pass run."""
+    if len(flags) > code.parity:
+        return 0, None
+    decoded = code.decode_bounded(received, flags, args.cap)
+    trial = 0
+    for erase, cap in args.trials:
+        if decoded is not None:
+            break
+        if len(flags) + erase > code.parity or len(ranking) < erase:
+            break
+        trial += 1
+        radius = min(cap, trial_t_max([code.parity - erase], 1))
+        decoded = code.decode_bounded(received, flags + ranking[:erase], radius)
+    return trial, decoded
 
 
 def make_frame(args, codes, rng):
@@ -235,7 +345,8 @@ def col_list(cols):
     return ",".join(str(c) for c in cols) if cols else "-"
 
 
-def write_frame(out, index, args, codes, words, received, columns, erased, header=None):
+def write_frame(out, index, args, codes, words, received, columns, erased, header=None,
+                rel=None):
     dims = " ".join(str(k) for k in args.dims)
     out.write(f"frame {index} rows {args.rows} length {args.length} dims {dims}\n")
     if header is not None:
@@ -249,6 +360,25 @@ def write_frame(out, index, args, codes, words, received, columns, erased, heade
     if erased is not None:
         for r, flagged in enumerate(erased):
             out.write(f"era {r} {col_list(flagged)}\n")
+    if rel is not None:
+        for r, values in enumerate(rel):
+            out.write(f"rel {r} {''.join(str(v) for v in values)}\n")
+    if args.trials is not None:
+        pairs = " ".join(f"{e} {c}" for e, c in args.trials)
+        out.write(f"trials cap {args.cap} {pairs}\n")
+        ranking = rank_columns(rel, erased, args.length)
+        for k, cols in enumerate(trial_sets(ranking, args.trials), 1):
+            out.write(f"tcol {k} {col_list(cols)}\n")
+        if args.decode and args.rows == 1:
+            flags = erased[0] if erased is not None else []
+            trial, decoded = decode_schedule(codes[0], received[0], flags, ranking, args)
+            out.write(f"tdec {trial}\n")
+            if decoded is None:
+                out.write("dec 0 fail\n")
+            else:
+                out.write(f"dec 0 ok {hex_row(decoded)}\n")
+            out.write("end\n")
+            return
     if args.decode:
         for r, code in enumerate(codes):
             if erased is not None:
@@ -278,7 +408,10 @@ def write_set(args):
             if header_word is not None:
                 error = tk_header.random_error(rng, args.header_errors)
                 header = (header_word, header_word ^ error)
-            write_frame(out, index, args, codes, words, received, columns, erased, header)
+            rel = None
+            if args.reliability is not None:
+                rel = draw_reliability(args.reliability, words, received, rng)
+            write_frame(out, index, args, codes, words, received, columns, erased, header, rel)
     finally:
         if out is not sys.stdout:
             out.close()

@@ -20,6 +20,26 @@ std::vector<uint8_t> parse_hex(const std::string& text, int length) {
   return out;
 }
 
+std::vector<int> parse_columns(const std::string& list) {
+  std::vector<int> cols;
+  if (list == "-") return cols;
+  std::istringstream items(list);
+  std::string item;
+  while (std::getline(items, item, ',')) cols.push_back(std::stoi(item));
+  return cols;
+}
+
+// One decimal digit 0..7 per column
+std::vector<uint8_t> parse_rel(const std::string& text, int length) {
+  if (static_cast<int>(text.size()) != length) throw std::runtime_error("bad rel width");
+  std::vector<uint8_t> out(length);
+  for (int i = 0; i < length; i++) {
+    if (text[i] < '0' || text[i] > '7') throw std::runtime_error("bad rel digit");
+    out[i] = static_cast<uint8_t>(text[i] - '0');
+  }
+  return out;
+}
+
 }  // namespace
 
 std::vector<FileFrame> read_frame_file(const std::string& path) {
@@ -85,6 +105,33 @@ std::vector<FileFrame> read_frame_file(const std::string& path) {
           ss >> hex;
           cur->dec.at(r) = parse_hex(hex, cur->length);
         }
+      } else if (key == "rel") {
+        int r;
+        std::string digits;
+        ss >> r >> digits;
+        if (cur->rel.empty()) cur->rel.assign(cur->rows, {});
+        cur->rel.at(r) = parse_rel(digits, cur->length);
+      } else if (key == "trials") {
+        std::string word;
+        ss >> word >> cur->cap;
+        if (word != "cap") throw std::runtime_error("trials without cap");
+        int erase, cap;
+        while (ss >> erase >> cap) {
+          cur->trial_erase.push_back(erase);
+          cur->trial_cap.push_back(cap);
+        }
+        cur->has_trials = true;
+        cur->trial_cols.assign(cur->trial_erase.size(), {});
+      } else if (key == "tcol") {
+        int k;
+        std::string list;
+        ss >> k >> list;
+        if (k < 1 || k > static_cast<int>(cur->trial_cols.size())) {
+          throw std::runtime_error("tcol outside the trials");
+        }
+        cur->trial_cols[k - 1] = parse_columns(list);
+      } else if (key == "tdec") {
+        ss >> cur->trial_decided;
       } else if (key == "hdr" || key == "hdrrx") {
         std::string hex;
         ss >> hex;
@@ -92,6 +139,7 @@ std::vector<FileFrame> read_frame_file(const std::string& path) {
       } else if (key == "end") {
         for (int r = 0; r < cur->rows; r++) {
           if (cur->cw[r].empty() || cur->rx[r].empty()) throw std::runtime_error("missing row");
+          if (!cur->rel.empty() && cur->rel[r].empty()) throw std::runtime_error("missing rel");
         }
         cur = nullptr;
       } else {
@@ -138,6 +186,11 @@ void write_frame_file(const std::string& path, const std::vector<FileFrame>& fra
     out << "err " << column_list(f.err) << "\n";
     if (f.has_erasures) {
       for (int r = 0; r < f.rows; r++) out << "era " << r << " " << column_list(f.erased[r]) << "\n";
+    }
+    for (size_t r = 0; r < f.rel.size(); r++) {
+      out << "rel " << r << " ";
+      for (uint8_t v : f.rel[r]) out << static_cast<char>('0' + (v & 7));
+      out << "\n";
     }
     out << "end\n";
   }
