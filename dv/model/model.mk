@@ -40,15 +40,37 @@ MODEL_HDR_L3     := --seed 62 --count 30 --rows 3 --length 45 --dims 30 25 40 --
                     --header-errors 7
 MODEL_HDR_L1     := --seed 63 --count 30 --rows 1 --length 32 --dims 16 --errors 8 --header
 
+# Trial erasures: at l = 1 the generator ranks the columns and decodes every
+# pass with reedsolo, past the radius with ideal reliability, inside and past
+# it with uninformative reliability, and with flags. At l = 4 it ranks only.
+MODEL_TRIALS_L1  := --trials 8 8 16 4 24 0 --decode
+MODEL_TRIALS_L4  := --trials 8 19 16 12 24 6 --cap 25
+MODEL_TRIAL_TS   := 17 18 19 20 21 22 23 24
+$(foreach t,$(MODEL_TRIAL_TS),$(eval MODEL_TRIAL_T$(t) := --seed 3$(t) --count 25 --rows 1 \
+  --length 255 --dims 223 --errors $(t) --reliability ideal $(MODEL_TRIALS_L1)))
+MODEL_TRIAL_U12  := --seed 41 --count 30 --rows 1 --length 255 --dims 223 --errors 12 \
+                    --reliability uninformative $(MODEL_TRIALS_L1)
+MODEL_TRIAL_U20  := --seed 42 --count 30 --rows 1 --length 255 --dims 223 --errors 20 \
+                    --reliability uninformative $(MODEL_TRIALS_L1)
+MODEL_TRIAL_F18  := --seed 43 --count 30 --rows 1 --length 255 --dims 223 --errors 18 \
+                    --erasures 4 --reliability ideal $(MODEL_TRIALS_L1)
+MODEL_TRIAL_N200 := --seed 44 --count 30 --rows 1 --length 200 --dims 168 --errors 19 \
+                    --reliability ideal $(MODEL_TRIALS_L1)
+MODEL_TRIAL_L4   := --seed 45 --count 20 --rows 4 --length 255 --dims 223 --errors 28 \
+                    --erasures 2 --reliability ideal $(MODEL_TRIALS_L4)
+MODEL_TRIAL_L4U  := --seed 46 --count 20 --rows 4 --length 255 --dims 223 --errors 27 \
+                    --reliability uninformative $(MODEL_TRIALS_L4)
+
 MODEL_SETS       := L4 L1 L8 L3 BEYOND
 MODEL_ERA_SETS   := L1 L4 L2 L4C L3
 MODEL_HDR_SETS   := L8 L3 L1
+MODEL_TRIAL_SETS := $(addprefix T,$(MODEL_TRIAL_TS)) U12 U20 F18 N200 L4 L4U
 
 # Header decodes by galois past the radius, where it fails or miscorrects
 MODEL_HDR_ERRORS := 13 16
 MODEL_HDR_FILES  := $(foreach e,$(MODEL_HDR_ERRORS),$(MODEL_BUILD)/hdr_galois_$(e).txt)
 
-.PHONY: test-model model-lib model-test-bin
+.PHONY: test-model model-lib model-test-bin measure-model-trials
 TEST_TARGETS += test-model
 
 model-lib: $(MODEL_LIB)
@@ -73,6 +95,7 @@ $(MODEL_BUILD)/sets.txt: $(MODEL_DIR)/model.mk
 	@$(foreach set,$(MODEL_SETS),echo '$(MODEL_SET_$(set)) --out $(MODEL_BUILD)/frames_$(set).txt' >> $@;)
 	@$(foreach set,$(MODEL_ERA_SETS),echo '$(MODEL_ERA_$(set)) --out $(MODEL_BUILD)/erasures_$(set).txt' >> $@;)
 	@$(foreach set,$(MODEL_HDR_SETS),echo '$(MODEL_HDR_$(set)) --out $(MODEL_BUILD)/headers_$(set).txt' >> $@;)
+	@$(foreach set,$(MODEL_TRIAL_SETS),echo '$(MODEL_TRIAL_$(set)) --out $(MODEL_BUILD)/trials_$(set).txt' >> $@;)
 	@echo '--check $(MODEL_BUILD)/encoded.txt' >> $@
 
 test-model: $(MODEL_BUILD)/sets.txt
@@ -90,6 +113,15 @@ test-model: $(MODEL_BUILD)/sets.txt
 	  done; \
 	  $(MODEL_TEST) $(foreach set,L4 L1 L8 L3,$(MODEL_BUILD)/frames_$(set).txt) \
 	    $(foreach set,$(MODEL_ERA_SETS),$(MODEL_BUILD)/erasures_$(set).txt) \
+	    $(foreach set,$(MODEL_TRIAL_SETS),$(MODEL_BUILD)/trials_$(set).txt) \
 	    $(foreach set,$(MODEL_HDR_SETS),--header-frames=$(MODEL_BUILD)/headers_$(set).txt) \
 	    $(foreach file,$(MODEL_HDR_FILES),--headers=$(file)) \
 	    --beyond=$(MODEL_BUILD)/frames_BEYOND.txt'
+
+# Trial decode rates at the frame counts of the targets, outside the test
+# suite because it runs for minutes. The table goes to the log and the screen.
+measure-model-trials:
+	@$(MODEL_MAKE) model-test-bin > $(MODEL_BUILD)/build.log 2>&1 \
+	  || { cat $(MODEL_BUILD)/build.log; exit 1; }
+	@$(MODEL_TEST) --measure-trials | tee $(MODEL_BUILD)/measure_trials.log; \
+	  exit $${PIPESTATUS[0]}

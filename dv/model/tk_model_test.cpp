@@ -6,6 +6,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <exception>
+#include <functional>
 #include <random>
 #include <string>
 
@@ -1247,6 +1248,8 @@ void test_generated_erasures(const tkm::FileFrame& f, const std::string& path) {
   }
 }
 
+void test_generated_trials(const tkm::FileFrame& f, const std::string& path);
+
 void test_generated(const std::string& path) {
   std::vector<tkm::FileFrame> frames;
   try {
@@ -1259,6 +1262,10 @@ void test_generated(const std::string& path) {
   std::printf("%s: %zu frames\n", path.c_str(), frames.size());
   tkm::Model m;
   for (const auto& f : frames) {
+    if (f.has_trials) {
+      test_generated_trials(f, path);
+      continue;
+    }
     if (f.has_erasures) {
       test_generated_erasures(f, path);
       continue;
@@ -1751,6 +1758,862 @@ void test_generated_headers(const std::string& path) {
   std::printf("%s: %zu header frames, %d corrected\n", path.c_str(), frames.size(), decoded);
 }
 
+// =============================================================================
+// Trial erasures
+// =============================================================================
+using TrialPairs = std::vector<std::pair<int, int>>;
+
+bool contains_col(const std::vector<int>& cols, int c) {
+  return std::find(cols.begin(), cols.end(), c) != cols.end();
+}
+
+int g_trial_flagged_candidates = 0;
+
+tkm::Profile trial_profile(int rows, int length, std::vector<int> dims, int cap,
+                           const TrialPairs& trials, int erasure_en = 0) {
+  tkm::Profile p = make_profile(rows, length, dims, cap);
+  p.erasure_en = erasure_en;
+  p.trial.count = static_cast<int>(trials.size());
+  for (size_t k = 0; k < trials.size(); k++) {
+    p.trial.erase[k] = trials[k].first;
+    p.trial.cap[k] = trials[k].second;
+  }
+  return p;
+}
+
+// A frame with flags and REL
+struct TrialCase {
+  FrameCase fc;
+  Rows flags;
+  Rows rel;
+};
+
+TrialCase make_trial_frame(const tkm::Profile& p) {
+  TrialCase tc;
+  tc.fc = make_frame(p);
+  tc.flags.assign(p.rows, std::vector<uint8_t>(p.length, 0));
+  tc.rel.assign(p.rows, std::vector<uint8_t>(p.length, tkm::kRelMax));
+  return tc;
+}
+
+// Ideal: error symbols 0 or 1, the others 2 to 7. Uninformative: 0 to 7.
+void draw_rel(TrialCase& tc, bool ideal) {
+  for (size_t r = 0; r < tc.rel.size(); r++) {
+    for (size_t c = 0; c < tc.rel[r].size(); c++) {
+      const bool error = tc.fc.rx[r][c] != tc.fc.code[r][c];
+      tc.rel[r][c] = static_cast<uint8_t>(!ideal ? uniform(0, 7) : error ? uniform(0, 1)
+                                                                           : uniform(2, 7));
+    }
+  }
+}
+
+// Flags a column in the given rows and overwrites its symbols
+void flag_column(TrialCase& tc, int c, const std::vector<int>& rows) {
+  for (int r : rows) {
+    tc.flags[r][c] = 1;
+    tc.fc.rx[r][c] = any_symbol();
+  }
+}
+
+tkm::FrameOut run_trial(tkm::Model& m, int id, const TrialCase& tc) {
+  return m.frame(tkm::to_beats(tc.fc.rx, id, &tc.flags, &tc.rel));
+}
+
+// Information symbols of the egress, behind a header frame's profile beat
+std::vector<uint8_t> egress_info(const tkm::FrameOut& out, size_t count) {
+  tkm::FrameOut data;
+  for (const tkm::OutBeat& beat : out.beats) {
+    if (!beat.header) data.beats.push_back(beat);
+  }
+  return unpack_info(data, count);
+}
+
+bool decoded_to(const tkm::FrameOut& out, const FrameCase& fc) {
+  const tkm::Status st = tkm::unpack_status(out.status);
+  return (st.outcome == tkm::kOutCorrected || st.outcome == tkm::kOutClean) &&
+         egress_info(out, fc.info_stream.size()) == fc.info_stream;
+}
+
+int g_trial_successes = 0;
+
+// A declared success must be a codeword of every row code, within the applied
+// radius in columns besides the flags and the trial's columns. Every record
+// must count the flags and the trial's erasures in ERASURES. Returns true for
+// a success.
+bool check_trial_result(const tkm::FrameOut& out, const Rows& rx, const Rows& flags,
+                        const std::string& label) {
+  const tkm::Status st = tkm::unpack_status(out.status);
+  const tkm::Profile& p = out.prof;
+  if (!out.has_profile) {
+    CHECK(st.trial == 0, label + ": TRIAL without a profile");
+    return false;
+  }
+  const tkm::Erasures taken = tkm::capture_erasures(p, flags);
+  const int e = st.trial ? p.trial.erase[st.trial - 1] : 0;
+  CHECK(st.trial == out.trial && st.trial <= p.trial.count, label + ": TRIAL");
+  CHECK(static_cast<int>(out.trial_cols.size()) == e, label + ": trial column count");
+  CHECK(std::is_sorted(out.trial_cols.rbegin(), out.trial_cols.rend()), label + ": trial order");
+  for (int c : out.trial_cols) {
+    for (int r = 0; r < p.rows; r++) {
+      CHECK(!contains_col(taken.cols[r], c), label + ": trial column with a flag");
+    }
+  }
+  if (st.outcome == tkm::kOutFailed && st.cause == tkm::kCauseOverflow) {
+    CHECK(st.trial == 0, label + ": overflow frame tried");
+  } else if (st.outcome <= tkm::kOutFailed) {
+    CHECK(st.erasures == taken.count + p.rows * e, label + ": ERASURES " +
+                                                       std::to_string(st.erasures));
+  }
+  if (st.outcome != tkm::kOutCorrected && st.outcome != tkm::kOutClean) return false;
+
+  // The correction the model reports, applied to the received frame
+  Rows fixed = rx;
+  CHECK(out.columns.size() <= static_cast<size_t>(tkm::kMaxTrialCol), label + ": column list size");
+  CHECK(std::adjacent_find(out.columns.begin(), out.columns.end(), std::less_equal<int>()) ==
+            out.columns.end(),
+        label + ": column list order");
+  for (size_t i = 0; i < out.columns.size(); i++) {
+    for (int r = 0; r < p.rows; r++) fixed[r][out.columns[i]] ^= out.fixes[r][i];
+  }
+  for (int r = 0; r < p.rows && r < static_cast<int>(out.erased.size()); r++) {
+    CHECK(out.erased[r] == taken.cols[r], label + ": erased list of row " + std::to_string(r));
+    for (size_t k = 0; k < out.erased[r].size() && k < out.erasure_values[r].size(); k++) {
+      fixed[r][out.erased[r][k]] ^= out.erasure_values[r][k];
+    }
+  }
+
+  // Codewords, radius, counts and data
+  for (int r = 0; r < p.rows; r++) {
+    bool zero = true;
+    for (uint8_t s : tkm::syndromes(fixed[r], p.dim[r])) zero = zero && s == 0;
+    CHECK(zero, label + ": row " + std::to_string(r) + " of the success is no codeword");
+  }
+  int outside = 0;
+  for (int c = 0; c < p.length; c++) {
+    if (contains_col(out.trial_cols, c)) continue;
+    bool hit = false;
+    for (int r = 0; r < p.rows; r++) {
+      hit = hit || (fixed[r][c] != rx[r][c] && !contains_col(taken.cols[r], c));
+    }
+    outside += hit;
+  }
+  const int radius = st.trial ? tkm::trial_radius(p, st.trial) : p.cap;
+  CHECK(outside <= radius && outside == st.t,
+        label + ": " + std::to_string(outside) + " columns outside the erasures, T " +
+            std::to_string(st.t) + ", radius " + std::to_string(radius));
+  CHECK(st.corrected == changed_symbols(fixed, rx), label + ": CORRECTED");
+  std::vector<uint8_t> info;
+  for (int c = p.length - 1; c >= 0; c--) {
+    for (int r = 0; r < p.rows; r++) {
+      if (c >= p.length - p.dim[r]) info.push_back(fixed[r][c]);
+    }
+  }
+  CHECK(egress_info(out, info.size()) == info, label + ": egress data");
+  g_trial_successes++;
+  return true;
+}
+
+// The same frame through a model without trials, for pass 0's record
+tkm::Status pass0_status(const tkm::Profile& p, const TrialCase& tc) {
+  tkm::Model m;
+  tkm::Profile plain = p;
+  plain.trial = tkm::TrialCfg{};
+  m.commit(0, plain);
+  return tkm::unpack_status(run_trial(m, 0, tc).status);
+}
+
+// -----------------------------------------------------------------------------
+// Rules, records and ranking
+// -----------------------------------------------------------------------------
+void test_trial_rules() {
+  // Radii of the targets' trials
+  const tkm::Profile l1 = trial_profile(1, 255, {223}, 16, {{8, 8}, {16, 4}, {24, 0}});
+  const tkm::Profile l4 = trial_profile(4, 255, {223}, 25, {{8, 19}, {16, 12}, {24, 6}});
+  const tkm::Profile l8 = trial_profile(8, 255, {223}, 28, {{8, 21}, {16, 14}, {24, 7}});
+  CHECK(tkm::validate(l1) == 0 && tkm::validate(l4) == 0 && tkm::validate(l8) == 0,
+        "trial targets refused");
+  CHECK(tkm::trial_t_max(l1, 1) == 12 && tkm::trial_t_max(l1, 2) == 8 &&
+            tkm::trial_t_max(l1, 3) == 4,
+        "t_max at l = 1");
+  CHECK(tkm::trial_t_max(l4, 1) == 19 && tkm::trial_t_max(l4, 2) == 12 &&
+            tkm::trial_t_max(l4, 3) == 6,
+        "t_max at l = 4");
+  CHECK(tkm::trial_t_max(l8, 1) == 21 && tkm::trial_t_max(l8, 2) == 14 &&
+            tkm::trial_t_max(l8, 3) == 7,
+        "t_max at l = 8");
+  CHECK(tkm::trial_radius(l1, 1) == 8 && tkm::trial_radius(l1, 3) == 0, "trial radius");
+
+  // Each rule broken once
+  struct Broken {
+    const char* name;
+    tkm::Profile p;
+  };
+  const Broken broken[] = {
+      {"e_1 = 0", trial_profile(1, 255, {223}, 16, {{0, 8}})},
+      {"e_2 = e_1", trial_profile(1, 255, {223}, 16, {{8, 8}, {8, 4}})},
+      {"e_3 below e_2", trial_profile(4, 255, {223}, 25, {{8, 19}, {16, 12}, {12, 6}})},
+      {"e_3 past 32 and N - K", trial_profile(1, 40, {8}, 16, {{8, 8}, {16, 4}, {33, 0}})},
+      {"e_k past a row's N - K", trial_profile(2, 255, {223, 239}, 16, {{8, 8}, {17, 4}})},
+      {"c_k (l + 1) past the sum", trial_profile(4, 255, {223}, 25, {{8, 20}})},
+      {"c_k past the smallest row",
+       trial_profile(2, 255, {223, 247}, 8, {{8, 1}})},
+  };
+  for (const Broken& b : broken) {
+    CHECK(tkm::check_trials(b.p) == tkm::kReasonTrial, std::string("trial rule: ") + b.name);
+    tkm::Profile plain = b.p;
+    plain.trial = tkm::TrialCfg{};
+    CHECK(tkm::validate(plain) == 0, std::string("trial rule base: ") + b.name);
+    tkm::Model m;
+    CHECK(m.commit(2, b.p) == tkm::kReasonTrial && !m.committed(2),
+          std::string("trial rule commit: ") + b.name);
+    tkm::Model bare(0x11d, tkm::Build{false, true});
+    CHECK(bare.commit(2, b.p) == 0 && bare.profile(2).trial.count == 0,
+          std::string("trial word in a build without erasures: ") + b.name);
+  }
+  CHECK(tkm::check_trials(trial_profile(2, 255, {223, 247}, 8, {{8, 0}})) == 0,
+        "trial radius 0 on a row left without redundancy");
+  CHECK(tkm::check_trials(trial_profile(1, 40, {8}, 16, {{8, 8}, {16, 4}, {32, 0}})) == 0,
+        "e_3 = 32");
+  tkm::Profile unused = trial_profile(1, 255, {223}, 16, {{8, 8}});
+  unused.trial.erase[1] = 3;
+  unused.trial.cap[2] = 40;
+  CHECK(tkm::check_trials(unused) == 0, "fields of unused trials are not checked");
+
+  // TRIAL in the status record
+  tkm::Status st;
+  st.trial = 3;
+  st.hdr_fixed = 15;
+  const uint64_t word = tkm::pack_status(st);
+  CHECK(word >> 61 == 3 && ((word >> 57) & 0xf) == 15 && tkm::unpack_status(word).trial == 3,
+        "TRIAL field");
+  CHECK((tkm::pack_status(tkm::Status{}) >> 61) == 0, "TRIAL 0");
+
+  // Causes that start a trial
+  for (int cause = 0; cause < 16; cause++) {
+    const bool want = cause == tkm::kCauseCapacity || cause == tkm::kCauseRadius ||
+                      cause == tkm::kCauseEquation || cause == tkm::kCauseDegree ||
+                      cause == tkm::kCauseBeyond || cause == tkm::kCauseRoots ||
+                      cause == tkm::kCauseAmbiguous;
+    CHECK(tkm::starts_trial(cause) == want, "starts_trial " + std::to_string(cause));
+  }
+
+  // HDR_TRIAL and REL in a build without erasures
+  tkm::Model bare(0x11d, tkm::Build{false, true});
+  bare.set_hdr_trial(l1.trial);
+  CHECK(bare.hdr_trial().count == 0, "HDR_TRIAL without erasures");
+  tkm::Model full;
+  full.set_hdr_trial(l1.trial);
+  CHECK(full.hdr_trial().count == 3, "HDR_TRIAL");
+  full.reset();
+  CHECK(full.hdr_trial().count == 0, "HDR_TRIAL after reset");
+  tkm::InBeat beat;
+  CHECK(std::all_of(beat.rel.begin(), beat.rel.end(), [](uint8_t v) { return v == 7; }),
+        "REL default");
+  Rows rx(3, std::vector<uint8_t>(50, 0));
+  Rows rel(3, std::vector<uint8_t>(50, 0));
+  for (auto& row : rel) {
+    for (auto& v : row) v = static_cast<uint8_t>(uniform(0, 7));
+  }
+  Rows back;
+  Rows symbols;
+  tkm::from_beats(tkm::to_beats(rx, 0, nullptr, &rel), 3, 50, &symbols, nullptr, &back);
+  CHECK(back == rel, "REL through the beats");
+}
+
+void test_trial_selection() {
+  tkm::TrialCfg cfg;
+  cfg.count = 3;
+  cfg.erase[0] = 2;
+  cfg.erase[1] = 4;
+  cfg.erase[2] = 6;
+
+  // Every REL equal: stream order, highest columns first
+  Rows rel(2, std::vector<uint8_t>(40, 5));
+  std::vector<bool> all(40, true);
+  tkm::TrialList list = tkm::select_trials(rel, all, 2, 40, cfg);
+  CHECK(list.cols == std::vector<int>({39, 38, 37, 36, 35, 34}) &&
+            list.level == std::vector<int>({1, 1, 2, 2, 3, 3}),
+        "ranking of equal scores");
+  CHECK(tkm::trial_columns(list, 2) == std::vector<int>({39, 38, 37, 36}), "trial 2 columns");
+
+  // Ties across a trial's boundary: score 0 at 5 and 3 at 10, 20, 30, so
+  // trial 1 (two columns) takes 5 and 30, and trial 2 adds 20 and 10
+  rel[0][10] = rel[0][20] = rel[0][30] = 0;
+  rel[1][10] = rel[1][20] = rel[1][30] = 3;
+  rel[0][5] = 0;
+  rel[1][5] = 0;
+  list = tkm::select_trials(rel, all, 2, 40, cfg);
+  CHECK(tkm::trial_columns(list, 1) == std::vector<int>({30, 5}) &&
+            tkm::trial_columns(list, 2) == std::vector<int>({30, 20, 10, 5}),
+        "ties across the trial 1 boundary");
+
+  // Flagged columns are no candidates, and taken stops at the candidates
+  std::vector<bool> few(40, false);
+  few[3] = few[17] = few[29] = true;
+  list = tkm::select_trials(rel, few, 2, 40, cfg);
+  CHECK(list.taken[0] == 2 && list.taken[1] == 3 && list.taken[2] == 3 &&
+            list.cols == std::vector<int>({29, 17, 3}),
+        "fewer candidates");
+
+  // Random REL against a plain sort
+  for (int iter = 0; iter < 200; iter++) {
+    const int l = uniform(1, 8);
+    const int n = uniform(32, 255);
+    Rows r(l, std::vector<uint8_t>(n));
+    for (auto& row : r) {
+      for (auto& v : row) v = static_cast<uint8_t>(uniform(0, 7) & uniform(0, 7));
+    }
+    std::vector<bool> cand(n);
+    for (int c = 0; c < n; c++) cand[c] = uniform(0, 9) != 0;
+    tkm::TrialCfg random_cfg;
+    random_cfg.count = uniform(1, 3);
+    int e = 0;
+    for (int k = 0; k < random_cfg.count; k++) random_cfg.erase[k] = e = uniform(e + 1, e + 11);
+    const tkm::TrialList got = tkm::select_trials(r, cand, l, n, random_cfg);
+    std::vector<std::pair<int, int>> order;
+    for (int c = n - 1; c >= 0; c--) {
+      if (!cand[c]) continue;
+      int score = 0;
+      for (int row = 0; row < l; row++) score += r[row][c];
+      order.emplace_back(score, -c);
+    }
+    std::sort(order.begin(), order.end());
+    for (int k = 1; k <= random_cfg.count; k++) {
+      std::vector<int> want;
+      for (int i = 0; i < random_cfg.erase[k - 1] && i < static_cast<int>(order.size()); i++) {
+        want.push_back(-order[i].second);
+      }
+      std::sort(want.rbegin(), want.rend());
+      CHECK(tkm::trial_columns(got, k) == want && got.taken[k - 1] == static_cast<int>(want.size()),
+            "random ranking, trial " + std::to_string(k));
+    }
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Directed frames
+// -----------------------------------------------------------------------------
+// l = 4, RS(255,223), cap 25: four flagged error columns and 23 unflagged
+// error columns of REL 0 or 1. Pass 0 finds L = 23 and fails the equation
+// count, trial 1 erases 8 of them and decodes 15.
+void test_trial_equations() {
+  const tkm::Profile p = trial_profile(4, 255, {223}, 25, {{8, 19}, {16, 12}, {24, 6}}, 1);
+  int decoded = 0;
+  for (int iter = 0; iter < 20; iter++) {
+    const std::string label = "equations frame " + std::to_string(iter);
+    tkm::Model m;
+    CHECK(m.commit(1, p) == 0, label + ": commit");
+    TrialCase tc = make_trial_frame(p);
+    const std::vector<int> cols = distinct_columns(27, 0, 254);
+    std::vector<int> flagged(cols.begin(), cols.begin() + 4);
+    std::vector<int> rest(cols.begin() + 4, cols.end());
+    add_errors(tc.fc, rest, all_rows(4));
+    for (int c : flagged) flag_column(tc, c, all_rows(4));
+    draw_rel(tc, true);
+    for (int c : flagged) {
+      for (int r = 0; r < 4; r++) tc.rel[r][c] = 0;
+    }
+    const tkm::Status first = pass0_status(p, tc);
+    CHECK(first.outcome == tkm::kOutFailed && first.cause == tkm::kCauseEquation && first.t == 23,
+          label + ": pass 0 cause " + std::to_string(first.cause) + " T " +
+              std::to_string(first.t));
+    const tkm::FrameOut out = run_trial(m, 1, tc);
+    const tkm::Status st = tkm::unpack_status(out.status);
+    check_trial_result(out, tc.fc.rx, tc.flags, label);
+    CHECK(st.outcome == tkm::kOutCorrected && st.trial == 1 && st.t == 15 &&
+              st.erasures == 16 + 32 && decoded_to(out, tc.fc),
+          label + ": trial 1, outcome " + std::to_string(st.outcome) + " TRIAL " +
+              std::to_string(st.trial));
+    decoded += decoded_to(out, tc.fc);
+  }
+  std::printf("trial frames of the equation count: %d of 20 decoded by trial 1\n", decoded);
+}
+
+// One frame per cause of pass 0 that starts a trial. Capacity needs a
+// sequence past 32 symbols, so no frame reaches it and starts_trial alone
+// covers it.
+void test_trial_causes() {
+  struct Case {
+    const char* name;
+    int cause;
+    tkm::Profile p;
+    int t;
+    bool proportional;
+    int want_trial;
+  };
+  const Case cases[] = {
+      {"radius", tkm::kCauseRadius, trial_profile(1, 255, {223}, 8, {{8, 8}}), 12, false, 1},
+      {"roots", tkm::kCauseRoots,
+       trial_profile(1, 255, {223}, 16, {{8, 8}, {16, 4}, {24, 0}}), 20, false, 2},
+      {"degree", tkm::kCauseDegree,
+       trial_profile(1, 255, {223}, 16, {{8, 8}, {16, 4}, {24, 0}}), 20, false, 2},
+      {"beyond", tkm::kCauseBeyond,
+       trial_profile(1, 200, {168}, 16, {{8, 8}, {16, 4}, {24, 0}}), 20, false, 2},
+      {"ambiguous", tkm::kCauseAmbiguous, trial_profile(2, 255, {252}, 2, {{1, 1}}), 2, true, 1},
+  };
+  for (const Case& cs : cases) {
+    const std::string label = std::string("trial after ") + cs.name;
+    int tries = 0;
+    bool found = false;
+    for (; tries < 40000 && !found; tries++) {
+      TrialCase tc = make_trial_frame(cs.p);
+      const std::vector<int> cols = distinct_columns(cs.t, 0, cs.p.length - 1);
+      if (cs.proportional) {
+        const uint8_t factor = nonzero_symbol();
+        for (int c : cols) {
+          const uint8_t v = nonzero_symbol();
+          tc.fc.rx[0][c] ^= v;
+          tc.fc.rx[1][c] ^= tkm::gf_mul(v, factor);
+        }
+      } else {
+        add_errors(tc.fc, cols, all_rows(cs.p.rows));
+      }
+      draw_rel(tc, true);
+      const tkm::Status first = pass0_status(cs.p, tc);
+      if (first.outcome != tkm::kOutFailed || first.cause != cs.cause) continue;
+      found = true;
+      tkm::Model m;
+      CHECK(m.commit(0, cs.p) == 0, label + ": commit");
+      const tkm::FrameOut out = run_trial(m, 0, tc);
+      const tkm::Status st = tkm::unpack_status(out.status);
+      check_trial_result(out, tc.fc.rx, tc.flags, label);
+      CHECK(st.outcome == tkm::kOutCorrected && st.trial == cs.want_trial &&
+                decoded_to(out, tc.fc),
+            label + ": outcome " + std::to_string(st.outcome) + " cause " +
+                std::to_string(st.cause) + " TRIAL " + std::to_string(st.trial));
+    }
+    CHECK(found, label + ": no frame with that cause in " + std::to_string(tries) + " tries");
+    std::printf("trial after pass 0 %s: frame found in %d tries\n", cs.name, tries);
+  }
+}
+
+void test_trial_corners() {
+  // A trial that does not fit one row: row 1 has N - K = 16 and two flags,
+  // so trial 2 (16 columns) never runs and trial 1 is the last
+  {
+    const tkm::Profile p = trial_profile(2, 255, {223, 239}, 16, {{4, 12}, {16, 0}}, 1);
+    for (int iter = 0; iter < 10; iter++) {
+      const std::string label = "trial past a row " + std::to_string(iter);
+      tkm::Model m;
+      CHECK(m.commit(0, p) == 0, label + ": commit");
+      TrialCase tc = make_trial_frame(p);
+      const std::vector<int> cols = distinct_columns(27, 0, 254);
+      add_errors(tc.fc, std::vector<int>(cols.begin(), cols.begin() + 25), all_rows(2));
+      flag_column(tc, cols[25], {1});
+      flag_column(tc, cols[26], {1});
+      draw_rel(tc, true);
+      const tkm::FrameOut out = run_trial(m, 0, tc);
+      const tkm::Status st = tkm::unpack_status(out.status);
+      check_trial_result(out, tc.fc.rx, tc.flags, label);
+      CHECK(st.outcome == tkm::kOutFailed && st.trial == 1 && tkm::starts_trial(st.cause) &&
+                st.erasures == 2 + 2 * 4,
+            label + ": TRIAL " + std::to_string(st.trial) + " cause " + std::to_string(st.cause));
+
+      // With 13 flags in row 1 even trial 1 does not fit
+      TrialCase more = tc;
+      int flags = 2;
+      for (int c : distinct_columns(40, 0, 254)) {
+        if (flags == 13 || more.flags[1][c]) continue;
+        flag_column(more, c, {1});
+        flags++;
+      }
+      const tkm::FrameOut none = run_trial(m, 0, more);
+      const tkm::Status ns = tkm::unpack_status(none.status);
+      check_trial_result(none, more.fc.rx, more.flags, label + " flagged");
+      CHECK(ns.outcome == tkm::kOutFailed && ns.trial == 0 && ns.erasures == flags,
+            label + ": no trial with " + std::to_string(flags) + " flags");
+    }
+  }
+
+  // Fewer candidates than e_2: N = 40, each row flags its own 8 columns and
+  // every symbol is in error, so trial 2 (16 columns) finds 8 candidates
+  {
+    const tkm::Profile p = trial_profile(4, 40, {8}, 25, {{8, 19}, {16, 12}}, 1);
+    for (int iter = 0; iter < 10; iter++) {
+      const std::string label = "trial short of candidates " + std::to_string(iter);
+      tkm::Model m;
+      CHECK(m.commit(0, p) == 0, label + ": commit");
+      TrialCase tc = make_trial_frame(p);
+      std::vector<int> cols = distinct_columns(40, 0, 39);
+      std::shuffle(cols.begin(), cols.end(), rng);
+      add_errors(tc.fc, cols, all_rows(4));
+      for (int r = 0; r < 4; r++) {
+        for (int i = 0; i < 8; i++) flag_column(tc, cols[8 * r + i], {r});
+      }
+      draw_rel(tc, true);
+      const tkm::FrameOut out = run_trial(m, 0, tc);
+      const tkm::Status st = tkm::unpack_status(out.status);
+      check_trial_result(out, tc.fc.rx, tc.flags, label);
+      CHECK(st.outcome == tkm::kOutFailed && st.trial == 1 && tkm::starts_trial(st.cause) &&
+                st.erasures == 32 + 4 * 8,
+            label + ": TRIAL " + std::to_string(st.trial) + " cause " + std::to_string(st.cause));
+    }
+  }
+
+  // f + e_2 = N - K: 8 flags, 22 unflagged errors, trial 2 erases the other
+  // 24 columns with radius 0. Trial 1 keeps 2 t below 16 with its radius of
+  // 8, because a trial (16, 4) between them would use all of the 8 symbols
+  // left beside 24 erasures and miscorrect about one frame in 24.
+  {
+    const tkm::Profile p = trial_profile(1, 255, {223}, 16, {{8, 8}, {24, 0}}, 1);
+    for (int iter = 0; iter < 10; iter++) {
+      const std::string label = "trial filling the redundancy " + std::to_string(iter);
+      tkm::Model m;
+      CHECK(m.commit(0, p) == 0, label + ": commit");
+      TrialCase tc = make_trial_frame(p);
+      const std::vector<int> cols = distinct_columns(30, 0, 254);
+      add_errors(tc.fc, std::vector<int>(cols.begin(), cols.begin() + 22), {0});
+      for (int i = 22; i < 30; i++) flag_column(tc, cols[i], {0});
+      draw_rel(tc, true);
+      const tkm::FrameOut out = run_trial(m, 0, tc);
+      const tkm::Status st = tkm::unpack_status(out.status);
+      check_trial_result(out, tc.fc.rx, tc.flags, label);
+      CHECK(st.outcome == tkm::kOutCorrected && st.trial == 2 && st.t == 0 &&
+                st.erasures == 32 && decoded_to(out, tc.fc),
+            label + ": outcome " + std::to_string(st.outcome) + " TRIAL " +
+                std::to_string(st.trial));
+    }
+  }
+
+  // An evaluator failure in a trial is final: row 0 has 16 flags, 18 error
+  // columns in both rows. Trial 1 locates the other 10 within its radius,
+  // and row 0 then holds 16 + 8 + 10 errata, so trial 2 never runs although
+  // it fits.
+  {
+    const tkm::Profile p = trial_profile(2, 255, {223}, 21, {{8, 16}, {16, 10}}, 1);
+    for (int iter = 0; iter < 10; iter++) {
+      const std::string label = "evaluator failure in a trial " + std::to_string(iter);
+      tkm::Model m;
+      CHECK(m.commit(0, p) == 0, label + ": commit");
+      TrialCase tc = make_trial_frame(p);
+      const std::vector<int> cols = distinct_columns(34, 0, 254);
+      add_errors(tc.fc, std::vector<int>(cols.begin(), cols.begin() + 18), all_rows(2));
+      for (int i = 18; i < 34; i++) flag_column(tc, cols[i], {0});
+      draw_rel(tc, true);
+      const tkm::Status first = pass0_status(p, tc);
+      CHECK(first.outcome == tkm::kOutFailed && tkm::starts_trial(first.cause),
+            label + ": pass 0 cause " + std::to_string(first.cause));
+      const tkm::FrameOut out = run_trial(m, 0, tc);
+      const tkm::Status st = tkm::unpack_status(out.status);
+      check_trial_result(out, tc.fc.rx, tc.flags, label);
+      CHECK(st.outcome == tkm::kOutFailed && st.trial == 1 && st.cause == tkm::kCauseErrata &&
+                st.t == 10 && st.erasures == 16 + 2 * 8,
+            label + ": TRIAL " + std::to_string(st.trial) + " cause " + std::to_string(st.cause) +
+                " T " + std::to_string(st.t));
+    }
+  }
+
+  // Fast-path and overflow frames are never tried
+  {
+    const tkm::Profile p = trial_profile(2, 64, {40}, 8, {{4, 8}}, 1);
+    tkm::Model m;
+    CHECK(m.commit(0, p) == 0, "fast path: commit");
+    TrialCase clean = make_trial_frame(p);
+    for (int c : distinct_columns(5, 0, 63)) clean.flags[0][c] = 1;
+    draw_rel(clean, false);
+    const tkm::FrameOut out = run_trial(m, 0, clean);
+    const tkm::Status st = tkm::unpack_status(out.status);
+    check_trial_result(out, clean.fc.rx, clean.flags, "fast path");
+    CHECK(st.outcome == tkm::kOutClean && st.trial == 0 && st.erasures == 5 &&
+              out.trial_cols.empty(),
+          "fast path: TRIAL " + std::to_string(st.trial));
+
+    TrialCase over = make_trial_frame(p);
+    add_errors(over.fc, distinct_columns(12, 0, 63), all_rows(2));
+    for (int c : distinct_columns(25, 0, 63)) flag_column(over, c, {1});
+    draw_rel(over, true);
+    const tkm::FrameOut ov = run_trial(m, 0, over);
+    const tkm::Status os = tkm::unpack_status(ov.status);
+    check_trial_result(ov, over.fc.rx, over.flags, "overflow");
+    CHECK(os.outcome == tkm::kOutFailed && os.cause == tkm::kCauseOverflow && os.trial == 0 &&
+              os.erasures == 24,
+          "overflow: TRIAL " + std::to_string(os.trial));
+  }
+
+  // Erasure enable off: flags are ignored, flagged columns stay candidates,
+  // and ERASURES counts the trial's erasures
+  {
+    const tkm::Profile p = trial_profile(2, 255, {223}, 12, {{8, 16}}, 0);
+    for (int iter = 0; iter < 10; iter++) {
+      const std::string label = "trial without erasure enable " + std::to_string(iter);
+      tkm::Model m;
+      CHECK(m.commit(0, p) == 0, label + ": commit");
+      TrialCase tc = make_trial_frame(p);
+      const std::vector<int> cols = distinct_columns(18, 0, 254);
+      add_errors(tc.fc, cols, all_rows(2));
+      for (int i = 0; i < 6; i++) tc.flags[i % 2][cols[i]] = 1;
+      draw_rel(tc, true);
+      const tkm::FrameOut out = run_trial(m, 0, tc);
+      const tkm::Status st = tkm::unpack_status(out.status);
+      check_trial_result(out, tc.fc.rx, tc.flags, label);
+      int flagged_trial = 0;
+      for (int i = 0; i < 6; i++) flagged_trial += contains_col(out.trial_cols, cols[i]);
+      CHECK(st.outcome == tkm::kOutCorrected && st.trial == 1 && st.erasures == 16 &&
+                decoded_to(out, tc.fc),
+            label + ": outcome " + std::to_string(st.outcome) + " TRIAL " +
+                std::to_string(st.trial) + " ERASURES " + std::to_string(st.erasures));
+      g_trial_flagged_candidates += flagged_trial;
+    }
+  }
+
+  // Heterogeneous rows: N - K of 32, 24 and 16, cap 10. Trial 2 decodes up to
+  // 15 column errors, trial 3 up to 16.
+  {
+    const tkm::Profile p =
+        trial_profile(3, 255, {223, 231, 239}, 10, {{4, 5}, {8, 7}, {12, 4}}, 1);
+    CHECK(tkm::trial_t_max(p, 1) == 12 && tkm::trial_t_max(p, 2) == 8 &&
+              tkm::trial_t_max(p, 3) == 4,
+          "heterogeneous t_max");
+    int later = 0;
+    for (int iter = 0; iter < 60; iter++) {
+      const std::string label = "heterogeneous trial " + std::to_string(iter);
+      tkm::Model m;
+      CHECK(m.commit(0, p) == 0, label + ": commit");
+      TrialCase tc = make_trial_frame(p);
+      const int t = uniform(11, 16);
+      add_errors(tc.fc, distinct_columns(t, 0, 254), all_rows(3));
+      for (int c : distinct_columns(2, 0, 254)) {
+        if (tc.fc.rx[2][c] == tc.fc.code[2][c]) flag_column(tc, c, {0});
+      }
+      draw_rel(tc, true);
+      const tkm::FrameOut out = run_trial(m, 0, tc);
+      const tkm::Status st = tkm::unpack_status(out.status);
+      check_trial_result(out, tc.fc.rx, tc.flags, label);
+      const int want = t <= 15 ? 2 : 3;
+      CHECK(decoded_to(out, tc.fc) && st.trial >= want,
+            label + ": t " + std::to_string(t) + " outcome " + std::to_string(st.outcome) +
+                " TRIAL " + std::to_string(st.trial));
+      later += st.trial > want;
+    }
+    std::printf("heterogeneous trial frames: 60, %d decoded by a later trial than the radius "
+                "allows\n", later);
+  }
+
+  // Trial word 0 leaves every frame as pass 0 decodes it, whatever REL
+  {
+    tkm::Model with_rel;
+    tkm::Model without;
+    const tkm::Profile p = make_profile(3, 120, {100, 96, 104}, 6);
+    with_rel.commit(0, p);
+    without.commit(0, p);
+    for (int iter = 0; iter < 100; iter++) {
+      TrialCase tc = make_trial_frame(p);
+      add_errors(tc.fc, distinct_columns(uniform(0, 10), 0, 119), all_rows(3));
+      draw_rel(tc, false);
+      const tkm::FrameOut a = run_trial(with_rel, 0, tc);
+      const tkm::FrameOut b = without.frame(tkm::to_beats(tc.fc.rx, 0));
+      CHECK(a.status == b.status && a.beats.size() == b.beats.size() && a.trial == 0,
+            "trial word 0 with REL");
+    }
+  }
+}
+
+// Header frames take HDR_TRIAL, checked against the header's code
+void test_trial_headers() {
+  tkm::HdrCfg cfg;
+  cfg.enable = 1;
+  cfg.cap = 8;
+  struct Word {
+    const char* name;
+    int rows;
+    std::vector<int> dims;
+    TrialPairs trials;
+    bool runs;
+  };
+  const Word words[] = {
+      {"valid", 1, {223}, {{8, 8}, {16, 4}, {24, 0}}, true},
+      {"e_1 = 0", 1, {223}, {{0, 8}}, false},
+      {"e_2 below e_1", 1, {223}, {{16, 8}, {8, 4}}, false},
+      {"e_3 past 32 and N - K", 1, {223}, {{8, 8}, {16, 4}, {33, 0}}, false},
+      {"e_k past N - K", 1, {233}, {{8, 7}, {16, 3}, {24, 0}}, false},
+      {"c_k (l + 1) past the sum", 1, {223}, {{8, 13}}, false},
+      {"c_k past N - K - e_k", 2, {223, 247}, {{8, 1}}, false},
+  };
+  for (const Word& w : words) {
+    const std::string label = std::string("header frame, HDR_TRIAL ") + w.name;
+    const tkm::Profile staged = trial_profile(w.rows, 255, w.dims, 8, w.trials);
+    const tkm::HeaderWord word = tkm::header_encode(tkm::header_info(staged));
+    tkm::Model m;
+    m.set_hdr_cfg(cfg);
+    m.set_hdr_trial(staged.trial);
+    for (int iter = 0; iter < 5; iter++) {
+      TrialCase tc = make_trial_frame(staged);
+      add_errors(tc.fc, distinct_columns(12, 0, 254), all_rows(w.rows));
+      draw_rel(tc, true);
+      std::vector<tkm::InBeat> beats(tkm::kHdrBeats);
+      for (int s = 0; s < tkm::kHdrLength; s++) beats[s / tkm::kLanes].data[s % tkm::kLanes] = word[s];
+      beats[0].header = true;
+      for (const tkm::InBeat& beat : tkm::to_beats(tc.fc.rx, 0, &tc.flags, &tc.rel)) {
+        beats.push_back(beat);
+      }
+      const tkm::FrameOut out = m.frame(beats);
+      const tkm::Status st = tkm::unpack_status(out.status);
+      CHECK(st.header == 1 && out.has_profile &&
+                out.prof.trial.count == (w.runs ? staged.trial.count : 0),
+            label + ": applied trial word");
+      check_trial_result(out, tc.fc.rx, tc.flags, label);
+      if (w.runs) {
+        CHECK(st.outcome == tkm::kOutCorrected && st.trial == 1 && st.erasures == 8 &&
+                  decoded_to(out, tc.fc),
+              label + ": TRIAL " + std::to_string(st.trial));
+      } else {
+        CHECK(st.outcome == tkm::kOutFailed && st.trial == 0 && st.erasures == 0,
+              label + ": TRIAL " + std::to_string(st.trial));
+      }
+    }
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Generated frames with REL
+// -----------------------------------------------------------------------------
+int g_trial_file_frames = 0;
+int g_trial_file_decoded = 0;
+int g_trial_file_by_trial[tkm::kMaxTrials + 1] = {0, 0, 0, 0};
+
+// The generator ranks the columns on its own; at l = 1 it also decodes each
+// pass with reedsolo on the same erasures and radius
+void test_generated_trials(const tkm::FileFrame& f, const std::string& path) {
+  const std::string tag = path + " frame " + std::to_string(f.index);
+  CHECK(!f.rel.empty(), tag + ": trials without rel lines");
+  if (f.rel.empty()) return;
+  tkm::Profile p;
+  p.rows = f.rows;
+  p.length = f.length;
+  p.cap = f.cap;
+  p.erasure_en = f.has_erasures;
+  for (int r = 0; r < f.rows; r++) p.dim[r] = f.dims[r];
+  p.trial.count = static_cast<int>(f.trial_erase.size());
+  for (int k = 0; k < p.trial.count && k < tkm::kMaxTrials; k++) {
+    p.trial.erase[k] = f.trial_erase[k];
+    p.trial.cap[k] = f.trial_cap[k];
+  }
+  tkm::Model m;
+  CHECK(m.commit(0, p) == 0, tag + ": trial profile refused");
+  Rows flags(f.rows, std::vector<uint8_t>(f.length, 0));
+  for (int r = 0; r < f.rows; r++) {
+    for (int c : f.erased[r]) flags[r].at(c) = 1;
+  }
+
+  // Ranking against the generator's
+  const tkm::Erasures taken = tkm::capture_erasures(p, flags);
+  std::vector<bool> candidate(f.length, true);
+  for (const auto& row : taken.cols) {
+    for (int c : row) candidate[c] = false;
+  }
+  const tkm::TrialList list = tkm::select_trials(f.rel, candidate, f.rows, f.length, p.trial);
+  for (int k = 1; k <= p.trial.count; k++) {
+    CHECK(tkm::trial_columns(list, k) == f.trial_cols.at(k - 1),
+          tag + ": trial " + std::to_string(k) + " columns differ from the generator's");
+  }
+
+  const tkm::FrameOut out = m.frame(tkm::to_beats(f.rx, 0, &flags, &f.rel));
+  const tkm::Status st = tkm::unpack_status(out.status);
+  const bool success = check_trial_result(out, f.rx, flags, tag);
+  if (st.trial > 0) CHECK(out.trial_cols == f.trial_cols.at(st.trial - 1), tag + ": trial columns");
+  g_trial_file_frames++;
+  if (f.trial_decided < 0) return;
+
+  // l = 1: the same schedule in reedsolo
+  const std::string seen = ", model TRIAL " + std::to_string(st.trial) + " outcome " +
+                           std::to_string(st.outcome) + " cause " + std::to_string(st.cause) +
+                           ", reedsolo trial " + std::to_string(f.trial_decided) + " " +
+                           (f.dec_ok[0] == 1 ? "ok" : "fail");
+  CHECK(f.dec_ok[0] >= 0, tag + ": no reedsolo decode in the file");
+  CHECK(st.trial == f.trial_decided && success == (f.dec_ok[0] == 1), tag + seen);
+  if (success && f.dec_ok[0] == 1) {
+    std::vector<uint8_t> info;
+    for (int c = f.length - 1; c >= f.length - f.dims[0]; c--) info.push_back(f.dec[0][c]);
+    CHECK(unpack_info(out, info.size()) == info, tag + ": model and reedsolo decode differently");
+  }
+  if (success) {
+    g_trial_file_decoded++;
+    g_trial_file_by_trial[st.trial]++;
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Decode rates
+// -----------------------------------------------------------------------------
+struct Rate {
+  int frames = 0;
+  int decoded = 0;
+  int miscorrected = 0;
+  int by_trial[tkm::kMaxTrials + 1] = {0, 0, 0, 0};
+};
+
+// Frames of t random column errors in every row
+Rate measure_rate(const tkm::Profile& p, int t, int frames, bool ideal) {
+  tkm::Model m;
+  m.commit(0, p);
+  Rate rate;
+  for (int i = 0; i < frames; i++) {
+    TrialCase tc = make_trial_frame(p);
+    add_errors(tc.fc, distinct_columns(t, 0, p.length - 1), all_rows(p.rows));
+    draw_rel(tc, ideal);
+    const tkm::FrameOut out = run_trial(m, 0, tc);
+    const std::string label = "rate frame t " + std::to_string(t) + " #" + std::to_string(i);
+    rate.frames++;
+    if (!check_trial_result(out, tc.fc.rx, tc.flags, label)) continue;
+    if (decoded_to(out, tc.fc)) {
+      rate.decoded++;
+      rate.by_trial[tkm::unpack_status(out.status).trial]++;
+    } else {
+      rate.miscorrected++;
+    }
+  }
+  return rate;
+}
+
+// Decoded share of ideal-reliability frames per t against 99%, and
+// miscorrections of uninformative frames against fewer than one in the
+// frames run
+bool measure_trials(int ideal_frames, int uninformative_frames,
+                    const std::vector<int>& wide_l1, const std::vector<int>& wide_l4) {
+  struct Setup {
+    const char* name;
+    tkm::Profile p;
+    int lo, hi;
+    std::vector<int> wide;
+  };
+  const Setup setups[] = {
+      {"l = 1, RS(255,223), trials (8,8) (16,4) (24,0)",
+       trial_profile(1, 255, {223}, 16, {{8, 8}, {16, 4}, {24, 0}}), 17, 24, wide_l1},
+      {"l = 4, RS(255,223), cap 25, trials (8,19) (16,12) (24,6)",
+       trial_profile(4, 255, {223}, 25, {{8, 19}, {16, 12}, {24, 6}}), 26, 30, wide_l4},
+  };
+  bool met = true;
+  for (const Setup& s : setups) {
+    std::printf("trial rates, %s, ideal reliability, %d frames per t\n", s.name, ideal_frames);
+    std::printf("  %3s %9s %8s %8s %8s %8s %8s %6s\n", "t", "decoded", "share", "pass 0",
+                "trial 1", "trial 2", "trial 3", "mis");
+    for (int t = s.lo; t <= s.hi; t++) {
+      const Rate r = measure_rate(s.p, t, ideal_frames, true);
+      const double share = 100.0 * r.decoded / r.frames;
+      std::printf("  %3d %9d %7.2f%% %8d %8d %8d %8d %6d\n", t, r.decoded, share, r.by_trial[0],
+                  r.by_trial[1], r.by_trial[2], r.by_trial[3], r.miscorrected);
+      if (100 * r.decoded < 99 * r.frames || r.miscorrected) {
+        met = false;
+        fail(std::string("trial rate below 99% or miscorrected: ") + s.name + ", t " +
+             std::to_string(t));
+      }
+    }
+    std::printf("trial miscorrections, %s, uninformative reliability, %d frames per t\n", s.name,
+                uninformative_frames);
+    std::printf("  %3s %9s %8s %6s\n", "t", "decoded", "by trial", "mis");
+    for (int t : s.wide) {
+      const Rate r = measure_rate(s.p, t, uninformative_frames, false);
+      std::printf("  %3d %9d %8d %6d\n", t, r.decoded, r.decoded - r.by_trial[0],
+                  r.miscorrected);
+      if (r.miscorrected) {
+        met = false;
+        fail(std::string("trial miscorrection: ") + s.name + ", t " + std::to_string(t));
+      }
+    }
+  }
+  return met;
+}
+
 // Frames encoded by the model at random profiles, for the galois check
 int write_encoded(const std::string& path) {
   tkm::Model m;
@@ -1793,6 +2656,14 @@ int main(int argc, char** argv) {
   for (int i = 1; i < argc; i++) {
     const std::string arg = argv[i];
     if (arg.rfind("--write-encoded=", 0) == 0) return write_encoded(arg.substr(16));
+    if (arg == "--measure-trials") {
+      // The targets' frame counts, apart from the self-tests
+      const bool met = measure_trials(1000, 20000, {25, 26, 27, 28, 29, 30, 31, 32},
+                                      {26, 27, 28, 29, 30, 31, 32});
+      std::printf("declared successes checked: %d\n", g_trial_successes);
+      std::printf("TEST model-trials: %s\n", met && !g_failures ? "PASS" : "FAIL");
+      return met && !g_failures ? 0 : 1;
+    }
     files.push_back(arg);
   }
   try {
@@ -1809,6 +2680,13 @@ int main(int argc, char** argv) {
     test_header_code();
     test_header_frames();
     test_header_encoder();
+    test_trial_rules();
+    test_trial_selection();
+    test_trial_equations();
+    test_trial_causes();
+    test_trial_corners();
+    test_trial_headers();
+    measure_trials(200, 1000, {25, 28, 32}, {26, 29, 32});
     for (const auto& f : files) {
       if (f.rfind("--headers=", 0) == 0) {
         test_header_galois(f.substr(10));
@@ -1848,6 +2726,12 @@ int main(int argc, char** argv) {
   std::printf("erasure frames: %d where every row spans the locator, %d beyond the rows' "
               "radius (%d of them rank-deficient)\n",
               g_frames_collaborative, g_frames_beyond, g_frames_beyond_rank);
+  std::printf("trial frames from files: %d, %d decoded (pass 0 %d, trial 1 %d, trial 2 %d, "
+              "trial 3 %d); declared successes checked: %d; flagged columns taken by a trial "
+              "with erasure enable off: %d\n",
+              g_trial_file_frames, g_trial_file_decoded, g_trial_file_by_trial[0],
+              g_trial_file_by_trial[1], g_trial_file_by_trial[2], g_trial_file_by_trial[3],
+              g_trial_successes, g_trial_flagged_candidates);
   if (g_failures) {
     std::printf("TEST %s: FAIL %d errors, first: %s\n", name.c_str(), g_failures,
                 g_first_failure.c_str());
