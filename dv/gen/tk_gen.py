@@ -29,8 +29,9 @@ N - K_r + 1 - B errors inside the frame. A decoder that finds the B-column
 locator must then report a root beyond N. It needs N < 255.
 
 With --reliability, every symbol gets a reliability REL (0 least reliable)
-in a rel line per row, one digit per column with column 0 first: "ideal" gives a symbol in error REL 0 or 1 and every other
-symbol 2 to 7, "uninformative" draws every REL from 0 to 7, all uniformly.
+in a rel line per row, one digit per column with column 0 first. "ideal"
+gives a symbol in error REL 0 or 1 and every other symbol 2 to 7, and
+"uninformative" draws every REL from 0 to 7, all uniformly.
 
 With --trials, the frame's profile runs trial erasures after its first pass:
 trial k erases the e_k least reliable columns and accepts at most

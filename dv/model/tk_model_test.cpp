@@ -2441,7 +2441,9 @@ void test_trial_headers() {
       add_errors(tc.fc, distinct_columns(12, 0, 254), all_rows(w.rows));
       draw_rel(tc, true);
       std::vector<tkm::InBeat> beats(tkm::kHdrBeats);
-      for (int s = 0; s < tkm::kHdrLength; s++) beats[s / tkm::kLanes].data[s % tkm::kLanes] = word[s];
+      for (int s = 0; s < tkm::kHdrLength; s++) {
+        beats[s / tkm::kLanes].data[s % tkm::kLanes] = word[s];
+      }
       beats[0].header = true;
       for (const tkm::InBeat& beat : tkm::to_beats(tc.fc.rx, 0, &tc.flags, &tc.rel)) {
         beats.push_back(beat);
