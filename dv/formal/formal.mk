@@ -51,3 +51,11 @@ formal-$(1): $(FORMAL_PKGS)
 endef
 
 $(foreach proof,$(FORMAL_PROOFS),$(eval $(call FORMAL_RULE,$(word 1,$(subst :, ,$(proof))),$(word 2,$(subst :, ,$(proof))),$(word 3,$(subst :, ,$(proof))))))
+
+# The longest proofs by their last run times, which CI starts ahead of every
+# other check
+FORMAL_FIRST := formal-ingress-header formal-ingress formal-ingress-wide formal-store-ring
+
+.PHONY: formal-first
+formal-first:
+	@echo $(FORMAL_FIRST)
