@@ -265,6 +265,7 @@ module tk_hdr_decoder
   // Assertions
   // ---------------------------------------------------------------------------
   `TK_ASSERT(StartWhenReady_A, first_beat |-> start_ready_o)
+  `TK_ASSERT(StartReadyHeld_A, start_ready_o && !first_beat |=> start_ready_o)
   `TK_ASSERT(FirstWhenClosed_A, first_beat |-> !open_q)
   `TK_ASSERT(SecondWhenOpen_A, second_beat |-> open_q)
   `TK_ASSERT(OneResult_A, $onehot0(unit_valid))

@@ -29,6 +29,7 @@ FORMAL_PROOFS  := store-slots:store.sby:slots store-ring:store.sby:ring \
                   ingress:ingress.sby:prove ingress-header:ingress.sby:header \
                   ingress-wide:ingress.sby:wide ingress-cover:ingress.sby:cover \
                   ingress-wide-cover:ingress.sby:wide_cover \
+                  hdr-decoder:hdr_decoder.sby:prove hdr-decoder-cover:hdr_decoder.sby:cover \
                   root-search:root_search.sby:prove root-search-cover:root_search.sby:cover \
                   error-eval-rows:error_eval.sby:rows error-eval-verdict:error_eval.sby:verdict \
                   error-eval-cover:error_eval.sby:cover \
