@@ -26,9 +26,10 @@ FORMAL_PROOFS  := store-slots:store.sby:slots store-ring:store.sby:ring \
                   tracker-cover:tracker.sby:cover \
                   syndrome:syndrome.sby:prove syndrome-era0:syndrome.sby:prove_era0 \
                   syndrome-bound:syndrome.sby:live_era0 syndrome-cover:syndrome.sby:cover \
-                  ingress:ingress.sby:prove ingress-header:ingress.sby:header \
-                  ingress-wide:ingress.sby:wide ingress-cover:ingress.sby:cover \
+                  ingress:ingress.sby:prove ingress-wide:ingress.sby:wide \
+                  ingress-spare:ingress.sby:spare ingress-cover:ingress.sby:cover \
                   ingress-wide-cover:ingress.sby:wide_cover \
+                  ingress-spare-cover:ingress.sby:spare_cover \
                   hdr-decoder:hdr_decoder.sby:prove hdr-decoder-cover:hdr_decoder.sby:cover \
                   root-search:root_search.sby:prove root-search-cover:root_search.sby:cover \
                   error-eval-rows:error_eval.sby:rows error-eval-verdict:error_eval.sby:verdict \

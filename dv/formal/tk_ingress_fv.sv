@@ -15,7 +15,9 @@ module tk_ingress_fv
   localparam int unsigned FRAME_DEPTH   = (SLOTS < 8) ? SLOTS : 8,
   localparam int unsigned FRAME_COUNT_W = $clog2(FRAME_DEPTH + 1),
   localparam int unsigned FRAME_PTR_W   = (FRAME_DEPTH > 1) ? $clog2(FRAME_DEPTH) : 1,
-  localparam int unsigned FRAME_W       = $bits(frame_desc_t) + 2
+  localparam int unsigned FRAME_W       = $bits(frame_desc_t) + 2,
+  localparam int unsigned RESULT_W      = BEATS_W + HDR_FIXED_W + $bits(profile_t)
+                                          + $bits(hdr_cause_e)
 ) (
   input logic                           clk_i,
   input logic                           rst_ni,
@@ -66,7 +68,36 @@ module tk_ingress_fv
   input logic        [       FRAME_W-1:0] delay_frame_mem       [FRAME_DEPTH],
   input logic        [   FRAME_PTR_W-1:0] delay_frame_read,
   input logic                           header_unpushed,
-  input logic                           first_unpushed
+  input logic                           first_unpushed,
+  input logic        [   DELAY_PTR_W-1:0] delay_write,
+  input logic                           delay_entry_read,
+  input logic        [   FRAME_PTR_W-1:0] delay_frame_write_ptr,
+  input logic                           delay_frame_out,
+  input logic        [     BEATS_W-1:0] delay_sent,
+  input logic                           delay_header,
+  input hdr_cause_e                     delay_cause,
+  input logic        [   FRAME_PTR_W-1:0] result_write_ptr,
+  input logic        [   FRAME_PTR_W-1:0] result_read_ptr,
+  input logic                           result_pop,
+  input logic        [      RESULT_W-1:0] result_mem            [FRAME_DEPTH],
+  input frame_desc_t                    ingress_desc,
+  input logic        [       SEQ_W-1:0] ingress_seq,
+  input logic        [     BEATS_W-1:0] ingress_sent,
+  input logic                           ingress_in_frame,
+  input logic                           ingress_discard,
+  input logic                           ingress_wait_first,
+  input logic                           stage_valid,
+  input logic                           stage_start,
+  input logic                           stage_last,
+  input logic                           ingress_decode,
+  input logic        [     BEATS_W-1:0] ingress_beats,
+  input logic                           ingress_active,
+  input logic                           source_frame,
+  input logic        [     STORE_W-1:0] store_next,
+  input logic        [     BEATS_W-1:0] delay_total,
+  input logic                           delay_discard,
+  input logic        [             1:0] ingress_phase,
+  input logic                           ingress_decoded
 `endif
 );
 
@@ -90,6 +121,7 @@ module tk_ingress_fv
     logic [STORE_W-1:0] base;
     beat_count_t        beats;
     logic               quiet;
+    logic               decode;
   } take_t;
 
   function automatic logic profile_sane(input profile_t prof);
@@ -329,7 +361,8 @@ module tk_ingress_fv
             slot: alloc_slot_i,
             base: alloc_base_i,
             beats: BEAT_CNT_W'(alloc_beats_o),
-            quiet: last_accepted_q[0] && (least(data_last_q[0], BEAT_CNT_W'(alloc_beats_o)) == '0)
+            quiet: last_accepted_q[0] && (least(data_last_q[0], BEAT_CNT_W'(alloc_beats_o)) == '0),
+            decode: decode_expect_q
         };
       end else if (last_accepted_q[0] && (count_q != '0)
                    && (least(data_last_q[0], claim_beats_q) == '0)) begin
@@ -351,6 +384,20 @@ module tk_ingress_fv
       if (close_valid_o) begin
         started_q <= 1'b0;
       end
+    end
+  end
+
+  // Turns of the ring position
+  logic       ring_wrap;
+  logic [1:0] ring_turns_q;
+
+  assign ring_wrap = wr_valid_o && (wr_pos_o == '1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_turns_q <= '0;
+    end else if (ring_wrap && (ring_turns_q != '1)) begin
+      ring_turns_q <= ring_turns_q + 1'b1;
     end
   end
 
@@ -448,15 +495,6 @@ module tk_ingress_fv
                 profile_sane(result_prof))
   `TK_FV_RESTRICT(ResultInScope_R, result_valid && (result_cause == HDR_CAUSE_NONE),
                   frame_beats(result_prof.rows, result_prof.length) <= BEATS_W'(MAX_BEATS))
-  // The order proofs did not finish with header frames in
-`ifdef TK_FV_COMMITTED_ONLY
-  `TK_FV_RESTRICT(CommittedOnly_R, first_accepted, !dec_in_tuser_i[HEADER_BIT])
-`endif
-`ifdef TK_FV_READY_START
-  // The three-row proof leaves the waits for an accumulator set to the
-  // two-row proof, so frames pass the delay buffer without stopping
-  `TK_FV_RESTRICT(ReadyStart_R, 1'b1, start_ready_i && start_pair_ready_i)
-`endif
 
   // ---------------------------------------------------------------------------
   // Takes and writes, as the store assumes them
@@ -478,8 +516,6 @@ module tk_ingress_fv
   // ---------------------------------------------------------------------------
   `TK_FV_ASSERT(StartWhenReady_A, frame_start, start_ready_i)
   `TK_FV_ASSERT(FirstOnBeat_A, beat_first_o, beat_valid_o)
-  // Left out of the header run, which did not finish with them
-`ifndef TK_FV_HEADER_RUN
   `TK_FV_ASSERT(StartWhenClosed_A, frame_start, !beats_open_q)
   `TK_FV_ASSERT(BeatInFrame_A, beat_valid_o && !beat_first_o, beats_open_q)
   `TK_FV_ASSERT(CloseOwnSlot_A, close_valid_o && beats_open_q, close_desc_o.slot == open_slot_q)
@@ -487,7 +523,6 @@ module tk_ingress_fv
                 close_desc_o.slot == beat_desc_o.slot)
   `TK_FV_ASSERT(CloseSaneProfile_A, close_valid_o && has_beats && (close_desc_o.verdict == ING_OK),
                 profile_sane(close_desc_o.prof))
-`endif
 
   // ---------------------------------------------------------------------------
   // Header beats, as the header decoder assumes them
@@ -500,7 +535,6 @@ module tk_ingress_fv
   // ---------------------------------------------------------------------------
   // Discarded frames
   // ---------------------------------------------------------------------------
-`ifndef TK_FV_HEADER_RUN
   `TK_FV_ASSERT(QuietFrameSendsNothing_A, close_valid_o, !(has_beats && taken_q[head_q].quiet))
   `TK_FV_ASSERT(HeaderErrorSendsNothing_A, close_valid_o && (close_desc_o.verdict == ING_HEADER),
                 !has_beats)
@@ -508,7 +542,6 @@ module tk_ingress_fv
                 (close_desc_o.verdict == ING_PROFILE) == (taken_q[head_q].beats == '0))
   `TK_FV_ASSERT(HeaderVerdictOfHeader_A, close_valid_o && (close_desc_o.verdict == ING_HEADER),
                 close_desc_o.header)
-`endif
 
 `ifdef FORMAL
   // ---------------------------------------------------------------------------
@@ -521,8 +554,6 @@ module tk_ingress_fv
   // ---------------------------------------------------------------------------
   // Delay buffer invariants
   // ---------------------------------------------------------------------------
-  // PDR did not find these relations between the buffer's arrays and counts
-  // with header frames in, so they are stated here and proved with the rest.
   // A header frame's first entry is sent without waiting for an accumulator
   // set when it carries no beat, so such an entry must carry an error.
   localparam int unsigned FIRST_BIT   = 0;
@@ -567,13 +598,419 @@ module tk_ingress_fv
                 + 32'(header_unpushed))
   `TK_FV_ASSERT(FirstPushSound_I, push_first_entry && push_closes_only, 1'b0)
   `TK_FV_ASSERT(FirstEntrySound_I, 1'b1, &(~entry_live | entry_sound))
+
+  // ---------------------------------------------------------------------------
+  // Delay buffer against the takes
+  // ---------------------------------------------------------------------------
+  // Every take not yet closed towards the syndrome unit is in exactly one
+  // place, oldest first: the buffer's output frame (first entry left, close
+  // not yet out), the frame queue, or the ingress before its first push.
+  // The entries of each frame follow its first entry, so an entry's take is
+  // counted by the first entries up to it.
+  localparam int unsigned LAST_BIT = 2;
+
+  logic                   head_first;
+  logic                   out_open;
+  logic                   out_held;
+  logic [FRAME_COUNT_W:0] out_frames;
+  logic [DELAY_DEPTH-1:0] entry_first;
+
+  assign head_first = delay_entries[delay_read][FIRST_BIT];
+  assign out_open   = (delay_count != '0) ? !head_first : (ingress_in_frame && !ingress_wait_first);
+  assign out_held   = out_open || close_valid_o;
+  assign out_frames = (FRAME_COUNT_W + 1)'(out_held);
+
+  take_t newest_take;
+
+  assign newest_take = taken_q[head_q + PTR_W'(count_q) - 1'b1];
+
+  for (genvar entry = 0; entry < DELAY_DEPTH; entry++) begin : g_entry_first
+    assign entry_first[entry] = delay_entries[entry][FIRST_BIT];
+  end
+
+  // Take and claim of each live entry, in buffer order
+  logic [DELAY_DEPTH-1:0]              order_live;
+  logic [DELAY_DEPTH-1:0][PTR_W-1:0]   order_take;
+  logic [DELAY_DEPTH-1:0][CNT_W-1:0]   order_rank;
+  logic [DELAY_DEPTH-1:0]              order_beat;
+  logic [DELAY_DEPTH-1:0]              order_first;
+  logic [DELAY_DEPTH-1:0]              order_last;
+  logic [DELAY_DEPTH-1:0]              order_profile;
+  logic [DELAY_DEPTH-1:0]              order_known;
+  logic [DELAY_DEPTH-1:0]              order_ok;
+  logic [DELAY_DEPTH-1:0]              order_short;
+  logic [DEPTH-1:0][BEAT_CNT_W+1:0]    take_beats;
+  logic                                tail_last;
+
+  always_comb begin
+    logic [CNT_W-1:0] rank;
+    int unsigned      place;
+
+    rank       = CNT_W'(out_held);
+    take_beats = '0;
+    tail_last  = 1'b0;
+    for (int k = 0; k < DELAY_DEPTH; k++) begin
+      place = 32'(delay_read) + k;
+      if (place >= DELAY_DEPTH) begin
+        place = place - DELAY_DEPTH;
+      end
+      order_live[k]    = (DELAY_COUNT_W + 1)'(k) < (DELAY_COUNT_W + 1)'(delay_count);
+      order_first[k]   = delay_entries[place][FIRST_BIT];
+      order_beat[k]    = delay_entries[place][BEAT_BIT];
+      order_last[k]    = delay_entries[place][LAST_BIT];
+      order_profile[k] = delay_entries[place][VERDICT_LSB+:$bits(ingress_e)] == ING_PROFILE;
+      order_known[k]   = delay_entries[place][VERDICT_LSB+:$bits(ingress_e)] <= ING_PROFILE;
+      order_ok[k]      = delay_entries[place][VERDICT_LSB+:$bits(ingress_e)] == ING_OK;
+      order_short[k]   = delay_entries[place][VERDICT_LSB+:$bits(ingress_e)] == ING_SHORT;
+      if (order_live[k] && order_first[k]) begin
+        rank = rank + 1'b1;
+      end
+      order_rank[k] = rank - 1'b1;
+      order_take[k] = head_q + PTR_W'(order_rank[k]);
+      if (order_live[k]) begin
+        tail_last = order_last[k];
+      end
+      if (order_live[k] && order_beat[k]) begin
+        take_beats[order_take[k]] = take_beats[order_take[k]] + 1'b1;
+      end
+    end
+    if (out_held) begin
+      take_beats[head_q] = take_beats[head_q] + (BEAT_CNT_W + 2)'(delay_sent);
+    end
+  end
+
+  `TK_FV_ASSERT(CountsBounded_I, 1'b1,
+                (32'(count_q) <= SLOTS) && (32'(delay_sent) <= MAX_BEATS)
+                && (32'(ingress_sent) <= MAX_BEATS) && (32'(delay_count) <= DELAY_DEPTH)
+                && (32'(open_beats_q) <= MAX_BEATS))
+  `TK_FV_ASSERT(WriteAfterLive_I, 1'b1,
+                32'(delay_write) == ((32'(delay_read) + 32'(delay_count)) % DELAY_DEPTH))
+  `TK_FV_ASSERT(TailBeforePush_I, delay_count != '0,
+                tail_last == !(ingress_in_frame && !ingress_wait_first))
+  for (genvar k = 1; k < DELAY_DEPTH; k++) begin : g_chain
+    `TK_FV_ASSERT(EntryChain_I, order_live[k], order_first[k] == order_last[k-1])
+  end
+  // Room for the pushes still to come from the ingress
+  `TK_FV_ASSERT(PushesWithRoom_I, 1'b1,
+                32'(delay_count) + (ingress_in_frame ? MAX_BEATS + 1 - 32'(ingress_sent) : 0)
+                + (stage_start ? MAX_BEATS + 1 : 0) <= DELAY_DEPTH)
+  `TK_FV_ASSERT(FrameWriteAfterLive_I, 1'b1,
+                32'(delay_frame_write_ptr)
+                == ((32'(delay_frame_read) + 32'(delay_frames)) % FRAME_DEPTH))
+  `TK_FV_ASSERT(FirstsQueued_I, 1'b1, 32'(delay_frames) == $countones(entry_live & entry_first))
+  `TK_FV_ASSERT(TakesInFlight_I, 1'b1,
+                32'(count_q) == 32'(out_held) + 32'(delay_frames) + 32'(ingress_wait_first))
+  `TK_FV_ASSERT(WaitInFrame_I, ingress_wait_first,
+                ingress_in_frame && (ingress_sent == '0) && (ingress_decode || ingress_discard))
+  `TK_FV_ASSERT(WaitForFirst_I, ingress_in_frame,
+                ingress_wait_first == (ingress_decode ? (ingress_sent == '0)
+                                       : (ingress_desc.verdict == ING_PROFILE)))
+  `TK_FV_ASSERT(StageOfSource_I, 1'b1,
+                (stage_valid ? (stage_start == !ingress_in_frame) : !stage_start)
+                && (source_open_q == (stage_valid ? !stage_last : ingress_in_frame))
+                && (last_accepted_q[0] == (stage_valid && stage_last))
+                && (first_accepted_q[0] == stage_start) && (source_open_q == source_frame))
+  `TK_FV_ASSERT(ActiveAfterReset_I, !ingress_active,
+                !source_frame && !stage_valid && !ingress_in_frame && (count_q == '0)
+                && (delay_count == '0))
+  `TK_FV_ASSERT(OutFrameOfTake_I, out_held,
+                (close_desc_o.slot == taken_q[head_q].slot)
+                && (close_desc_o.base == taken_q[head_q].base)
+                && (close_desc_o.seq[NUMBER_W-1:0] == closes_q))
+  `TK_FV_ASSERT(IngressFrameOfTake_I, count_q != '0,
+                (ingress_desc.slot == taken_q[head_q + PTR_W'(count_q) - 1'b1].slot)
+                && (ingress_desc.base == taken_q[head_q + PTR_W'(count_q) - 1'b1].base)
+                && (ingress_desc.seq[NUMBER_W-1:0] == closes_q + NUMBER_W'(count_q) - 1'b1))
+  `TK_FV_ASSERT(IngressClaim_I, count_q != '0,
+                (ingress_decode == newest_take.decode)
+                && (32'(newest_take.beats)
+                    == (ingress_decode ? MAX_BEATS
+                        : ((ingress_desc.header || (ingress_desc.verdict == ING_PROFILE)) ? 0
+                           : 32'(ingress_beats)))))
+  `TK_FV_ASSERT(IngressDiscard_I, ingress_discard,
+                ingress_in_frame && (count_q != '0)
+                && (32'(ingress_sent) == 32'(newest_take.beats)))
+  `TK_FV_ASSERT(IngressSendsInClaim_I,
+                ingress_in_frame && !ingress_discard && !ingress_decode,
+                ingress_sent < ingress_beats)
+  `TK_FV_ASSERT(StoreClosedTakes_I, 1'b1,
+                32'(store_ahead_q) + 32'(store_close_o) == 32'(count_q) - 32'(ingress_in_frame))
+  `TK_FV_ASSERT(OutHeaderOfTake_I, out_held,
+                (delay_header == taken_q[head_q].decode)
+                && (!delay_header || close_desc_o.header)
+                && (delay_header || (close_desc_o.verdict <= ING_PROFILE)))
+  `TK_FV_ASSERT(OutHeaderCause_I, out_held,
+                ((delay_cause == HDR_CAUSE_NONE) || (delay_header && (delay_sent == '0)))
+                && ((close_desc_o.verdict != ING_HEADER) || (delay_cause != HDR_CAUSE_NONE)))
+  `TK_FV_ASSERT(OutHeaderBeats_I, (out_open || (out_held && (delay_sent != '0))) && delay_header
+                                  && (delay_cause == HDR_CAUSE_NONE),
+                (32'(delay_total) <= MAX_BEATS) && (delay_sent <= delay_total)
+                && (!delay_discard || (delay_sent == delay_total))
+                && (!out_open || delay_discard || (delay_sent != delay_total)))
+  `TK_FV_ASSERT(IngressHeader_I, count_q != '0,
+                (ingress_desc.verdict <= ING_PROFILE)
+                && (!ingress_decode || (ingress_desc.header
+                                        && (!ingress_in_frame
+                                            || (ingress_desc.verdict == ING_OK)))))
+  // Header beats of the ingress frame: beat 0 (phase 0), beat 1 (phase 1),
+  // then data (phase 2)
+  `TK_FV_ASSERT(HeaderPhase_I, 1'b1,
+                (header_open_q == (ingress_in_frame && ingress_decode && (ingress_phase == 2'd1)))
+                && (!ingress_in_frame
+                    || (ingress_decoded == (ingress_decode && (ingress_phase == 2'd2))))
+                && (!ingress_in_frame || (ingress_decode != (ingress_phase == 2'd0)))
+                && (ingress_phase != 2'd3)
+                && (!ingress_in_frame || !ingress_decode || !ingress_discard))
+  `TK_FV_ASSERT(IngressNumber_I, 1'b1,
+                ingress_seq[NUMBER_W-1:0] == closes_q + NUMBER_W'(count_q))
+
+  for (genvar place = 0; place < FRAME_DEPTH; place++) begin : g_frame_take
+    logic [FRAME_PTR_W:0] offset;
+    frame_desc_t          desc;
+    logic [PTR_W-1:0]     take;
+
+    assign offset = (place >= delay_frame_read) ? (FRAME_PTR_W + 1)'(place - delay_frame_read)
+                    : (FRAME_PTR_W + 1)'(place + FRAME_DEPTH - delay_frame_read);
+    assign desc   = frame_desc_t'(delay_frame_mem[place][$bits(frame_desc_t)-1:0]);
+    assign take   = head_q + PTR_W'(out_frames) + PTR_W'(offset);
+
+    logic                 queued;
+    logic                 header;
+    logic                 decoded;
+
+    assign queued  = offset < (FRAME_PTR_W + 1)'(delay_frames);
+    assign header  = delay_frame_mem[place][FRAME_W-2];
+    assign decoded = delay_frame_mem[place][FRAME_W-1];
+
+    `TK_FV_ASSERT(QueuedFrameOfTake_I, queued,
+                  (desc.slot == taken_q[take].slot) && (desc.base == taken_q[take].base)
+                  && (desc.seq[NUMBER_W-1:0] == closes_q + NUMBER_W'(out_frames)
+                      + NUMBER_W'(offset)))
+    `TK_FV_ASSERT(QueuedClaim_I, queued,
+                  ((desc.verdict == ING_PROFILE) == (taken_q[take].beats == '0))
+                  && (header == taken_q[take].decode))
+    `TK_FV_ASSERT(QueuedShape_I, queued,
+                  (desc.verdict <= ING_PROFILE) && (!decoded || header) && (!header || desc.header)
+                  && (!header || (((desc.verdict != ING_OK) || decoded)
+                                  && ((desc.verdict == ING_OK) || (desc.verdict == ING_SHORT)))))
+    `TK_FV_ASSERT(QueuedProfileSane_I, queued && !header && (desc.verdict != ING_PROFILE),
+                  profile_sane(desc.prof))
+  end
+
+  // Beats: sent by the buffer for the output frame, live in the buffer, and
+  // pushed by the ingress for its newest frame
+  `TK_FV_ASSERT(BeatsOpen_I, 1'b1,
+                beats_open_q == (out_held && (delay_sent != '0) && !frame_start))
+  `TK_FV_ASSERT(StartedOpen_I, 1'b1, started_q == beats_open_q)
+  `TK_FV_ASSERT(OpenSlot_I, beats_open_q, open_slot_q == close_desc_o.slot)
+  `TK_FV_ASSERT(BeatOfOutFrame_I, beat_valid_o, out_held)
+  `TK_FV_ASSERT(OpenBeatsSent_I, out_held,
+                32'(delay_sent) == (beat_valid_o ? (frame_start ? 1 : 32'(open_beats_q) + 1)
+                                    : (beats_open_q ? 32'(open_beats_q) : 0)))
+  `TK_FV_ASSERT(SilentOutFrame_I, out_open && (delay_sent == '0),
+                delay_header && (delay_cause != HDR_CAUSE_NONE))
+  `TK_FV_ASSERT(IngressSentInClaim_I, count_q != '0,
+                32'(ingress_sent) <= 32'(taken_q[head_q + PTR_W'(count_q) - 1'b1].beats))
+  // A header frame's beats past its profile, or after a header error, are
+  // dropped by the buffer unsent
+  logic out_drops;
+
+  assign out_drops = out_held && delay_header && (delay_discard || (delay_cause != HDR_CAUSE_NONE));
+
+  `TK_FV_ASSERT(IngressBeatsKept_I, count_q != '0,
+                (32'(take_beats[head_q + PTR_W'(count_q) - 1'b1]) <= 32'(ingress_sent))
+                && ((out_drops && (count_q == CNT_W'(1)))
+                    || (32'(take_beats[head_q + PTR_W'(count_q) - 1'b1]) == 32'(ingress_sent))))
+
+  for (genvar take = 0; take < DEPTH; take++) begin : g_take_beats
+    logic [PTR_W-1:0] offset;
+
+    assign offset = PTR_W'(take) - head_q;
+
+    `TK_FV_ASSERT(BeatsInClaim_I, CNT_W'(offset) < count_q,
+                  (32'(take_beats[take]) <= 32'(taken_q[take].beats))
+                  && (32'(taken_q[take].beats) <= MAX_BEATS)
+                  && (!taken_q[take].decode || (32'(taken_q[take].beats) == MAX_BEATS))
+                  && (!taken_q[take].quiet || (take_beats[take] == '0)))
+  end
+
+  // Profile errors push one entry, their close, and carry no claim
+  for (genvar k = 0; k < DELAY_DEPTH; k++) begin : g_entry_take
+    logic [FRAME_PTR_W:0] frame_offset;
+    logic [FRAME_PTR_W:0] frame_place;
+    logic [FRAME_W-1:0]   frame;
+
+    assign frame_offset = (FRAME_PTR_W + 1)'(order_rank[k]) - (FRAME_PTR_W + 1)'(out_held);
+    assign frame_place  = (32'(delay_frame_read) + 32'(frame_offset) >= FRAME_DEPTH)
+                          ? (FRAME_PTR_W + 1)'(32'(delay_frame_read) + 32'(frame_offset) - FRAME_DEPTH)
+                          : (FRAME_PTR_W + 1)'(32'(delay_frame_read) + 32'(frame_offset));
+    assign frame        = delay_frame_mem[frame_place[FRAME_PTR_W-1:0]];
+
+    `TK_FV_ASSERT(FirstEntryOfFrame_I, order_live[k] && order_first[k],
+                  !frame[FRAME_W-2] || frame[FRAME_W-1] || !order_beat[k])
+    // Header frames push their data beats as OK, and a frame that ends in
+    // its header beats pushes one short close
+    `TK_FV_ASSERT(EntryOfHeader_I, order_live[k] && taken_q[order_take[k]].decode,
+                  order_ok[k] || (order_first[k] && order_last[k] && !order_beat[k]
+                                  && order_short[k]))
+    `TK_FV_ASSERT(CloseOnlyAfterBeats_I,
+                  order_live[k] && !order_first[k] && !order_beat[k]
+                  && taken_q[order_take[k]].decode,
+                  (32'(take_beats[order_take[k]]) == MAX_BEATS)
+                  || ((order_rank[k] == '0) && out_drops))
+    `TK_FV_ASSERT(EntryShape_I, order_live[k],
+                  (order_beat[k] || order_last[k]) && order_known[k])
+    `TK_FV_ASSERT(EntryProfileOfClaim_I, order_live[k],
+                  (order_profile[k] == (taken_q[order_take[k]].beats == '0))
+                  && (!order_profile[k] || (order_first[k] && order_last[k] && !order_beat[k])))
+  end
+
+  `TK_FV_ASSERT(OutProfileOfClaim_I, out_held,
+                (close_desc_o.verdict == ING_PROFILE) == (taken_q[head_q].beats == '0))
+  `TK_FV_ASSERT(IngressProfileOfClaim_I, count_q != '0,
+                ((ingress_desc.verdict == ING_PROFILE)
+                 == (taken_q[head_q + PTR_W'(count_q) - 1'b1].beats == '0))
+                && (ingress_desc.header || (ingress_desc.verdict == ING_PROFILE)
+                    || profile_sane(ingress_desc.prof)))
+  `TK_FV_ASSERT(IngressProfileDiscards_I,
+                ingress_in_frame && (ingress_desc.verdict == ING_PROFILE),
+                ingress_discard && ingress_wait_first)
+  `TK_FV_ASSERT(OutProfileSane_I, out_held && (delay_sent != '0), profile_sane(close_desc_o.prof))
+
+  // ---------------------------------------------------------------------------
+  // Writes against the source frame
+  // ---------------------------------------------------------------------------
+  // Data beats of the frame at the stage, counted as the beats leave it
+  logic        fire_q;
+  logic        stage_data_q;
+  beat_count_t fired_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fire_q       <= 1'b0;
+      stage_data_q <= 1'b0;
+      fired_data_q <= '0;
+    end else begin
+      fire_q       <= in_fire;
+      stage_data_q <= in_fire && (data_now != (source_open_q ? data_q : '0));
+      if (fire_q) begin
+        fired_data_q <= (first_accepted_q[0] ? '0 : fired_data_q) + BEAT_CNT_W'(stage_data_q);
+      end
+    end
+  end
+
+  `TK_FV_ASSERT(StageFired_I, 1'b1, fire_q == stage_valid)
+  `TK_FV_ASSERT(DecodeExpect_I, !stage_start && (source_open_q || ingress_in_frame),
+                decode_expect_q == ingress_decode)
+  `TK_FV_ASSERT(DataBounded_I, 1'b1,
+                (32'(data_q) <= MAX_BEATS) && (32'(fired_data_q) <= MAX_BEATS)
+                && (!ingress_in_frame || !ingress_decode || (ingress_phase == 2'd2)
+                    || (fired_data_q == '0)))
+  `TK_FV_ASSERT(SkipHeader_I, (skip_q != '0) && source_open_q,
+                (skip_q == 2'd1) && decode_expect_q && (data_q == '0)
+                && (stage_start || (!stage_valid && ingress_in_frame && (ingress_phase == 2'd1))))
+  `TK_FV_ASSERT(SkipAhead_I,
+                (stage_start && decode_expect_q && source_open_q)
+                || (!stage_valid && ingress_in_frame && ingress_decode && (ingress_phase == 2'd1)),
+                source_open_q && (skip_q == 2'd1))
+  `TK_FV_ASSERT(StageKind_I, stage_valid,
+                stage_start ? (stage_data_q == !decode_expect_q)
+                : ((stage_data_q || (32'(fired_data_q) == MAX_BEATS))
+                   == (!ingress_decode || (ingress_phase == 2'd2))))
+  `TK_FV_ASSERT(DataFired_I, 1'b1,
+                data_q == (fire_q ? (first_accepted_q[0] ? '0 : fired_data_q)
+                                    + BEAT_CNT_W'(stage_data_q) : fired_data_q))
+  `TK_FV_ASSERT(SentOfData_I, count_q != '0,
+                ingress_sent == BEATS_W'(least(fired_data_q, newest_take.beats)))
+  `TK_FV_ASSERT(LastData_I, last_accepted_q[0], data_last_q[0] == data_q)
+  `TK_FV_ASSERT(ClosedData_I, store_close_o, data_last_q[1] == fired_data_q)
+  `TK_FV_ASSERT(WritesSent_I, 1'b1,
+                32'(newest_beats_q) + 32'(wr_valid_o) == 32'(ingress_sent))
+  `TK_FV_ASSERT(ClaimOfNewest_I, count_q != '0,
+                (claim_beats_q == newest_take.beats) && (claim_base_q == newest_take.base)
+                && (claim_header_q == newest_take.decode))
+  `TK_FV_ASSERT(IngressQuiet_I, (count_q != '0) && newest_take.quiet,
+                (ingress_sent == '0) && !ingress_in_frame
+                && (least(fired_data_q, newest_take.beats) == '0))
+  `TK_FV_ASSERT(ClaimOpen_I, 1'b1, claim_open_q == (ingress_in_frame || store_close_o))
+  `TK_FV_ASSERT(NextWrite_I, 1'b1, store_next == next_pos)
+  `TK_FV_ASSERT(BaseBeforeWrites_I, (count_q != '0) && (ingress_sent == '0),
+                store_next == newest_take.base)
+
+  // Results waiting in the FIFO passed the commit checks when good
+  `TK_FV_ASSERT(ResultWriteAfterLive_I, 1'b1,
+                32'(result_write_ptr) == ((32'(result_read_ptr) + 32'(delay_results)) % FRAME_DEPTH))
+
+  for (genvar place = 0; place < FRAME_DEPTH; place++) begin : g_result
+    logic [FRAME_PTR_W:0] offset;
+    hdr_cause_e           cause;
+    profile_t             prof;
+
+    assign offset = (place >= result_read_ptr) ? (FRAME_PTR_W + 1)'(place - result_read_ptr)
+                    : (FRAME_PTR_W + 1)'(place + FRAME_DEPTH - result_read_ptr);
+    assign cause  = hdr_cause_e'(result_mem[place][$bits(hdr_cause_e)-1:0]);
+    assign prof   = profile_t'(result_mem[place][$bits(hdr_cause_e)+:$bits(profile_t)]);
+
+    `TK_FV_ASSERT(ResultSane_I,
+                  (offset < (FRAME_PTR_W + 1)'(delay_results)) && (cause == HDR_CAUSE_NONE),
+                  profile_sane(prof) && (32'(result_mem[place][RESULT_W-1-:BEATS_W]) <= MAX_BEATS)
+                  && (result_mem[place][RESULT_W-1-:BEATS_W] == frame_beats(prof.rows, prof.length)))
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pointer turns
+  // ---------------------------------------------------------------------------
+  logic [1:0] entry_write_turns_q;
+  logic [1:0] entry_read_turns_q;
+  logic [1:0] frame_write_turns_q;
+  logic [1:0] frame_read_turns_q;
+  logic [1:0] result_write_turns_q;
+  logic [1:0] result_read_turns_q;
+  logic       entry_write_wrap;
+  logic       entry_read_wrap;
+  logic       frame_write_wrap;
+  logic       frame_read_wrap;
+  logic       result_write_wrap;
+  logic       result_read_wrap;
+
+  assign entry_write_wrap  = delay_entry_write && (32'(delay_write) == DELAY_DEPTH - 1);
+  assign entry_read_wrap   = delay_entry_read && (32'(delay_read) == DELAY_DEPTH - 1);
+  assign frame_write_wrap  = delay_frame_write && (32'(delay_frame_write_ptr) == FRAME_DEPTH - 1);
+  assign frame_read_wrap   = delay_frame_out && (32'(delay_frame_read) == FRAME_DEPTH - 1);
+  assign result_write_wrap = result_valid && (32'(result_write_ptr) == FRAME_DEPTH - 1);
+  assign result_read_wrap  = result_pop && (32'(result_read_ptr) == FRAME_DEPTH - 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_write_turns_q  <= '0;
+      entry_read_turns_q   <= '0;
+      frame_write_turns_q  <= '0;
+      frame_read_turns_q   <= '0;
+      result_write_turns_q <= '0;
+      result_read_turns_q  <= '0;
+    end else begin
+      entry_write_turns_q  <= entry_write_turns_q + 2'(entry_write_wrap && (entry_write_turns_q != '1));
+      entry_read_turns_q   <= entry_read_turns_q + 2'(entry_read_wrap && (entry_read_turns_q != '1));
+      frame_write_turns_q  <= frame_write_turns_q + 2'(frame_write_wrap && (frame_write_turns_q != '1));
+      frame_read_turns_q   <= frame_read_turns_q + 2'(frame_read_wrap && (frame_read_turns_q != '1));
+      result_write_turns_q <= result_write_turns_q
+                              + 2'(result_write_wrap && (result_write_turns_q != '1));
+      result_read_turns_q  <= result_read_turns_q + 2'(result_read_wrap && (result_read_turns_q != '1));
+    end
+  end
+
+  `TK_FV_COVER(EntryWriteSecondTurn_C, entry_write_wrap && (entry_write_turns_q == 2'd1))
+  `TK_FV_COVER(EntryReadSecondTurn_C, entry_read_wrap && (entry_read_turns_q == 2'd1))
+  `TK_FV_COVER(FrameWriteSecondTurn_C, frame_write_wrap && (frame_write_turns_q == 2'd1))
+  `TK_FV_COVER(FrameReadSecondTurn_C, frame_read_wrap && (frame_read_turns_q == 2'd1))
+  `TK_FV_COVER(ResultWriteSecondTurn_C, result_write_wrap && (result_write_turns_q == 2'd1))
+  `TK_FV_COVER(ResultReadSecondTurn_C, result_read_wrap && (result_read_turns_q == 2'd1))
 `endif
 
   // ---------------------------------------------------------------------------
   // Order of closes
   // ---------------------------------------------------------------------------
   `TK_FV_ASSERT(StoreCloseAfterLastBeat_A, 1'b1, store_close_o == last_accepted_q[1])
-`ifndef TK_FV_HEADER_RUN
   `TK_FV_ASSERT(CloseInTakeOrder_A, close_valid_o,
                 (count_q != '0) && (close_desc_o.slot == taken_q[head_q].slot))
   `TK_FV_ASSERT(CloseNumbered_A, close_valid_o, close_desc_o.seq[NUMBER_W-1:0] == closes_q)
@@ -585,7 +1022,6 @@ module tk_ingress_fv
   `TK_FV_ASSERT(BeatOfTake_A, beat_valid_o, (count_q != '0) && (started_q || frame_start))
   `TK_FV_ASSERT(BeatInsideClaim_A, beat_valid_o,
                 (frame_start ? '0 : open_beats_q) < taken_q[head_q].beats)
-`endif
 
   `TK_FV_COVER(OneBeatFrame_C, frame_start && close_valid_o)
   `TK_FV_COVER(CloseWithTake_C, close_valid_o && alloc_take_o && wr_valid_o)
@@ -597,7 +1033,8 @@ module tk_ingress_fv
                && (newest_beats_q + BEAT_CNT_W'(wr_valid_o) == BEAT_CNT_W'(MAX_BEATS)))
   `TK_FV_COVER(TwoRowsClosed_C, close_valid_o && (close_desc_o.verdict == ING_OK)
                && (close_desc_o.prof.rows == ROWS_W'(2)))
-  `TK_FV_COVER(RingWrap_C, wr_valid_o && (wr_pos_o == '1))
+  `TK_FV_COVER(RingWrap_C, ring_wrap)
+  `TK_FV_COVER(RingSecondTurn_C, ring_wrap && (ring_turns_q == 2'd1))
   `TK_FV_COVER(SecondTurn_C, close_valid_o && (turns_q == 2'd1) && (head_q == '1))
   `TK_FV_COVER(CloseHeldBack_C, close_valid_o && !last_accepted_q[1])
   `TK_FV_COVER(StartHeldBack_C, frame_start && !first_accepted_q[1])
@@ -688,7 +1125,36 @@ bind tk_ingress tk_ingress_fv #(
   .delay_frame_mem  (u_delay.frame_mem_q),
   .delay_frame_read (u_delay.frame_rd_q),
   .header_unpushed  (wait_first_q && decoded_q),
-  .first_unpushed   (stage_start_q || wait_first_q)
+  .first_unpushed   (stage_start_q || wait_first_q),
+  .delay_write      (u_delay.entry_wr_q),
+  .delay_entry_read (u_delay.entry_read),
+  .delay_frame_write_ptr(u_delay.frame_wr_q),
+  .delay_frame_out  (u_delay.frame_read),
+  .delay_sent       (u_delay.count_q),
+  .delay_header     (u_delay.header_q),
+  .delay_cause      (u_delay.cause_q),
+  .result_write_ptr (u_delay.u_result_fifo.wr_ptr_q),
+  .result_read_ptr  (u_delay.u_result_fifo.rd_ptr_q),
+  .result_pop       (u_delay.result_pop),
+  .result_mem       (u_delay.u_result_fifo.mem_q),
+  .ingress_desc     (desc_q),
+  .ingress_seq      (seq_q),
+  .ingress_sent     (sent_q),
+  .ingress_in_frame (in_frame_q),
+  .ingress_discard  (discard_q),
+  .ingress_wait_first(wait_first_q),
+  .stage_valid      (stage_valid_q),
+  .stage_start      (stage_start_q),
+  .stage_last       (stage_q.last),
+  .ingress_decode   (decode_q),
+  .ingress_beats    (beats_q),
+  .ingress_active   (active_q),
+  .source_frame     (src_frame_q),
+  .store_next       (store_next_q),
+  .delay_total      (u_delay.beats_q),
+  .delay_discard    (u_delay.discard_q),
+  .ingress_phase    (phase_q),
+  .ingress_decoded  (decoded_q)
 );
 `else
 bind tk_ingress tk_ingress_fv #(
