@@ -487,6 +487,8 @@ module tk_ingress_fv
   // Header decoder contract
   // The decoder answers at exactly HDR_LATENCY clocks. Any clock up to that
   // is allowed here, so the proof does not rest on the exact figure.
+  // HeaderReadyHeld_M is StartReadyHeld_A of tk_hdr_decoder_fv, with the
+  // same register.
   `TK_FV_ASSUME(HeaderReadyHeld_M, header_ready_kept_q, hdr_start_ready)
   `TK_FV_ASSUME(ResultForHeader_M, result_valid, pending_q != '0)
   `TK_FV_ASSUME(ResultInLatency_M, (pending_q != '0) && (age_q[0] == AGE_W'(HDR_LATENCY)),
@@ -768,16 +770,14 @@ module tk_ingress_fv
     logic [FRAME_PTR_W:0] offset;
     frame_desc_t          desc;
     logic [PTR_W-1:0]     take;
-
-    assign offset = (place >= delay_frame_read) ? (FRAME_PTR_W + 1)'(place - delay_frame_read)
-                    : (FRAME_PTR_W + 1)'(place + FRAME_DEPTH - delay_frame_read);
-    assign desc   = frame_desc_t'(delay_frame_mem[place][$bits(frame_desc_t)-1:0]);
-    assign take   = head_q + PTR_W'(out_frames) + PTR_W'(offset);
-
     logic                 queued;
     logic                 header;
     logic                 decoded;
 
+    assign offset  = (place >= delay_frame_read) ? (FRAME_PTR_W + 1)'(place - delay_frame_read)
+                     : (FRAME_PTR_W + 1)'(place + FRAME_DEPTH - delay_frame_read);
+    assign desc    = frame_desc_t'(delay_frame_mem[place][$bits(frame_desc_t)-1:0]);
+    assign take    = head_q + PTR_W'(out_frames) + PTR_W'(offset);
     assign queued  = offset < (FRAME_PTR_W + 1)'(delay_frames);
     assign header  = delay_frame_mem[place][FRAME_W-2];
     assign decoded = delay_frame_mem[place][FRAME_W-1];
@@ -834,7 +834,7 @@ module tk_ingress_fv
                   && (!taken_q[take].quiet || (take_beats[take] == '0)))
   end
 
-  // Profile errors push one entry, their close, and carry no claim
+  // Each live entry against its frame and take
   for (genvar k = 0; k < DELAY_DEPTH; k++) begin : g_entry_take
     logic [FRAME_PTR_W:0] frame_offset;
     logic [FRAME_PTR_W:0] frame_place;
@@ -860,6 +860,7 @@ module tk_ingress_fv
                   || ((order_rank[k] == '0) && out_drops))
     `TK_FV_ASSERT(EntryShape_I, order_live[k],
                   (order_beat[k] || order_last[k]) && order_known[k])
+    // Profile errors push one entry, their close, and carry no claim
     `TK_FV_ASSERT(EntryProfileOfClaim_I, order_live[k],
                   (order_profile[k] == (taken_q[order_take[k]].beats == '0))
                   && (!order_profile[k] || (order_first[k] && order_last[k] && !order_beat[k])))
