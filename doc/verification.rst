@@ -682,7 +682,7 @@ pkg             4      2       32           5        8                          
 pkg_two         2      1       32           5        8                               tracker, root search
 pkg_ring        4      2       8            3        4                               store ring
 pkg_syndrome    2      1       32           5        4          MAX_PARITY = 4       syndrome unit
-pkg_two_rows    2      1       8            3        4          MAX_ROWS = 2         ingress (``DELAY_SPARE`` = 0), error evaluator
+pkg_two_rows    2      1       8            3        4          MAX_ROWS = 2         ingress (``DELAY_SPARE`` = 0 and 1), error evaluator
 pkg_three_rows  2      1       8            3        6          MAX_ROWS = 3         ingress wide run (``DELAY_SPARE`` = 0)
 pkg_egress      2      1       8            3        4          STATUS_DEPTH = 4     egress, egress packer
 shipped         16     4       1,024        10       128                             engine
@@ -709,30 +709,41 @@ The ingress proofs limit every committed profile to ``MAX_BEATS`` beats
 run, where the rows of a three-row frame wrap between beats. At one or two
 rows no row wraps, so the wide run is the one that checks the wrap. The
 profile of a header is limited in the same way (ResultInScope_R). Header
-frames are in formal-ingress-header and in both ingress cover tasks.
-formal-ingress and formal-ingress-wide still leave them out
-(CommittedOnly_R), because with header frames PDR did not finish within the
-time-out of 1,200 s (Section 7.5). The header decoder is read as a black
-box whose outputs are held to its contract (Section 7.4). The decoder
-answers exactly ``HDR_LATENCY`` clocks after beat 1, but the proofs let a
-result come at any clock from one to ``HDR_LATENCY`` clocks after it, so
-they do not rest on the exact figure. The ingress proofs also set the
-parameter ``DELAY_SPARE`` of ``tk_ingress`` to 0 (42 as shipped), which
-sizes the delay buffer for one frame and the end of the frame ahead, so a
-frame is taken only while the buffer is empty. ``DELAY_SPARE`` = 1 is the
-smallest value that lets a frame be taken behind another (a room limit of
-two entries at both sizes), and the two-row proof of committed-profile
-frames with it was stopped unfinished after 1,200 s. The other ingress
-tasks were not run with it. Frames that wait in the delay buffer for an
-accumulator set are in every ingress task but the wide run, which holds the
-sets ready (ReadyStart_R). Without that restriction the wide run also
-passed, in 651 s on a loaded machine against 100 s with it, too close to
-the time-out for CI. Every
-ingress proof also proves invariants of the delay buffer (DelayReadInRange_I, FramesReserved_I, ReserveBounded_I,
-HeadersReserved_I, HeadersOwned_I, FirstPushSound_I, FirstEntrySound_I).
-They relate its entries, frame queue and result FIFO to the frames taken
-and the headers sent, and PDR did not find them alone once header frames
-were in. The egress proofs restrict frames to one or two rows,
+frames are in every ingress task, proofs and covers alike. The header
+decoder is read as a black box whose outputs are held to its contract
+(Section 7.4). The decoder answers exactly ``HDR_LATENCY`` clocks after
+beat 1, but the proofs let a result come at any clock from one to
+``HDR_LATENCY`` clocks after it, so they do not rest on the exact figure.
+The ingress proofs set the parameter ``DELAY_SPARE`` of ``tk_ingress`` to
+0 (42 as shipped), which sizes the delay buffer for one frame and the end
+of the frame ahead, so a frame is taken only while the buffer is empty.
+formal-ingress-spare sets it to 1, the smallest value that lets a frame be
+taken behind another (a room limit of two entries). Frames that wait in the
+delay buffer for an accumulator set are in every ingress task.
+
+The ingress proofs are k-inductions of depth 3. Their invariants tie the
+delay buffer to the checker's queue of takes. Every take not yet closed
+towards the syndrome unit is in exactly one place, oldest first: the
+buffer's output frame (its first entry has left, its close has not), the
+frame queue, or the ingress before its first push (TakesInFlight_I,
+FirstsQueued_I). The output frame, each queued frame and the ingress's
+newest frame carry the slot, base and number of their take
+(OutFrameOfTake_I, QueuedFrameOfTake_I, IngressFrameOfTake_I), and the
+live entries follow their frame's first entry (EntryChain_I,
+TailBeforePush_I). The beats of each take, sent by the buffer or live in
+it, stay within its claim and equal the beats the ingress pushed
+(BeatsInClaim_I, IngressBeatsKept_I), and the pointers of the entries,
+frame queue and result FIFO follow their counts (WriteAfterLive_I,
+FrameWriteAfterLive_I, ResultWriteAfterLive_I). Further invariants hold
+the ingress stage, the header beats and the store view to the source
+frame. The relations of the entries, frame queue and result FIFO to the
+frames taken and the headers sent (DelayReadInRange_I, FramesReserved_I,
+ReserveBounded_I, HeadersReserved_I, HeadersOwned_I, FirstPushSound_I,
+FirstEntrySound_I) are among them. PDR runs with header frames in did not
+finish within the time-out of 1,200 s, so the ingress is proved by
+induction.
+
+The egress proofs restrict frames to one or two rows,
 N - K <= 4 and at most ``MAX_BEATS`` beats (ProfileInScope_R), and reduce
 the status FIFO to four entries, which they fill (StatusFull_C). The egress keeps ``MAX_ROWS = 8``,
 because its intake reads fixed row indices past the second. Header frames
@@ -808,10 +819,11 @@ machine at a load average of 10 to 18 from other jobs. The whole run took
 403 s with the four simulator runs of Section 7.6, and was set by the
 engine proof and the evaluator's rows proof (289 s each). That run had
 neither formal-egress-header nor formal-egress-header-cover, and the whole
-run has not been measured with them. The ingress rows are from a later
-run of the ingress tasks, with header frames in formal-ingress-header and
-the cover tasks, at a load average of 15 to 18. In that run formal-ingress-cover took 8 s and
-formal-ingress-wide-cover 10 s. The
+run has not been measured with them. The ingress rows and formal-hdr-decoder
+are from a later run of those tasks alone with ``make -j3``, header frames
+in every ingress task, at a load average of about 17. In that run
+formal-ingress-cover took 160 s, formal-ingress-wide-cover 191 s,
+formal-ingress-spare-cover 84 s and formal-hdr-decoder-cover 8 s. The
 egress rows are from a later run of the egress tasks, with header frames in
 the proofs. In that run formal-egress-cover took 130 s and
 formal-egress-header-cover 74 s. The syndrome rows are from the whole run.
@@ -835,8 +847,8 @@ formal-store-ring          no live beat of the ring is overwritten             k
                            an offer stays until taken (OfferHeld_A), the
                            claim inside the ring (ClaimInRing_I) and over
                            every written beat (ClaimCoversWrites_I)
-formal-ingress             closes in the order of takes, each once, with the   unbounded (PDR)  271 s
-                           slot of the take (CloseInTakeOrder_A,
+formal-ingress             closes in the order of takes, each once, with the   k-induction,     94 s
+                           slot of the take (CloseInTakeOrder_A,               depth 3
                            FirstBeatOfTake_A, BeatOfTake_A), numbered from
                            reset (CloseNumbered_A), the store close two
                            clocks after the last beat and inside the open
@@ -848,28 +860,27 @@ formal-ingress             closes in the order of takes, each once, with the   u
                            the claim of each take (ClaimOfProfile_A) and
                            the writes of each frame (WritesOfFrame_A), no
                            beat from a frame without writes
-                           (QuietFrameSendsNothing_A), a profile error
-                           exactly for a take without claim
+                           (QuietFrameSendsNothing_A) or from a header
+                           error frame (HeaderErrorSendsNothing_A), a
+                           profile error exactly for a take without claim
                            (ProfileErrorUnclaimed_A), no overflow of the
                            delay buffer's entries, frame queue and result
                            FIFO (DelayEntryRoom_A, DelayFrameRoom_A,
-                           DelayResultRoom_A), and what the store and the
+                           DelayResultRoom_A), header beats as the header
+                           decoder assumes them (HeaderStartWhenReady_A,
+                           HeaderFirstWhenClosed_A, HeaderSecondWhenOpen_A)
+                           with at most ``SLOTS`` awaiting a result
+                           (HeadersBounded_A), and what the store and the
                            syndrome unit assume of the ingress
-                           (Section 7.4), at one or two rows, for
-                           committed-profile frames (CommittedOnly_R)
-formal-ingress-header      header frames with the rest, at one or two rows:    unbounded (PDR)  415 s
-                           the properties of formal-ingress on the store
-                           side (TakeOffered_A to WritesOfFrame_A,
-                           StoreCloseAfterLastBeat_A), the delay buffer's
-                           room, starts only with a free accumulator set
-                           (StartWhenReady_A, FirstOnBeat_A), header beats
-                           as the header decoder assumes them
-                           (HeaderStartWhenReady_A, HeaderFirstWhenClosed_A,
-                           HeaderSecondWhenOpen_A) and at most ``SLOTS``
-                           headers awaiting a result (HeadersBounded_A),
-                           under the decoder's contract (Section 7.4)
-formal-ingress-wide        the properties of formal-ingress at up to three     unbounded (PDR)  100 s
-                           rows, with the accumulator sets held ready
+                           (Section 7.4), at one or two rows, header frames
+                           included
+formal-ingress-wide        the properties of formal-ingress at up to three     k-induction,     192 s
+                           rows                                                depth 3
+formal-ingress-spare       the properties of formal-ingress with               k-induction,     152 s
+                           ``DELAY_SPARE`` = 1, where a frame can be taken     depth 3
+                           behind another
+formal-hdr-decoder         ``start_ready`` of the header decoder stays high    unbounded (PDR)  7 s
+                           until a beat 0 (StartReadyHeld_A)
 formal-syndrome            every context write, raw or from the erasure        k-induction,     46 s
                            unit, names a slot held by a frame in the unit      depth 4
                            (WriteOwnSlot_A) and closed there
@@ -944,93 +955,112 @@ formal-egress-header       each header beat leaves the packer once, in         k
 =========================  ==================================================  ===============  ========
 
 The cover tasks (``formal-store-cover``, ``formal-ingress-cover``,
-``formal-ingress-wide-cover``, ``formal-syndrome-cover``,
+``formal-ingress-wide-cover``, ``formal-ingress-spare-cover``,
+``formal-hdr-decoder-cover``, ``formal-syndrome-cover``,
 ``formal-engine-cover``, ``formal-tracker-cover``,
 ``formal-root-search-cover``, ``formal-error-eval-cover``,
 ``formal-egress-cover`` and ``formal-egress-header-cover``) must reach
-every cover point of their checker, so a vacuous assumption fails the run. Their results are listed in the next
-table, with the step at which each point was reached (ingress steps at one
-or two rows, then at three).
+every cover point of their checker, so a vacuous assumption fails the run.
+Their results are listed in the next table, with the step at which each
+point was reached (ingress steps at one or two rows, then at three).
+formal-ingress-spare-cover reaches every ingress point of one or two rows
+as well, at the same steps except FrameWriteSecondTurn_C (10) and
+FrameReadSecondTurn_C (11), and TakeBehindFrame_C, which only a buffer
+with a spare entry can reach.
 
-======================  ==================================================  =======
-Cover point             Meaning                                             Step
-======================  ==================================================  =======
-ShortClaimReturned_C    a close that gives back unwritten beats (store)     4
-WriteBeyondRoom_C       a write past the room limit of an offer             9
-AllSlotsHeld_C          every slot of the store held (pkg_ring)             10
-QueueWrap_C             a take at the base queue's first entry again        11
-RingWrap_C              a write at the last ring position                   11
-ProfileErrorClosed_C    a profile-error frame closed by the ingress         5, 5
-OneBeatFrame_C          first beat and close in one clock                   5, 5
-ShortClaimClosed_C      an ingress close that gives back unwritten beats    5, 5
-CloseWithTake_C         last write, close and next take in one clock        6, 6
-CloseHeldBack_C         a close to the syndrome unit later than two clocks  6, 6
-                        after the last beat
-StartHeldBack_C         a first beat to the syndrome unit later than two    6, 6
-                        clocks after its accept
-LongFrameClosed_C       a long frame closed                                 7, 7
-FullFrameClosed_C       a frame of ``MAX_BEATS`` beats                      8, 10
-TwoRowsClosed_C         a two-row frame closed                              8, 8
-RowWrapClosed_C         a three-row frame, rows wrapping between beats      10
-SecondTurn_C (ingress)  the take queue wraps twice                          11, 11
-RingWrap_C (ingress)    a write at the last ring position                   12, 12
-HeaderDisabledClosed_C  a header frame closed as a profile error while      5, 5
-                        HDR_CFG.ENABLE is 0
-ShortHeaderClosed_C     a header frame ended on a header beat, closed with  5, 5
-                        its whole claim returned
-HeaderClaimReturned_C   a header frame's store close giving back the part   7, 7
-                        of its claim it did not write
-HeaderErrorClosed_C     a header error frame closed                         8, 8
-HeaderHeldBack_C        a header frame's close held in the delay buffer     8, 8
-                        past its store close
-TwoHeadersPending_C     two headers awaiting their results                  8, 8
-HeaderFrameClosed_C     a header frame closed with its beats sent           9, 9
-AllSlotsOwned_C         both slots held by frames in the syndrome unit      4
-HeaderErrorLeaves_C     a header error frame with zero profile leaves the   4
-                        syndrome unit
-WriteAfterReuse_C       a context write after the close queue wraps         6
-DescWaitsOnErasure_C    a drained head frame held back by erasure writes    6
-BothContexts_C          both engine contexts past their last word           6
-BothLongest_C           the same with 8 steps in each                       8
-OutOfOrder_C            the later job's result taken first                  6
-AllSlotsTracked_C       every slot in the tracker (pkg_two)                 4
-TagWrap_C               the arrival queue wraps                             5
-SecondTurn_C            the arrival queue wraps a second time               8
-HeldOffer_C             a root search offer held under backpressure         3
-BypassLeaves_C          a bypassed job leaves the root search               3
-SecondTurn_C (root)     a job leaves at the end of the checker queue's      10
-                        second turn
-DecodeLeaves_C          a decoded job leaves the root search                6
-LongestWait_C           a root search job waiting 20 clocks for its offer   23
-LocatorFull_C           two frames in the evaluator's locator               4
-HeldVerdict_C           a verdict held under backpressure                   8
-SkipLeaves_C            a skipped frame leaves the evaluator                8
-FactorGroups_C          a row with more than 4 erasures, two factor groups  11
-DecodedLeaves_C         a decoded two-row frame leaves the evaluator        13
-SecondTurn_C (eval)     a verdict leaves at the end of the checker queue's  29
-                        second turn
-QueueFull_C             SLOTS frames between order and release (egress)     5
-ShortFrameRecord_C      verdict of a short, long or profile frame           7
-RecordWithoutData_C     verdict of an accepted frame without data (drop)    7
-HeaderErrorRecord_C     verdict of a header error frame at the egress       7
-HeaderWithoutData_C     verdict of a decoded header frame without data      7
-                        (drop)
-ReleaseBeforeData_C     store release while data frames still wait          9
-RingSecondTurn_C        second read at the last ring position               10
-HeaderBeatOut_C         a header beat leaves the egress                     12
-TwoDataFrames_C         a data frame ends with another one behind it        15
-QueueWrap_C (egress)    fourth release, the queue pointers wrap             16
-TagWrap_C (egress)      eighth response, the read tags wrap                 16
-HeaderThenCommitted_C   a committed frame's first beat right after a        16
-                        header frame's last
-CommittedThenHeader_C   a header beat right after a committed frame's last  16
-                        beat
-StatusFull_C            data held off while the status FIFO is full         18
-OutputWrap_C            eighth output beat, the output FIFO wraps           21
-TwoHeadersWaiting_C     two header beats in the packer                      5
-HeaderWordOut_C         a header beat leaves the packer                     7
-HeaderAfterLast_C       a header beat right after a frame's tlast           7
-======================  ==================================================  =======
+==========================  ==================================================  =======
+Cover point                 Meaning                                             Step
+==========================  ==================================================  =======
+ShortClaimReturned_C        a close that gives back unwritten beats (store)     4
+WriteBeyondRoom_C           a write past the room limit of an offer             9
+AllSlotsHeld_C              every slot of the store held (pkg_ring)             10
+QueueWrap_C                 a take at the base queue's first entry again        11
+RingWrap_C                  a write at the last ring position                   11
+ProfileErrorClosed_C        a profile-error frame closed by the ingress         5, 5
+OneBeatFrame_C              first beat and close in one clock                   5, 5
+ShortClaimClosed_C          an ingress close that gives back unwritten beats    5, 5
+CloseWithTake_C             last write, close and next take in one clock        6, 6
+CloseHeldBack_C             a close to the syndrome unit later than two clocks  6, 6
+                            after the last beat
+StartHeldBack_C             a first beat to the syndrome unit later than two    6, 6
+                            clocks after its accept
+LongFrameClosed_C           a long frame closed                                 7, 7
+FullFrameClosed_C           a frame of ``MAX_BEATS`` beats                      8, 10
+TwoRowsClosed_C             a two-row frame closed                              8, 8
+RowWrapClosed_C             a three-row frame, rows wrapping between beats      10
+SecondTurn_C (ingress)      the take queue wraps twice                          11, 11
+RingWrap_C (ingress)        a write at the last ring position                   12, 12
+HeaderDisabledClosed_C      a header frame closed as a profile error while      5, 5
+                            HDR_CFG.ENABLE is 0
+ShortHeaderClosed_C         a header frame ended on a header beat, closed with  5, 5
+                            its whole claim returned
+HeaderClaimReturned_C       a header frame's store close giving back the part   7, 7
+                            of its claim it did not write
+HeaderErrorClosed_C         a header error frame closed                         8, 8
+HeaderHeldBack_C            a header frame's close held in the delay buffer     8, 8
+                            past its store close
+TwoHeadersPending_C         two headers awaiting their results                  8, 8
+HeaderFrameClosed_C         a header frame closed with its beats sent           9, 9
+RingSecondTurn_C (ingress)  a second write at the last ring position            20, 20
+EntryWriteSecondTurn_C      a second write at the delay buffer's last entry     19, 23
+EntryReadSecondTurn_C       a second read of the delay buffer's last entry      20, 24
+FrameWriteSecondTurn_C      a second write at the frame queue's last place      12, 12
+FrameReadSecondTurn_C       a second read of the frame queue's last place       14, 14
+ResultWriteSecondTurn_C     a second header result at the FIFO's last place     14, 14
+ResultReadSecondTurn_C      a second header result read from the FIFO's last    15, 15
+                            place
+TakeBehindFrame_C           a frame taken while the delay buffer holds another  5
+                            (``DELAY_SPARE`` = 1)
+ReadyDrops_C                the header decoder's ``start_ready`` falls after a  3
+                            beat 0
+ReadyKept_C                 ``start_ready`` held over a clock without a beat 0  3
+ReadyReturns_C              ``start_ready`` back after the gap of a beat 0      6
+AllSlotsOwned_C             both slots held by frames in the syndrome unit      4
+HeaderErrorLeaves_C         a header error frame with zero profile leaves the   4
+                            syndrome unit
+WriteAfterReuse_C           a context write after the close queue wraps         6
+DescWaitsOnErasure_C        a drained head frame held back by erasure writes    6
+BothContexts_C              both engine contexts past their last word           6
+BothLongest_C               the same with 8 steps in each                       8
+OutOfOrder_C                the later job's result taken first                  6
+AllSlotsTracked_C           every slot in the tracker (pkg_two)                 4
+TagWrap_C                   the arrival queue wraps                             5
+SecondTurn_C                the arrival queue wraps a second time               8
+HeldOffer_C                 a root search offer held under backpressure         3
+BypassLeaves_C              a bypassed job leaves the root search               3
+SecondTurn_C (root)         a job leaves at the end of the checker queue's      10
+                            second turn
+DecodeLeaves_C              a decoded job leaves the root search                6
+LongestWait_C               a root search job waiting 20 clocks for its offer   23
+LocatorFull_C               two frames in the evaluator's locator               4
+HeldVerdict_C               a verdict held under backpressure                   8
+SkipLeaves_C                a skipped frame leaves the evaluator                8
+FactorGroups_C              a row with more than 4 erasures, two factor groups  11
+DecodedLeaves_C             a decoded two-row frame leaves the evaluator        13
+SecondTurn_C (eval)         a verdict leaves at the end of the checker queue's  29
+                            second turn
+QueueFull_C                 SLOTS frames between order and release (egress)     5
+ShortFrameRecord_C          verdict of a short, long or profile frame           7
+RecordWithoutData_C         verdict of an accepted frame without data (drop)    7
+HeaderErrorRecord_C         verdict of a header error frame at the egress       7
+HeaderWithoutData_C         verdict of a decoded header frame without data      7
+                            (drop)
+ReleaseBeforeData_C         store release while data frames still wait          9
+RingSecondTurn_C            second read at the last ring position               10
+HeaderBeatOut_C             a header beat leaves the egress                     12
+TwoDataFrames_C             a data frame ends with another one behind it        15
+QueueWrap_C (egress)        fourth release, the queue pointers wrap             16
+TagWrap_C (egress)          eighth response, the read tags wrap                 16
+HeaderThenCommitted_C       a committed frame's first beat right after a        16
+                            header frame's last
+CommittedThenHeader_C       a header beat right after a committed frame's last  16
+                            beat
+StatusFull_C                data held off while the status FIFO is full         18
+OutputWrap_C                eighth output beat, the output FIFO wraps           21
+TwoHeadersWaiting_C         two header beats in the packer                      5
+HeaderWordOut_C             a header beat leaves the packer                     7
+HeaderAfterLast_C           a header beat right after a frame's tlast           7
+==========================  ==================================================  =======
 
 Every proof but the tracker's bounded run is unbounded, so each holds over
 every turn of the slots, queues and pointers of its size. The covers show
@@ -1038,7 +1068,9 @@ that the assumptions let them wrap. The k-induction proofs close through
 invariants (the ``_I`` properties) that tie a shadow of the checker to the
 unit's own pointers and queues: in the ring proof the beats written per
 frame and the newest frame's claim, in the syndrome proof the frame queue,
-drain pointer, row counter, accumulator sets and erasure job queue, and in
+drain pointer, row counter, accumulator sets and erasure job queue, in the
+ingress proofs the delay buffer's entries, frame queue, result FIFO and
+output frame, the ingress stage and the store view (Section 7.2), and in
 the egress proofs the order queue, read tags, status FIFO and output FIFO.
 The egress checker takes the header beat of a header frame as beat 0 of the
 frame, ahead of its data beats. HeaderDue_I, HeldHeader_I and
@@ -1078,13 +1110,11 @@ Link                What the proof gives the next link                   Proof
 store slots         a slot is offered and taken only while free          formal-store-slots
 ingress             closes leave in the order of takes, each exactly     formal-ingress,
                     once, with the slot of the take and numbered from    formal-ingress-wide,
-                    reset. The store close comes two clocks after the    formal-ingress-header
-                    last beat, and the close to the syndrome unit in
-                    that clock or later. Writes stay inside the claim
-                    from its base, and beats to the syndrome unit
-                    inside the claim of their take. For header frames
-                    only the store side, the buffer room and the starts
-                    with a free accumulator set are proved
+                    reset, header frames included. The store close       formal-ingress-spare
+                    comes two clocks after the last beat, and the close
+                    to the syndrome unit in that clock or later. Writes
+                    stay inside the claim from its base, and beats to
+                    the syndrome unit inside the claim of their take
 store ring          no live beat is overwritten, a frame's base follows  formal-store-ring
                     the last beat written
 syndrome unit       descriptors leave in close order, never more than    formal-syndrome,
@@ -1124,19 +1154,25 @@ leaves is an in-order prefix of what entered, with nothing lost or
 duplicated in between. That every frame eventually leaves is not proved for
 the whole chain (Section 7.5).
 
-The ingress's order and count proofs (formal-ingress, formal-ingress-wide)
-still leave header frames out (CommittedOnly_R), so for header frames the
-chain is complete only from the syndrome unit to the egress. With header
-frames in, formal-ingress-header proves the ingress's takes, claims and
-writes at the store, the room of its delay buffer, its starts with a free
-accumulator set and its header beats. The order of their starts and
-closes towards the syndrome unit is checked in simulation only
-(Section 7.5). The syndrome proofs take header error and short-header
-frames, whose profile is all zero (Section 7.2). The tracker, root search
-and evaluator proofs put no restriction on the header flag, which they
-leave without a load. At the egress, header frames are proved with the
-rest. The content of
-the header beat is proved in two parts joined at the packer's input, as the
+Header frames are in every link of the chain. The ingress proofs take
+them with the rest, header error, short-header and disabled-header frames
+included, so their takes, writes, starts, beats and closes towards the
+syndrome unit are in take order like those of committed-profile frames.
+The syndrome proofs take every frame with beats at one or two rows,
+whatever its header flag, and header error and short-header frames, whose
+profile is all zero (Section 7.2). The tracker, root search and evaluator proofs put no
+restriction on the header flag, which they leave without a load. At the
+egress, header frames are proved with the rest.
+
+Every link is proved unbounded at its reduced size, by PDR or by
+k-induction (Section 7.3): the store, the ingress at one or two rows, at
+three rows and with one spare entry, the syndrome unit, the tracker at two
+slots, the engines, the root search, the evaluator and the egress. The
+only bounded run is formal-tracker-bmc, which repeats the tracker's
+properties at four slots for 10 clocks beside the unbounded proof at two
+slots.
+
+The content of the header beat is proved in two parts joined at the packer's input, as the
 evaluator is joined at its row handshake. formal-egress-data proves that at
 each header beat the profile given at the packer's last start is the
 frame's (HeaderWordSent_A), and formal-egress-header that the packer sends
@@ -1169,15 +1205,19 @@ The neighbour assumptions of each link are proved as follows.
   (ResultForHeader_M), the oldest header gets its result within
   ``HDR_LATENCY`` clocks of its beat 1 (ResultInLatency_M), and a result of
   cause 0 carries a profile that passes the commit checks
-  (ResultProfileSane_M). No proof gives these. test-hdr_decoder checks
-  every result in order at exactly ``HDR_LATENCY`` clocks and
-  ``start_ready`` high from ``HDR_GAP`` clocks after each beat 0, and
-  FixedLatency_A of ``tk_hdr_decoder`` checks the latency in every
-  simulation. That ``start_ready`` does not rise earlier and fall again
-  rests on the decoder's gap counter, which counts down to 0 and stays
-  there. The profile of each good header is compared
-  with the model there, and its rows, length and dimensions pass the checks
-  of ``tk_profile_check``. In turn the ingress proves what the decoder
+  (ResultProfileSane_M). HeaderReadyHeld_M is proved as StartReadyHeld_A
+  in formal-hdr-decoder. Its checker keeps the same register as the
+  ingress checker (``start_ready`` high and no beat 0 in the clock before)
+  and asserts ``start_ready`` in the clock after, and StartReadyHeld_A of
+  ``tk_hdr_decoder`` checks the same in every simulation. The proof reads
+  the decoder with its locator units, correction and profile stage cut to
+  free values, because ``start_ready`` rests on the gap counter alone. No
+  proof gives the other three. test-hdr_decoder checks every result in
+  order at exactly ``HDR_LATENCY`` clocks and ``start_ready`` high from
+  ``HDR_GAP`` clocks after each beat 0, and FixedLatency_A of
+  ``tk_hdr_decoder`` checks the latency in every simulation. The profile
+  of each good header is compared with the model there, and its rows,
+  length and dimensions pass the checks of ``tk_profile_check``. In turn the ingress proves what the decoder
   assumes of its beats (StartWhenReady_A, FirstWhenClosed_A and
   SecondWhenOpen_A of ``tk_hdr_decoder``) as HeaderStartWhenReady_A,
   HeaderFirstWhenClosed_A and HeaderSecondWhenOpen_A.
@@ -1232,23 +1272,12 @@ every property of the checkers runs as an assertion (Section 7.6):
   ingress), which holds because only a start takes an accumulator set and
   every frame in the unit holds a decode slot, and its room for a close
   without beats (CloseOnlyRoom_M of the syndrome unit);
-* the ingress with spare entries in its delay buffer (``DELAY_SPARE`` = 42
-  as shipped, 1 tried), where several frames wait in the buffer at once;
-* the starts, beats and closes of header frames towards the syndrome unit
-  and their order (CommittedOnly_R of formal-ingress and
-  formal-ingress-wide). With header frames in, no PDR run of all the
-  properties finished within 1,200 s. At two rows with the buffer
-  invariants, the run stopped at 1,200 s had proved 35 of the 43
-  properties and left open BeatInFrame_A, BeatInsideClaim_A,
-  BeatOfTake_A, CloseInTakeOrder_A, CloseNumbered_A, CloseSaneProfile_A,
-  FirstBeatOfTake_A and ProfileErrorUnclaimed_A. The last properties it
-  proved took 19 to 20 minutes. formal-ingress-header therefore leaves out
-  the 16 properties of beats and closes towards the syndrome unit, and the
-  proofs of the order of header frames begin at the syndrome unit
-  (Section 7.4);
-* the header decoder's contract (HeaderReadyHeld_M, ResultForHeader_M,
-  ResultInLatency_M, ResultProfileSane_M), checked by test-hdr_decoder
-  (Section 7.4);
+* the ingress at the shipped ``DELAY_SPARE`` of 42, where up to
+  ``FRAME_DEPTH`` (8) frames can wait in the delay buffer. The proofs run
+  ``DELAY_SPARE`` = 0 and 1 with two slots, so at most two frames are in the
+  buffer at once;
+* the header decoder's results (ResultForHeader_M, ResultInLatency_M,
+  ResultProfileSane_M), checked by test-hdr_decoder (Section 7.4);
 * the context store answering only requests (ResponseRequested_M of the
   tracker and the evaluator), the store answering each read once and in
   order (ResponseRequested_M of the egress), and the outcome of a verdict
@@ -1304,6 +1333,8 @@ frames. hdr_random sends 600 header frames with random codes, so the header
 properties of the egress checkers and the header decoder's contract as the
 ingress checker assumes it run on the top level. It passed with 600 slot
 takes and closes checked at the ingress and 284 header beats at the egress.
+The header decoder's checker is bound there too, and a later run of
+hdr_random checked StartReadyHeld_A over 327 headers in 169 s.
 Before it was added, 14 header tests of the top level were run once with
 the egress checkers bound, outside the make targets, and passed with 3 to
 270 header beats checked per test.
@@ -1325,6 +1356,11 @@ ingress write position not reloaded from the base      FirstBeatAtBase_A, WriteC
 ingress slot inverted                                  CloseInTakeOrder_A, FirstBeatOfTake_A       5
 ingress sequence number off by one                     CloseNumbered_A                             5
 ingress lane rows not wrapped between beats            WriteInsideClaim_A (wide run only)          11
+ingress sequence number not stepped for header         IngressNumber_I, CloseNumbered_A (bounded   5
+frames                                                 run without the invariants, step 7)
+delay buffer sends a decoded header frame's first      HeadersOwned_I, HeadersReserved_I,          6
+entry without its result                               CloseSaneProfile_A (bounded run without
+                                                       the invariants, step 7)
 syndrome descriptor before its words are written       WriteOwnSlot_A, WriteClosedFrame_A          5
 syndrome descriptor from the newest entry              DescInCloseOrder_A                          4
 syndrome descriptor ignoring pending erasure writes    JobOfFrame_I (induction), a bounded run

@@ -119,7 +119,7 @@ Header frames were measured on release 1.1 by the targets in the next table.
 | each of those routed netlists equal to its RTL | proved | 8 of 8 proved (the error evaluator in 2,191 s) | equivalence-<unit> |
 | release netlist passes top-level tests with header frames | pass | pass, store_wrap (640 frames of every outcome), hdr_random (600 header frames of random codes) and enc_header (72 encoder header frames) | gls, gls GLS_TEST=<test> |
 | release netlist from unknown state leaves reset with every control output known | pass | pass | reset-x |
-| order, ownership and bounds by SymbiYosys, header frames in | proved | 16 of 17 proofs unbounded (the tracker's four-slot run bounded at 10 clocks), with header frames in the egress proofs and in formal-ingress-header (store, delay buffer, header beats); the ingress order proofs still leave them out (known issues) | formal |
+| order, ownership and bounds by SymbiYosys, header frames in | proved | 17 of 18 proofs unbounded (the tracker's four-slot run bounded at 10 clocks), with header frames in every link from the ingress to the egress | formal |
 
 `measure-decode-full` (149,000 frames in 74 shards) runs outside CI. It was
 run again on the RTL of this release and gave the figures above, in about
@@ -171,7 +171,7 @@ not fail CI. No test is listed there now. The open items are these.
 
 | Item | Reason |
 |---|---|
-| Header frames in the proofs | the ingress's order and count proofs (formal-ingress, formal-ingress-wide) still leave header frames out (`CommittedOnly_R`), because with them PDR did not finish within the 1,200 s time-out. formal-ingress-header proves header frames at the store, the room of the delay buffer, starts with a free accumulator set and the header beats, under assumptions of the header decoder's contract that test-hdr_decoder checks. Every ingress proof builds the delay buffer without spare entries (`DELAY_SPARE` = 0, because 1 did not finish in 1,200 s), so the order chain holds for header frames from the syndrome unit on. The header decoder is checked by simulation only (`doc/verification.rst`, section 7.5) |
+| Header decoder in the proofs | the ingress proofs read the header decoder as a black box under its contract. That its `start_ready` stays high until a beat 0 is proved (formal-hdr-decoder), but its results (one per header, in order, within `HDR_LATENCY` clocks, with a profile that passes the commit checks) are checked by test-hdr_decoder only. The ingress proofs build the delay buffer with 0 or 1 spare entries (`DELAY_SPARE`, 42 as shipped) at two slots (`doc/verification.rst`, section 7.5) |
 | Encoder header beats behind a buffer wait | a header frame whose derivation waits for a free vector buffer, behind a frame of fewer than five beats with its header, sends its header beats up to 8 clocks after the last beat ahead, just before its data, where `doc/architecture.rst` (section 8.4) has them leave straight after that beat. Its data start when the section says. It was seen with the profiles (1, 255), (1, 32) and (1, 64) in turn in a run outside the suite, and no test of the suite covers it. The intake takes such a first beat only once the frame two back has freed its buffer, and a descriptor queue that passes an entry through in one clock would add a path from the datapath's issue into the intake's wide holding register |
 | Root search of failing frames | a job with an outer pass (a failing frame whose locator has roots beyond N or a coefficient above L) takes 8 to 11 clocks, and the rate rule of `doc/architecture.rst` (section 6) leaves such jobs out. A bypass job is taken only while the search is idle or on its last group, so decoded and bypass frames in turn at N = 255 take 6 clocks each, far below the 16 beats of such a frame |
 | Synthesis margin | make synth meets the clock on the release RTL (+67.2 ps), but the tool's results vary between runs by tens of picoseconds, also for units whose RTL did not change (the first header tree's ingress gave +18.4 ps and then -60.8 ps). The five runs after the first change to the delay buffer met the clock with +17.4 to +75.0 ps (`doc/synthesis.rst`, section 8.1) |
