@@ -56,7 +56,7 @@ $(foreach proof,$(FORMAL_PROOFS),$(eval $(call FORMAL_RULE,$(word 1,$(subst :, ,
 
 # The longest proofs by their last run times, which CI starts ahead of every
 # other check
-FORMAL_FIRST := formal-ingress-header formal-ingress formal-ingress-wide formal-store-ring
+FORMAL_FIRST := formal-store-ring formal-ingress-wide formal-ingress-wide-cover formal-ingress-cover formal-ingress-spare
 
 .PHONY: formal-first
 formal-first:
