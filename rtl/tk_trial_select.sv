@@ -163,7 +163,6 @@ module tk_trial_select
   logic          [  GROUPS_W-1:0] start_groups;
   trial_cfg_t                       close_trial;
   logic          [  GROUPS_W-1:0] release_groups;
-  logic          [  GROUPS_W-1:0] pair_need;
 
   // Stage 1: rows of every column within the beat
   logic          [     REL_W-1:0] rel              [LANES];
@@ -305,13 +304,12 @@ module tk_trial_select
   assign close_trial  = frame_start ? beat_trial_i : frame_trial_q;
 
   // A start needs a queue entry and room for the largest frame. Two starts
-  // in a row are asked for only behind a one-beat frame, whose groups are
-  // counted here before the ring pointers see them.
-  assign pair_need          = held_q + (frame_start ? start_groups : '0);
+  // in a row are asked for only behind a one-beat frame, and both are
+  // counted at their largest, so no input reaches these outputs.
   assign start_ready_o      = (inflight_q < (QUEUE_W + 1)'(QUEUE_DEPTH))
                               && (held_q <= GROUPS_W'(RING_GROUPS - MAX_GROUPS));
   assign start_pair_ready_o = (inflight_q < (QUEUE_W + 1)'(QUEUE_DEPTH - 1))
-                              && (pair_need <= GROUPS_W'(RING_GROUPS - MAX_GROUPS));
+                              && (held_q <= GROUPS_W'(RING_GROUPS - 2 * MAX_GROUPS));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
