@@ -82,6 +82,10 @@ struct Options {
 
 std::mt19937_64 rng;
 
+// Frames that reach the corner cases, counted as they are made
+int ties_at_cut = 0;
+int short_of_candidates = 0;
+
 int uniform(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); }
 bool chance(int pct) { return uniform(0, 99) < pct; }
 
@@ -183,6 +187,21 @@ Frame make_frame(int id, const Shape& shape) {
       }
     }
     f.want = tkm::select_trials(f.rel, candidate, f.rows, n, f.cfg);
+
+    std::vector<int> scores;
+    for (int c = 0; c < n; c++) {
+      if (!candidate[c]) continue;
+      int score = 0;
+      for (int r = 0; r < f.rows; r++) score += f.rel[r][c];
+      scores.push_back(score);
+    }
+    std::sort(scores.begin(), scores.end());
+    const int size = static_cast<int>(scores.size());
+    for (int k = 0; k < f.cfg.count; k++) {
+      const int e = f.cfg.erase[k];
+      if (e < size && scores[e - 1] == scores[e]) ties_at_cut++;
+      if (e > size) short_of_candidates++;
+    }
   }
   return f;
 }
@@ -223,6 +242,7 @@ class Bench {
   int checked() const { return checked_; }
   int lists_with_entries() const { return lists_with_entries_; }
   int resets() const { return resets_; }
+  int pair_starts() const { return pair_starts_; }
   long latency(int cls) const { return max_latency_[cls]; }
 
  private:
@@ -252,6 +272,7 @@ class Bench {
   int checked_ = 0;
   int lists_with_entries_ = 0;
   int resets_ = 0;
+  int pair_starts_ = 0;
   int next_id_ = 0;
   long max_latency_[3] = {0, 0, 0};
 };
@@ -379,6 +400,10 @@ void Bench::run(const Phase& phase) {
   int beat = 0;
   int close_wait = 0;
   bool start_now = false;
+  // A first beat goes out only when granted in the clock before it, by
+  // start_pair_ready_o when that clock carried a first beat itself
+  bool may_start = true;
+  bool started_last = false;
   int stall = 0;
   int held_starts = 0;
   int since_reset = 0;
@@ -406,6 +431,7 @@ void Bench::run(const Phase& phase) {
       sending = false;
       held = false;
       start_now = true;
+      may_start = true;
       idle_inputs();
       if (pending.empty()) break;
     }
@@ -414,9 +440,9 @@ void Bench::run(const Phase& phase) {
     if (!sending && !pending.empty() && in_flight < kSlots && (start_now || !chance(phase.gap_pct))) {
       Frame& next = pending.front();
       const bool needs_start = next.verdict != kProfile;
-      if (needs_start && !dut_->start_ready_o) {
+      if (needs_start && !may_start) {
         held_starts++;
-        if (phase.rate) error("first beat held: start_ready_o low, " + describe(next));
+        if (phase.rate) error("first beat held by the start handshake, " + describe(next));
       } else {
         cur = next;
         pending.pop_front();
@@ -505,6 +531,10 @@ void Bench::run(const Phase& phase) {
       }
     }
 
+    const bool started = dut_->beat_valid_i && dut_->beat_first_i;
+    if (started && started_last) pair_starts_++;
+    started_last = started;
+    may_start = started ? dut_->start_pair_ready_o : dut_->start_ready_o;
     tick();
     if (cycle_ - last_progress > opt_.watchdog) {
       error("watchdog: no list for " + std::to_string(opt_.watchdog) + " clocks, " +
@@ -589,9 +619,13 @@ int main(int argc, char** argv) {
   const double seconds =
       std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
 
-  std::printf("lists checked %d (%d with entries), resets %d, cycles %ld, %.0f cycles/s\n",
-              bench.checked(), bench.lists_with_entries(), bench.resets(), bench.cycles(),
+  std::printf("lists checked %d (%d with entries), resets %d, first beats on two clocks in a row "
+              "%d, cycles %ld, %.0f cycles/s\n",
+              bench.checked(), bench.lists_with_entries(), bench.resets(), bench.pair_starts(),
+              bench.cycles(),
               seconds > 0 ? bench.cycles() / seconds : 0.0);
+  std::printf("trial cuts inside a tie %d, trials short of candidates %d\n", ties_at_cut,
+              short_of_candidates);
   std::printf("close to list, output always ready: l = 8 N = 255 %ld, l = 1 N = 255 %ld, "
               "l = 1 N = 32 %ld clocks\n",
               bench.latency(0), bench.latency(1), bench.latency(2));
