@@ -103,6 +103,7 @@ struct Shape {
   int erasure = -1;
   int trials = -1;
   bool errors = false;  // short, long and profile-error frames mixed in
+  int sweep = 0;        // frames at each N from 32 to 255 in turn, 0 for none
 };
 
 tkm::TrialCfg random_cfg(int trials) {
@@ -391,7 +392,11 @@ void Bench::reset(int clocks) {
 
 void Bench::run(const Phase& phase) {
   std::deque<Frame> pending;
-  for (int i = 0; i < phase.frames; i++) pending.push_back(make_frame(next_id_++, phase.shape));
+  for (int i = 0; i < phase.frames; i++) {
+    Shape shape = phase.shape;
+    if (shape.sweep) shape.length = 32 + (i / shape.sweep) % 224;
+    pending.push_back(make_frame(next_id_++, shape));
+  }
   std::deque<Frame> expect;  // closed, in close order
   std::vector<bool> slot_used(kSlots, false);
   int in_flight = 0;
@@ -598,6 +603,14 @@ int main(int argc, char** argv) {
   }
   add("l = 1, N = 33", 150, Shape{1, 33, -1, -1, -1, false}, 0, 100, false, true);
   add("l = 1, N = 47", 150, Shape{1, 47, -1, -1, -1, false}, 0, 100, false, true);
+  add("l = 1, every N, 6 frames each", 6 * 224, Shape{1, 0, -1, -1, -1, false, 6}, 0, 100, false,
+      true);
+  add("l = 2, every N, 4 frames each", 4 * 224, Shape{2, 0, -1, -1, -1, false, 4}, 0, 100, false,
+      true);
+  for (int rows = 3; rows <= 8; rows++) {
+    add("l = " + std::to_string(rows) + ", every N, 2 frames each", 2 * 224,
+        Shape{rows, 0, -1, -1, -1, false, 2}, 0, 100, false, true);
+  }
   add("random profiles at full rate", 600, Shape{}, 0, 100, false, false);
 
   // Directed contents
