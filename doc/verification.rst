@@ -122,6 +122,12 @@ test-hdr_decoder       tk_hdr_decoder                   headers against galois a
                                                         headers, every check and cap, gaps
                                                         between beats, resets, the fixed latency
                                                         and start_ready_o, both erasure builds
+test-trial_select      tk_trial_select                  trial lists against the model at every l
+                                                        and N, ties at each trial's cut, flags
+                                                        with the erasure enable on and off, too
+                                                        few candidates, TRIALS 0 to 3, full rate
+                                                        with no first beat held, backpressure,
+                                                        error closes, resets in mid-frame
 =====================  ===============================  =========================================
 
 3.2 Top-level tests
