@@ -38,17 +38,17 @@ module tk_trial_select
   localparam int unsigned SCORE_BINS = SCORE_MAX + 1;
   localparam logic [SCORE_W-1:0] SCORE_NONE = '1;
 
-  // The scores wait in a ring of pass groups of 32 columns, two ring rows of
-  // 16 each. A frame reserves its groups at its first beat and gives each back
-  // as the pass reads it.
+  // The scores wait in a ring of pass groups of 32 columns, each group a row
+  // of two arrays of 16. A frame reserves its groups at its first beat and
+  // gives each back as the pass reads it. The ring holds a largest frame
+  // waiting for its pass and the short frames that follow it at full rate
+  // until that pass has begun.
   localparam int unsigned PASS_COLS = 2 * LANES;
   localparam int unsigned PASS_CNT_W = $clog2(PASS_COLS + 1);
   localparam int unsigned PASS_SHIFT = $clog2(PASS_COLS);
-  localparam int unsigned RING_GROUPS = 16;
-  localparam int unsigned RING_W = $clog2(RING_GROUPS);
-  localparam int unsigned RING_ROWS = 2 * RING_GROUPS;
-  localparam int unsigned RING_ROW_W = RING_W + 1;
   localparam int unsigned MAX_GROUPS = (MAX_LENGTH + PASS_COLS - 1) / PASS_COLS;
+  localparam int unsigned RING_GROUPS = 3 * MAX_GROUPS;
+  localparam int unsigned RING_W = $clog2(RING_GROUPS);
   localparam int unsigned GROUPS_W = $clog2(RING_GROUPS + 1);
   localparam int unsigned GROUP_W = $clog2(MAX_GROUPS);
   localparam int unsigned HALF_W = COL_W - $clog2(LANES);
@@ -106,6 +106,15 @@ module tk_trial_select
   // Ring groups of a frame of the given length
   function automatic logic [GROUPS_W-1:0] group_count(input col_t length);
     return GROUPS_W'((9'(length) + 9'(PASS_COLS - 1)) >> PASS_SHIFT);
+  endfunction
+
+  // Ring position a number of groups on, at most MAX_GROUPS
+  function automatic logic [RING_W-1:0] ring_step(input logic [RING_W-1:0] group,
+                                                   input logic [GROUPS_W-1:0] count);
+    logic [RING_W:0] sum;
+    sum = (RING_W + 1)'(group) + (RING_W + 1)'(count);
+    return (sum >= (RING_W + 1)'(RING_GROUPS)) ? RING_W'(sum - (RING_W + 1)'(RING_GROUPS))
+                                               : RING_W'(sum);
   endfunction
 
   // Set bits at and below every position, in log depth
@@ -200,8 +209,9 @@ module tk_trial_select
   logic          [    HALF_W-1:0] s2_half_q        [LANES];
 
   // Stage 3: score ring and counts of candidates at or below each score
-  score_t                           ring_q           [RING_ROWS] [LANES];
-  logic          [RING_ROW_W-1:0] ring_row         [LANES];
+  score_t                           ring_low_q       [RING_GROUPS] [LANES];
+  score_t                           ring_high_q      [RING_GROUPS] [LANES];
+  logic          [    RING_W-1:0] ring_group       [LANES];
   logic          [     COL_W-1:0] at_most_q        [SCORE_BINS];
   logic          [    LANE_W:0]   at_most_add      [SCORE_BINS];
   close_token_t                     s3_close_q;
@@ -345,9 +355,9 @@ module tk_trial_select
       inflight_q <= '0;
     end else begin
       if (frame_start) begin
-        alloc_q <= alloc_q + RING_W'(start_groups);
+        alloc_q <= ring_step(alloc_q, start_groups);
       end
-      free_q     <= free_q + RING_W'(release_groups);
+      free_q     <= ring_step(free_q, release_groups);
       held_q     <= held_q + (frame_start ? start_groups : '0) - release_groups;
       inflight_q <= inflight_q + (QUEUE_W + 1)'(frame_start || close_only)
                     - (QUEUE_W + 1)'(list_fire);
@@ -472,17 +482,23 @@ module tk_trial_select
   // ---------------------------------------------------------------------------
   // Stage 3: score ring and counts at or below each score
   // ---------------------------------------------------------------------------
+  // Sixteen positions make half a group, so the low bit of the half picks
+  // the array
   always_comb begin
     for (int j = 0; j < LANES; j++) begin
-      ring_row[j] = {s2_base_q, 1'b0} + RING_ROW_W'(s2_half_q[j]);
+      ring_group[j] = ring_step(s2_base_q, GROUPS_W'(s2_half_q[j] >> 1));
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int r = 0; r < RING_ROWS; r++) begin
+    for (int g = 0; g < RING_GROUPS; g++) begin
       for (int j = 0; j < LANES; j++) begin
-        if (s2_slot_valid_q[j] && (ring_row[j] == RING_ROW_W'(r))) begin
-          ring_q[r][j] <= s2_score_q[j];
+        if (s2_slot_valid_q[j] && (ring_group[j] == RING_W'(g))) begin
+          if (s2_half_q[j][0]) begin
+            ring_high_q[g][j] <= s2_score_q[j];
+          end else begin
+            ring_low_q[g][j] <= s2_score_q[j];
+          end
         end
       end
     end
@@ -643,7 +659,7 @@ module tk_trial_select
 
   always_comb begin
     for (int i = 0; i < PASS_COLS; i++) begin
-      group_score[i] = ring_q[{free_q, 1'(i / LANES)}][i%LANES];
+      group_score[i] = (i < LANES) ? ring_low_q[free_q][i%LANES] : ring_high_q[free_q][i%LANES];
       if (group_rest <= COL_W'(i)) begin
         group_score[i] = SCORE_NONE;
       end
@@ -946,7 +962,7 @@ module tk_trial_select
                                                      <= LEN_W'(MAX_PARITY))
   `TK_ASSERT(PassInFrame_A, issue && !head.skip |-> GROUPS_W'(pass_group_q) < head.groups)
   `TK_ASSERT(PassReadsOwnGroup_A, issue && (head.groups != '0)
-                                  |-> free_q == head.base + RING_W'(pass_group_q))
+                                  |-> free_q == ring_step(head.base, GROUPS_W'(pass_group_q)))
   `TK_ASSERT(FillWithinList_A, advance && p1_q.valid |-> fill_in + chosen_total
                                                          <= LEN_W'(MAX_PARITY))
 
@@ -958,7 +974,7 @@ module tk_trial_select
   `TK_ASSERT_KNOWN(StartPairReadyKnown_A, start_pair_ready_o)
 
   `TK_COVER(BackToBack_C, close_valid_i && beat_valid_i ##1 frame_start)
-  `TK_COVER(RingWrap_C, frame_start && (alloc_q + RING_W'(start_groups) < alloc_q))
+  `TK_COVER(RingWrap_C, frame_start && (ring_step(alloc_q, start_groups) < alloc_q))
   `TK_COVER(FullList_C, list_fire && (list_o.level[MAX_PARITY-1] != '0))
   `TK_COVER(ListWaits_C, list_valid_o && !list_ready_i)
 `endif

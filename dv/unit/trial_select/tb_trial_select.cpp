@@ -7,6 +7,7 @@
 #include <cstdlib>
 #include <deque>
 #include <functional>
+#include <iterator>
 #include <memory>
 #include <random>
 #include <string>
@@ -104,7 +105,12 @@ struct Shape {
   int trials = -1;
   bool errors = false;  // short, long and profile-error frames mixed in
   int sweep = 0;        // frames at each N from 32 to 255 in turn, 0 for none
+  bool switches = false;  // runs of 1 to 4 frames of the extreme profiles
 };
+
+// Largest and shortest frames, whose switches load the score ring most
+const int kExtremes[][2] = {{1, 255}, {1, 224}, {1, 32}, {1, 33}, {1, 47}, {1, 65}, {2, 32},
+                            {2, 255}, {8, 255}, {3, 32}};
 
 tkm::TrialCfg random_cfg(int trials) {
   tkm::TrialCfg cfg;
@@ -392,9 +398,20 @@ void Bench::reset(int clocks) {
 
 void Bench::run(const Phase& phase) {
   std::deque<Frame> pending;
+  int run_left = 0;
+  int extreme = 0;
   for (int i = 0; i < phase.frames; i++) {
     Shape shape = phase.shape;
     if (shape.sweep) shape.length = 32 + (i / shape.sweep) % 224;
+    if (shape.switches) {
+      if (run_left == 0) {
+        extreme = uniform(0, static_cast<int>(std::size(kExtremes)) - 1);
+        run_left = uniform(1, 4);
+      }
+      run_left--;
+      shape.rows = kExtremes[extreme][0];
+      shape.length = kExtremes[extreme][1];
+    }
     pending.push_back(make_frame(next_id_++, shape));
   }
   std::deque<Frame> expect;  // closed, in close order
@@ -611,7 +628,9 @@ int main(int argc, char** argv) {
     add("l = " + std::to_string(rows) + ", every N, 2 frames each", 2 * 224,
         Shape{rows, 0, -1, -1, -1, false, 2}, 0, 100, false, true);
   }
-  add("random profiles at full rate", 600, Shape{}, 0, 100, false, false);
+  add("random profiles at full rate", 600, Shape{}, 0, 100, false, true);
+  add("switches between extreme profiles", 1500, Shape{0, 0, -1, -1, -1, false, 0, true}, 0, 100,
+      false, true);
 
   // Directed contents
   add("every trial count, flags off", 300, Shape{0, 0, 0, 0, -1, false}, 10, 80, false, false);
