@@ -247,6 +247,7 @@ module tk_trial_select
   trial_bits_t                      lower_d;
   trial_bits_t                      equal_d;
   logic          [   SCORE_W-1:0] last_bound;
+  logic          [    RING_W-1:0] ring_read;
   logic          [ PASS_COLS-1:0] last_lower_d;
   logic          [ PASS_COLS-1:0] last_equal_d;
 
@@ -651,15 +652,28 @@ module tk_trial_select
     token_d.top_col = head.length - 1'b1 - {pass_group_q, PASS_SHIFT'(0)};
   end
 
+  // Trial index 3 and ring positions past the last group are never reached.
+  // The selects read index 0 for them, so no read leaves its array.
+  assign ring_read = (free_q < RING_W'(RING_GROUPS)) ? free_q : '0;
+
+  always_comb begin
+    last_bound = head_cut.bound[0];
+    for (int k = 1; k < MAX_TRIALS; k++) begin
+      if (token_d.widest == TRIAL_W'(k)) begin
+        last_bound = head_cut.bound[k];
+      end
+    end
+  end
+
   // Positions past the frame's length read as flagged columns. The last
   // trial in use decides which columns enter the list, so its compares are
   // made apart.
   assign group_rest = head.length - {pass_group_q, PASS_SHIFT'(0)};
-  assign last_bound = head_cut.bound[token_d.widest];
 
   always_comb begin
     for (int i = 0; i < PASS_COLS; i++) begin
-      group_score[i] = (i < LANES) ? ring_low_q[free_q][i%LANES] : ring_high_q[free_q][i%LANES];
+      group_score[i] = (i < LANES) ? ring_low_q[ring_read][i%LANES]
+                                   : ring_high_q[ring_read][i%LANES];
       if (group_rest <= COL_W'(i)) begin
         group_score[i] = SCORE_NONE;
       end
@@ -751,7 +765,14 @@ module tk_trial_select
   // A chosen column's list index is the fill before the group, the columns of
   // the last trial below the bound ahead of it and the ties ahead of it, at
   // most the quota left.
-  assign last_remain = p1_q.first ? p1_q.quota[p1_q.widest] : remain_q[p1_q.widest];
+  always_comb begin
+    last_remain = remain_in[0];
+    for (int k = 1; k < MAX_TRIALS; k++) begin
+      if (p1_q.widest == TRIAL_W'(k)) begin
+        last_remain = remain_in[k];
+      end
+    end
+  end
   assign fill_in     = p1_q.first ? '0 : fill_q;
 
   always_comb begin
