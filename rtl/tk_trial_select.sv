@@ -569,7 +569,8 @@ module tk_trial_select
   // Every close takes an entry and leaves one list, in close order, so the
   // lists pair up with the syndrome unit's descriptors. A close with a verdict
   // other than ING_OK, a close without beats and a frame with TRIALS = 0 get
-  // an empty list (every level, column and taken count 0).
+  // an empty list (every level, column and taken count 0). A trial word that
+  // failed the trial rules must arrive with TRIALS = 0.
   always_comb begin
     close_entry.slot   = close_desc_i.slot;
     close_entry.skip   = !close_keep || (close_trial.count == '0);
