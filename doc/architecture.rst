@@ -1590,7 +1590,11 @@ and the ``e_k`` columns of trial ``k`` erased. Pass ``k + 1`` (trial
 - every row keeps ``f_r + e_(k+1) <= N - K_r``
 - the frame has at least ``e_(k+1)`` candidates (``taken_(k+1) = e_(k+1)``)
 
-Otherwise pass ``k`` is final and no later trial runs. A failure found in
+Otherwise pass ``k`` is final and no later trial runs. The radius of a
+trial counts the frame's flags as well as the trial's columns, which is the
+equation count and the errata check of Section 5.3 again, so the radius and
+those two checks fail the same frames and differ only in the cause
+reported. A failure found in
 the evaluator (errata, consistent, zero) is final and starts no trial.
 Fast-path, overflow, short, long, profile-error and header-error frames
 never run a trial. The parameters of trial ``k`` are listed in the next
@@ -1601,8 +1605,8 @@ Quantity            Trial ``k``
 ==================  ===========================================================
 erased columns      row ``r``'s flags and the ``e_k`` columns of trial ``k``
 sequence length     ``len_r = N - K_r - f_r - e_k``
-radius              ``min(c_k, t_max_k)``, which is ``c_k`` for a word that
-                    passed its rules
+radius              ``min(c_k, t_f)``, where ``t_f`` is ``t_max_k`` taken
+                    with ``f_r + e_k`` in place of ``e_k``
 checks              those of Section 5.3, with ``e_r = f_r + e_k``
 ==================  ===========================================================
 

@@ -753,10 +753,24 @@ void fill_columns(const Profile& prof, Decision* dec) {
 
 }  // namespace
 
+int trial_frame_radius(const Profile& p, int k, const Erasures& erasures) {
+  const int erase = p.trial.erase[k - 1];
+  int sum = 0;
+  int smallest = kMaxParity;
+  for (int r = 0; r < p.rows; r++) {
+    const int flags = r < static_cast<int>(erasures.cols.size())
+                          ? static_cast<int>(erasures.cols[r].size()) : 0;
+    const int left = std::max(0, p.length - p.dim[r] - flags - erase);
+    sum += left;
+    smallest = std::min(smallest, left);
+  }
+  return std::min(p.trial.cap[k - 1], std::min(sum / (p.rows + 1), smallest));
+}
+
 Decision decide_trial(const Profile& prof, const std::vector<std::vector<uint8_t>>& syn,
                       const Erasures& erasures, const TrialList& list, int k) {
   Profile applied = prof;
-  applied.cap = trial_radius(prof, k);
+  applied.cap = trial_frame_radius(prof, k, erasures);
 
   Decision out;
   out.synth.lambda.assign(1, 1);

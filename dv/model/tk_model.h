@@ -258,6 +258,10 @@ struct Erasures {
 
 Erasures capture_erasures(const Profile& prof, const Rows& flags, bool erasure_build = true);
 
+// Radius applied to a frame in trial k: min(c_k, t_f), t_f the t_max of
+// trial k with f_r + e_k erasures in row r
+int trial_frame_radius(const Profile& prof, int k, const Erasures& erasures);
+
 // Errata locator Gamma_r = Lambda * product of (1 - alpha^c x) over the
 // erased columns of the row that are not located
 std::vector<uint8_t> errata_locator(const std::vector<uint8_t>& lambda,

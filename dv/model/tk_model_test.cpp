@@ -1897,7 +1897,7 @@ bool check_trial_result(const tkm::FrameOut& out, const Rows& rx, const Rows& fl
     }
     outside += hit;
   }
-  const int radius = st.trial ? tkm::trial_radius(p, st.trial) : p.cap;
+  const int radius = st.trial ? tkm::trial_frame_radius(p, st.trial, taken) : p.cap;
   CHECK(outside <= radius && outside == st.t,
         label + ": " + std::to_string(outside) + " columns outside the erasures, T " +
             std::to_string(st.t) + ", radius " + std::to_string(radius));
@@ -2275,14 +2275,16 @@ void test_trial_corners() {
     }
   }
 
-  // An evaluator failure in a trial is final: row 0 has 16 flags, 18 error
-  // columns in both rows. Trial 1 locates the other 10 within its radius,
-  // and row 0 then holds 16 + 8 + 10 errata, so trial 2 never runs although
-  // it fits.
+  // The radius of a trial counts the flags: row 0 has 16 flags, 18 error
+  // columns in both rows. Trial 1 leaves row 0 eight syndromes, so the 10
+  // columns it locates are past its radius of 8 (where the code's t_max of
+  // trial 1 would allow 16 and the evaluator's errata check would end the
+  // frame). Trial 2 fits and runs, and with no syndrome left in row 0 its
+  // radius is 0.
   {
     const tkm::Profile p = trial_profile(2, 255, {223}, 21, {{8, 16}, {16, 10}}, 1);
     for (int iter = 0; iter < 10; iter++) {
-      const std::string label = "evaluator failure in a trial " + std::to_string(iter);
+      const std::string label = "trial radius with flags " + std::to_string(iter);
       tkm::Model m;
       CHECK(m.commit(0, p) == 0, label + ": commit");
       TrialCase tc = make_trial_frame(p);
@@ -2296,8 +2298,8 @@ void test_trial_corners() {
       const tkm::FrameOut out = run_trial(m, 0, tc);
       const tkm::Status st = tkm::unpack_status(out.status);
       check_trial_result(out, tc.fc.rx, tc.flags, label);
-      CHECK(st.outcome == tkm::kOutFailed && st.trial == 1 && st.cause == tkm::kCauseErrata &&
-                st.t == 10 && st.erasures == 16 + 2 * 8,
+      CHECK(st.outcome == tkm::kOutFailed && st.trial == 2 && st.cause == tkm::kCauseRadius &&
+                st.erasures == 16 + 2 * 16,
             label + ": TRIAL " + std::to_string(st.trial) + " cause " + std::to_string(st.cause) +
                 " T " + std::to_string(st.t));
     }
