@@ -56,7 +56,7 @@ $(foreach proof,$(FORMAL_PROOFS),$(eval $(call FORMAL_RULE,$(word 1,$(subst :, ,
 
 # The longest proofs by their last run times, which CI starts ahead of every
 # other check
-FORMAL_FIRST := formal-store-ring formal-ingress-wide formal-ingress-wide-cover formal-ingress-cover formal-ingress-spare
+FORMAL_FIRST := formal-engine formal-root-search formal-error-eval-rows formal-ingress-wide
 
 .PHONY: formal-first
 formal-first:
