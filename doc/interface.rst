@@ -10,12 +10,15 @@ Tackle-IRS Interface
 ===========
 
 Tackle-IRS decodes interleaved Reed–Solomon frames over GF(2^8) at 16 symbols
-per clock and encodes them on a separate pair of streams. A frame has ``l``
-rows (1 to 8) of a shortened length ``N`` (32 to 255). Row ``r`` is a codeword
-of the code whose syndromes are ``c(alpha^j)`` for ``j = K_r`` to ``N-1``, so
-its generator is the product of ``(x - alpha^j)`` over the same ``j``. The
-decoder finds one error locator for all rows of a frame, so a frame whose
-errors share their columns is corrected up to the profile's radius cap, which
+per clock and encodes them on a separate pair of streams. The field is built
+modulo ``x^8 + x^4 + x^3 + x^2 + 1`` (0x11D), and ``alpha`` is ``x`` (0x02).
+A frame has ``l`` rows (1 to 8) of a shortened length ``N`` (32 to 255). Row
+``r`` of dimension ``K_r`` is a polynomial ``c(x)`` of degree below ``N``
+whose syndromes ``c(alpha^j)`` are zero for ``j = K_r`` to ``N-1``, so its
+generator is the product of ``(x - alpha^j)`` over the same ``j``. The
+decoder finds one error locator for all rows of a frame, whose roots
+``alpha^(-c)`` give the columns ``c`` in error, so a frame whose errors share
+their columns is corrected up to the profile's radius cap, which
 can exceed half the minimum distance of the rows. A frame takes its code from
 one of 16 profiles committed through the registers (Section 7.5), or from a
 header of its own (Section 9).
@@ -68,9 +71,26 @@ enc_in_tlast_i         in     1       last beat of an encoder frame
 enc_out_tvalid_o       out    1       encoder egress valid
 enc_out_tready_i       in     1       encoder egress ready
 enc_out_tdata_o        out    128     16 code symbols in the decoder ingress format
-enc_out_tuser_o        out    21      decoder ingress tuser layout (Section 3.5)
+enc_out_tuser_o        out    21      decoder ingress tuser layout (Section 3.2)
 enc_out_tlast_o        out    1       last beat of an encoded frame
 =====================  =====  ======  ===============================================
+
+The build options are listed in the next table. ``ENCODER_EN`` and
+``ERASURE_EN`` are parameters of ``tk_irs_top`` whose defaults come from the
+defines of the same name with the prefix ``TK_``. The field polynomial is set
+by the define ``TK_FIELD_POLY`` alone, and must be primitive of degree 8,
+because ``alpha`` is ``x`` in every build. BUILD reports every option
+(Section 7.3).
+
+=============  =============  =======  ==============================================
+Parameter      Define         Default  Description
+=============  =============  =======  ==============================================
+ENCODER_EN     TK_ENCODER_EN  1        1 to build the encoder
+ERASURE_EN     TK_ERASURE_EN  1        1 to build erasure decoding
+NUM_ENGINES    --             3        synthesis engines, 1 to 15
+--             TK_FIELD_POLY  9'h11D   field polynomial, bit ``i`` the coefficient
+                                       of ``x^i``
+=============  =============  =======  ==============================================
 
 3. Streams
 ==========
@@ -109,8 +129,8 @@ A frame ends at the beat with ``tlast``. Its length is checked against the
 more (Section 9.4).
 
 * A frame whose profile is not committed, or a header frame while
-  HDR_CFG.ENABLE is 0, is a profile error. Its beats up to ``tlast`` are
-  accepted and discarded.
+  HDR_CFG.ENABLE is 0, is a profile error whatever its length. Its beats up
+  to ``tlast`` are accepted and discarded.
 * A frame whose ``tlast`` comes before the expected beat count is short.
 * A frame without ``tlast`` on its expected last beat is long. Its remaining
   beats up to ``tlast`` are accepted and discarded.
@@ -119,36 +139,49 @@ Short, long and profile-error frames produce a status record and no egress
 data, and are never decoded.
 
 Within a frame ``dec_in_tready_o`` stays high, so a frame is accepted at one
-beat per clock whenever the source offers it. At the first beat of a frame it
-is low while all 16 decode slots are in use or the block has no room to store
-a frame of 128 beats. It is also low in the two clocks after the first beat
-of any frame and can be low in the four clocks after the first beat of a
-header frame, so a frame that follows a frame of two beats, or a header frame
-of four beats, waits one clock.
+beat per clock whenever the source offers it. Its first beat waits for a
+decode slot and for store space. Every frame holds one of 16 decode slots from
+its first beat until its status record enters the status FIFO. The frame store
+holds 1024 beats, and a frame claims its space with its first beat. A
+committed-profile frame claims its ``ceil(l*N/16)`` beats, a header frame
+taken while HDR_CFG.ENABLE is 1 claims 128 beats, the most any frame needs,
+and a profile-error frame claims none. Header beats, the beats of a
+profile-error frame and the discarded beats of a long frame are not stored,
+and a short frame gives back the beats it did not write at its ``tlast``. The
+egress releases the space of the frames in arrival order, each once it has
+read the frame's information beats and taken its verdict.
+
+A first beat is accepted only while a decode slot is free and at least 128
+of the 1024 store beats are unclaimed, both counted one clock late. It is
+never accepted in the two clocks after the previous frame's first beat, so a
+frame that follows a frame of two beats waits one clock. After a header
+frame taken while HDR_CFG.ENABLE is 1, whose first beat is not its last,
+no first beat is accepted in the four clocks after its first beat, so a
+frame that follows a header frame of four beats waits one clock. A first
+beat can also wait while the buffer that carries beats to the syndrome unit
+has no room for a frame of 128 beats.
 
 3.3 Decoder egress
 ------------------
 
 The decoder egress carries information symbols only. Every parity symbol is
 removed, and the remaining symbols are packed 16 to a beat in stream order,
-with zero padding in the unused lanes of the last beat. A frame whose rows all
-have dimension ``K`` therefore produces ``ceil(l*K/16)`` beats, and these are
-the first ``l*K`` symbols of the corrected stream. A header frame sends one
-profile beat ahead of them (Section 9.5). ``tlast`` marks the last beat of a
-frame. The tuser is laid out as in the next table.
+with zero padding in the unused lanes of the last beat. A frame therefore
+produces ``ceil(S/16)`` beats, where ``S`` is the sum of ``K_r`` over its
+rows. A header frame sends one profile beat ahead of them (Section 9.5).
+``tlast`` marks the last beat of a frame. The tuser is laid out as in the next
+table.
 
 ========  ========  ==========================================================
 Bits      Name      Description
 ========  ========  ==========================================================
 15:0      ERASE     received erasure flag of the symbol in lane k, for a failed
-                    frame forwarded under the raw or marked policy, else 0
+                    frame forwarded under the raw or marked policy (Section 8),
+                    else 0, and 0 in padding lanes
 16        MARK      1 on every beat of a failed frame under the marked policy
 17        HEADER    1 on the profile beat that leads the data of a header
                     frame (Section 9.5), else 0
 ========  ========  ==========================================================
-
-In a build without erasure support the ingress flags are ignored, and ERASE
-is always 0.
 
 3.4 Status stream
 -----------------
@@ -184,18 +217,20 @@ Bits      Name      Description
 
 A frame of profile ``p`` takes ``ceil(sum K_r / 16)`` input beats and gives
 ``ceil(l*N/16)`` output beats, preceded by two header beats when HEADER is
-set. Row ``r``'s information fills its first ``K_r`` columns, in the
-order the decoder egress gives them, and its parity fills its last
-``N - K_r`` columns, so every row is a codeword of its code. The output
-tuser has the decoder ingress layout of Section 3.2. ERASE is 0, PROFILE
-is ``p`` on every beat of the frame, and HEADER is 1 on the first header
-beat of a header frame and 0 on every other beat. Padding lanes of the last
-output beat are 0. The encoder gives 16 output symbols per clock whenever
-the source and the sink keep up, at every profile.
+set. The lanes of the last input beat past the ``sum K_r`` information symbols
+are padding, and their content is ignored. Row ``r``'s information fills its
+first ``K_r`` columns, in the order the decoder egress gives them, and its
+parity fills its last ``N - K_r`` columns, so every row is a codeword of its
+code. The output tuser has the decoder ingress layout of Section 3.2. ERASE is
+0, PROFILE is ``p`` on every beat of the frame, and HEADER is 1 on the first
+header beat of a header frame and 0 on every other beat. Padding lanes of the
+last output beat are 0. The encoder gives 16 output symbols per clock whenever
+the source and the sink keep up, at every profile. Frames are output in the
+order they arrive.
 
-An input frame is checked against its expected beat count like a decoder
-frame, and every wrong one is counted in ENC_LEN_ERR and raises
-IRQ_STATUS.ENC_LEN_ERR.
+An input frame is checked against its profile and its expected beat count
+like a decoder frame. Every frame that fails the check is counted once in
+ENC_LEN_ERR and raises IRQ_STATUS.ENC_LEN_ERR.
 
 * A frame whose ``tlast`` comes early is completed with zero information
   symbols in place of the missing ones, and is output as a full frame.
@@ -204,8 +239,9 @@ IRQ_STATUS.ENC_LEN_ERR.
 * A frame whose profile is not committed is discarded up to its ``tlast``
   and gives no output.
 
-ENC_FRAMES counts the frames that are output. In a build without the
-encoder, ``enc_in_tready_o`` and ``enc_out_tvalid_o`` are held low.
+ENC_FRAMES counts a frame when its last output beat is transferred. In a
+build without the encoder, ``enc_in_tready_o`` and ``enc_out_tvalid_o`` are
+held low.
 
 4. Outcomes and Failure Policy
 ==============================
@@ -236,6 +272,20 @@ Code    Policy          Egress data of a failed frame
 2       drop            no beats
 ======  ==============  ========================================================
 
+A frame with a nonzero syndrome is decoded from the sequences of its rows.
+Row ``r`` has the syndrome polynomial ``S_r(x)``, whose coefficient ``j`` is
+``c_r(alpha^(K_r+j))`` for ``j = 0`` to ``N-K_r-1``, and ``e_r`` erasures
+(Section 8). Its sequence ``s_r`` holds ``len_r = N - K_r - e_r`` modified
+syndromes, ``s_r[n]`` being coefficient ``e_r + n`` of ``S_r(x)`` times the
+product of ``(1 + alpha^c x)`` over the columns ``c`` erased in the row. A
+locator ``Lambda(x)`` with ``Lambda_0 = 1`` and degree at most ``L``
+generates the sequences when the sum over ``j = 0`` to ``L`` of
+``Lambda_j * s_r[n-j]`` is zero for every row and every ``n`` from ``L`` to
+``len_r - 1``. The decoder finds the shortest such locator, of length ``L``,
+and column ``c`` is located when ``Lambda(alpha^(-c))`` is zero. The errata
+locator ``Gamma_r(x)`` of row ``r`` is ``Lambda(x)`` times ``(1 + alpha^c x)``
+for every column ``c`` erased in the row and not located.
+
 The failure causes are listed in the next table in the order the checks are
 applied. When more than one check fails, the record carries the first in
 this table.
@@ -244,20 +294,21 @@ this table.
 Code   Cause       Condition
 =====  ==========  =============================================================
 0      none        not a failed frame
+9      overflow    a row has more erasures than ``N - K_r`` (Section 8)
 1      capacity    the locator length would pass 32
 2      radius      ``L`` exceeds the profile's radius cap
 3      equations   the sum over rows of ``max(0, len_r - L)`` is below ``L``
-10     ambiguous   another locator of length ``L`` generates every row's sequence
+10     ambiguous   another locator of degree at most ``L`` generates the sequences
 4      degree      the degree of the locator is not ``L``
-5      beyond      the locator has a root at a column from ``N`` to 254
-6      roots       the number of roots among columns 0 to ``N-1`` is not ``L``
+5      beyond      the locator has a root ``alpha^(-c)`` for a column ``c`` from
+                   ``N`` to 254
+6      roots       the number of located columns is not ``L``
 7      errata      in some row, erasures plus located columns not erased there
                    exceed ``N - K_r``
-11     consistent  in some row, the errata locator does not generate the raw
-                   syndromes (architecture specification, Section 5.3)
+11     consistent  in some row, a coefficient of ``S_r(x) * Gamma_r(x)`` from
+                   ``deg Gamma_r`` to ``N - K_r - 1`` is not zero
 8      zero        a located column has value zero in every row where it is
                    not erased
-9      overflow    a row has more erasures than ``N - K_r``
 =====  ==========  =============================================================
 
 5. Status Record
@@ -273,17 +324,20 @@ Bits      Field        Description
 19:16     PROFILE      profile number sampled on the first beat
 22:20     OUTCOME      outcome code (Section 4)
 23        HEADER       1 when the frame had HEADER on its first beat
-27:24     CAUSE        failure cause code (Section 4), or the failed header
-                       check for outcome header (Section 9.3)
-33:28     T            locator length ``L`` of a corrected or failed frame
-                       (33 for capacity), 0 otherwise
+27:24     CAUSE        failure cause code (Section 4) for outcome failed, the
+                       failed header check for outcome header (Section 9.3),
+                       else 0
+33:28     T            locator length ``L`` of a corrected frame, or of a failed
+                       frame other than overflow (33 for capacity), else 0
 35:34     reserved
-44:36     ERASURES     erasures taken by the decoder (Section 8), 0 when the
+44:36     ERASURES     erasures taken by the decoder (Section 8) for outcomes
+                       clean, corrected and failed, else 0, and 0 when the
                        build or the profile disables erasures
 47:45     reserved
-56:48     CORRECTED    symbols changed by the correction, parity included
-60:57     HDR_FIXED    header symbols changed by the header correction, 0 to 12,
-                       0 for a frame without HEADER
+56:48     CORRECTED    symbols changed by the correction, parity included, for
+                       outcome corrected, else 0
+60:57     HDR_FIXED    header symbols changed by the header correction, 0 to 12
+                       (Section 9.4), 0 for a frame without HEADER
 63:61     reserved
 ========  ===========  ===========================================================
 
@@ -308,9 +362,12 @@ the sequence number starts again from 0.
 7.1 Access
 ----------
 
-The registers are 32 bits wide at word addresses. An access takes the APB
-setup and access phases, and ``apb_pready_o`` is high in every access phase,
-so no access has a wait state. Reads of unmapped addresses and of write-only
+The registers are 32 bits wide at word addresses, and ``apb_paddr_i[1:0]`` is
+ignored. An access takes the APB setup and access phases, and ``apb_pready_o``
+is high in every access phase, so no access has a wait state. A read returns
+the register as it stands in its setup phase, because the read data is sampled
+on the rising edge that ends that phase. A write takes effect on the rising
+edge that ends its access phase. Reads of unmapped addresses and of write-only
 registers return 0, writes to unmapped addresses and to read-only registers
 are ignored, and ``apb_pslverr_o`` is always 0. Bits outside the fields of
 Sections 7.3 to 7.7 read 0 and ignore writes.
@@ -343,20 +400,23 @@ Offset         Name             Access  Reset       Description
 7.3 Identification and control
 ------------------------------
 
-The fields of BUILD, CTRL and STATUS are listed in the next table.
+The fields of BUILD, CTRL, STATUS and COMMIT are listed in the next table.
+The fields of BUILD follow the build options of Section 2, so the default
+build reads 0x01011D33.
 
 =========  ======  =============  ==========================================
 Register   Bits    Field          Description
 =========  ======  =============  ==========================================
 BUILD      0       ENCODER_EN     1 when the encoder is built
 BUILD      1       ERASURE_EN     1 when erasure decoding is built
-BUILD      7:4     ENGINES        number of synthesis engines
+BUILD      7:4     ENGINES        number of synthesis engines (NUM_ENGINES)
 BUILD      15:8    FIELD_POLY     field polynomial bits 7:0 (bit 8 is 1)
 BUILD      31:16   VERSION        0x0101
 CTRL       0       STATS_CLEAR    write 1 to clear every counter
 STATUS     0       COMMIT_BUSY    a commit is running
 STATUS     1       REFUSED        the last COMMIT write was refused
 STATUS     7:4     REASON         reason of the last refusal (Section 7.5)
+COMMIT     3:0     PROFILE        number of the profile to commit
 =========  ======  =============  ==========================================
 
 7.4 Interrupts
@@ -378,6 +438,13 @@ Bit   Name         Event
 5     SATURATED    a statistics counter reaches its maximum
 6     HDR_ERR      a frame ends with outcome header
 ====  ===========  ============================================================
+
+A frame event sets its bit on the rising edge after the one on which the
+frame's status record enters the status FIFO. REFUSED is set on the edge on
+which the commit is refused (Section 7.5). SATURATED is set one clock after
+a counter reaches its maximum. ENC_LEN_ERR is set two clocks after the
+encoder accepts the beat that shows the error, or later while the encoder
+holds that beat.
 
 7.5 Profiles
 ------------
@@ -401,8 +468,7 @@ Bits    Field        Description
 A commit copies the staging registers and checks them. It is refused, and
 leaves the committed entry unchanged, when any check of the next table fails.
 Only rows below ``l`` are checked, and the K of other rows is stored as
-written. A refusal sets STATUS.REFUSED, STATUS.REASON and IRQ_STATUS.REFUSED,
-and a commit that switches its entry clears STATUS.REFUSED.
+written. When several checks fail, the reason is the lowest-numbered of them.
 
 ======  =========================================================================
 Reason  Check that failed
@@ -422,16 +488,27 @@ expands and switches from that copy, so staging writes that follow it never
 reach the profile being committed. STATUS.COMMIT_BUSY is set from the COMMIT
 write until the entry has switched or the commit is refused. A write to
 COMMIT while it is set is refused with reason 8 and leaves the running
-commit alone, so software polls COMMIT_BUSY between commits. STATUS.REFUSED
-and STATUS.REASON then keep reason 8 until the next accepted COMMIT write.
-The end of the running commit does not change them, but its own refusal
-still sets IRQ_STATUS.REFUSED.
+commit alone, so software polls COMMIT_BUSY between commits.
 
-A valid commit expands the generator of every row below ``l`` into the
-idle one of the profile's two generator banks, and then switches the entry
-and its bank in one clock. When an encoder frame still reads the idle bank
-of that profile, the commit waits for it before writing. In a build without
-the encoder nothing is expanded and the entry switches after validation.
+STATUS.REFUSED and STATUS.REASON report the last COMMIT write. A write refused
+with reason 8 sets REFUSED and REASON at once. Any other COMMIT write changes
+them when its commit ends: a refusal sets REFUSED and REASON, and a switch
+clears REFUSED and leaves REASON at the reason of the last refusal (0 after
+reset). The running commit leaves them unchanged when it ends in or after the
+clock of a reason-8 write. Every refusal, reason 8 included, sets
+IRQ_STATUS.REFUSED.
+
+A commit is refused or validated five rising edges after the edge that
+completes its COMMIT write. A valid commit expands the generator of every row
+below ``l`` into the idle one of the profile's two generator banks, and then
+switches the entry and its bank in one clock. The switch comes ``6 + sum over
+r < l of (5 + floor((N - K_r) / 2))`` rising edges after the write, at most
+174, when no encoder frame delays it. The expansion waits while an encoder
+frame still reads the idle bank of that profile, and each of its writes waits
+while the encoder reads the generator table. In a build without the encoder
+nothing is expanded, and the entry switches five edges after the write. VALID
+is cleared by reset only, and a later commit of the same profile number
+replaces the entry.
 
 A committed profile is taken over by the decoder and the encoder in one
 clock. A frame captures its profile entry with its first beat, and keeps it
@@ -444,8 +521,8 @@ switch takes the old entry, and a frame starting later takes the new one.
 The statistics counters are 32 bits wide and saturate. They are listed in the
 next table. A frame is counted when its status record enters the status FIFO,
 and a read returns counts at most two clocks old. A clear (CTRL.STATS_CLEAR)
-in the same clock as an increment leaves the counter at 0. IRQ_STATUS.SATURATED
-is set when a counter reaches its maximum.
+in the same clock as an increment leaves the counter at 0. Offsets of the
+statistics range without a counter read 0.
 
 =============  =====================  =============================================
 Offset         Name                   Counts
@@ -487,8 +564,8 @@ Bits    Field        Description
 ===========
 
 When the build and the profile enable erasures, a flagged symbol of a row is
-treated as an erasure of its column in that row. Flags in padding lanes are
-ignored, and so is every flag of a frame whose profile has ERASURE_EN at 0.
+treated as an erasure of its column in that row. The decoder ignores flags in
+padding lanes, and every flag of a frame whose profile has ERASURE_EN at 0.
 Row ``r`` takes up to ``N - K_r`` erasures. Each one shortens the row's
 sequence for the error locator by one, so erasures and located columns
 share the redundancy of the row (causes 3 and 7).
@@ -500,10 +577,11 @@ by its policy like any failed frame.
 A frame whose raw syndromes are all zero and that has no overflow is clean,
 whatever its flags. The ERASURES field of the status record is the sum over
 rows of the flags counted above, each row counting at most ``N - K_r``, for
-every frame that reaches the decoder, overflow frames included. A failed frame forwarded
-under the raw or marked policy carries the received flags of its
-information symbols in the egress ERASE bits. In a build without erasure
-support the flags are not stored, ERASURES is 0, and ERASE is 0.
+every frame that reaches the decoder, clean and overflow frames included. A
+failed frame forwarded under the raw or marked policy carries the received
+flags of its information symbols in the egress ERASE bits, whatever its
+ERASURE_EN. In a build without erasure support the flags are not stored,
+ERASURES is 0, and ERASE is 0.
 
 9. Header Frames
 ================
@@ -519,9 +597,9 @@ register commit. The decoder takes header frames while HDR_CFG.ENABLE is 1
 A header frame is marked by HEADER (Section 3.2) on its first beat. Its
 first two beats are the header, and the beats that follow are the frame in
 the format of Section 3.1. A header frame of ``l`` rows and
-length ``N`` therefore takes ``2 + ceil(l*N/16)`` beats. HEADER and PROFILE
-are sampled on the first beat only. The PROFILE field of a header frame is
-not looked up and is returned in the status record as a tag.
+length ``N`` therefore takes ``2 + ceil(l*N/16)`` beats. The PROFILE field
+of a header frame is not looked up and is returned in the status record as a
+tag.
 
 The ERASE flags of the two header beats are ignored. The flags of the data
 beats are used as in Section 8, under the erasure enable of HDR_CFG.
@@ -605,20 +683,22 @@ otherwise                                   0, 1 or 2     as Section 4
 ==========================================  ============  ========================
 
 A frame of outcome header is never decoded. Its beats up to ``tlast`` are
-accepted, and its status record carries the check in CAUSE and 0 in T,
-ERASURES and CORRECTED. A profile-error header frame has CAUSE 0. The
-status record of a header frame has HEADER set, and HDR_FIXED gives the
-header symbols that the correction changed (Section 5).
+accepted, and its status record carries the failed check in CAUSE (Section
+5). The status record of a header frame has HEADER set, and HDR_FIXED gives
+the header symbols that the correction changed. HDR_FIXED is 0 when the
+header fails with cause 12, for a profile-error header frame and for a frame
+with ``tlast`` on header beat 0. A frame with ``tlast`` on header beat 1 has its
+header corrected, and its record gives the count.
 
 9.5 Egress header beat
 ----------------------
 
-A header frame that sends data sends its profile first, as one beat marked
-by HEADER in the egress tuser (Section 3.3). The beat is laid out as in the
-next table, in the register layouts of Section 7.5, and is followed at once
-by the frame's data beats. ``tlast`` is never set on it, ERASE is 0 and MARK is as on
-the frame's data beats. A frame that sends no data sends no header beat, and
-every beat of a committed-profile frame has HEADER at 0.
+A header frame that sends data sends its profile first, as one beat marked by
+HEADER in the egress tuser (Section 3.3). The beat is laid out as in the next
+table, in the register layouts of Section 7.5, and is followed at once by the
+frame's data beats. ``tlast`` is never set on it, ERASE is 0, and MARK is as
+on the frame's data beats. A frame that sends no data sends no header beat,
+and every beat of a committed-profile frame has HEADER at 0.
 
 ==========  =================================================================
 Bits        Content
@@ -637,7 +717,6 @@ HEADER in the encoder ingress tuser (Section 3.5), on the first beat of an
 encoder frame, makes the encoder send the header of the frame's profile ahead
 of its beats. The header is built as in Section 9.2 from the committed entry
 that the frame captured, with 0 in the fields of rows at and past ``l`` and
-in every spare bit. The frame then takes ``2 + ceil(l*N/16)`` output beats,
-with HEADER on the first of them and PROFILE on all of them. Header frames
-keep the encoder at one output beat per clock while the source and the sink
+in every spare bit, and sent in the two output beats of Section 3.5. Header
+frames keep the encoder at one output beat per clock while the source and the sink
 keep up.
