@@ -68,7 +68,7 @@
 #define TK_IRS_BUILD_VERSION_MASK       0xFFFF0000u
 
 /* -----------------------------------------------------------------------------
- * CTRL and STATUS
+ * CTRL, STATUS and COMMIT
  * ----------------------------------------------------------------------------- */
 #define TK_IRS_CTRL_STATS_CLEAR_SHIFT   0u
 #define TK_IRS_CTRL_STATS_CLEAR_MASK    0x00000001u
@@ -79,6 +79,9 @@
 #define TK_IRS_STATUS_REFUSED_MASK      0x00000002u
 #define TK_IRS_STATUS_REASON_SHIFT      4u
 #define TK_IRS_STATUS_REASON_MASK       0x000000F0u
+
+#define TK_IRS_COMMIT_PROFILE_SHIFT     0u
+#define TK_IRS_COMMIT_PROFILE_MASK      0x0000000Fu
 
 /* Commit refusal reasons */
 #define TK_IRS_REASON_NONE              0u
