@@ -14,9 +14,9 @@ per clock and encodes them on a separate pair of streams. The field is built
 modulo ``x^8 + x^4 + x^3 + x^2 + 1`` (0x11D) in the default build (Section 2),
 and ``alpha`` is ``x`` (0x02). A frame has ``l`` rows (1 to 8) of a shortened
 length ``N`` (32 to 255). Row ``r`` of dimension ``K_r`` is a polynomial
-``c(x)`` of degree below ``N`` whose syndromes ``c(alpha^j)`` are zero for ``j
-= K_r`` to ``N-1``, so its generator is the product of ``(x - alpha^j)`` over
-the same ``j``. The decoder finds one error locator for all rows of a frame,
+``c(x)`` of degree below ``N`` whose syndromes ``c(alpha^j)`` are zero for
+``j = K_r`` to ``N-1``, so its generator is the product of ``(x - alpha^j)``
+over the same ``j``. The decoder finds one error locator for all rows of a frame,
 whose roots ``alpha^(-c)`` give the columns ``c`` in error, so a frame whose
 errors share their columns is corrected up to the profile's radius cap, which
 can exceed half the minimum distance of the rows. A frame takes its code from
