@@ -16,12 +16,12 @@ and ``alpha`` is ``x`` (0x02). A frame has ``l`` rows (1 to 8) of a shortened
 length ``N`` (32 to 255). Row ``r`` of dimension ``K_r`` is a polynomial
 ``c(x)`` of degree below ``N`` whose syndromes ``c(alpha^j)`` are zero for
 ``j = K_r`` to ``N-1``, so its generator is the product of ``(x - alpha^j)``
-over the same ``j``. The decoder finds one error locator for all rows of a frame,
-whose roots ``alpha^(-c)`` give the columns ``c`` in error, so a frame whose
-errors share their columns is corrected up to the profile's radius cap, which
-can exceed half the minimum distance of the rows. A frame takes its code from
-one of 16 profiles committed through the registers (Section 7.5), or from a
-header of its own (Section 9).
+over the same ``j``. The decoder finds one error locator for all rows of a
+frame, whose roots ``alpha^(-c)`` give the columns ``c`` in error, so a frame
+whose errors share their columns is corrected up to the profile's radius cap,
+which can exceed half the minimum distance of the rows. A frame takes its code
+from one of 16 profiles committed through the registers (Section 7.5), or from
+a header of its own (Section 9).
 
 The block has one clock, ``clk_i`` (425 MHz), and one active-low asynchronous
 reset, ``rst_ni``.
@@ -501,14 +501,14 @@ IRQ_STATUS.REFUSED.
 A commit is refused or validated five rising edges after the edge that
 completes its COMMIT write. A valid commit expands the generator of every row
 below ``l`` into the idle one of the profile's two generator banks, and then
-switches the entry and its bank in one clock. The switch comes ``6 + sum over
-r < l of (5 + floor((N - K_r) / 2))`` rising edges after the write, at most
-174, when no encoder frame delays it. The expansion waits while an encoder
-frame still reads the idle bank of that profile, and each of its writes waits
-while the encoder reads the generator table. In a build without the encoder
-nothing is expanded, and the entry switches five edges after the write. VALID
-is cleared by reset only, and a later commit of the same profile number
-replaces the entry.
+switches the entry and its bank in one clock. The switch comes
+``6 + sum over r < l of (5 + floor((N - K_r) / 2))`` rising edges after the
+write, at most 174, when no encoder frame delays it. The expansion waits while
+an encoder frame still reads the idle bank of that profile, and each of its
+writes waits while the encoder reads the generator table. In a build without
+the encoder nothing is expanded, and the entry switches five edges after the
+write. VALID is cleared by reset only, and a later commit of the same profile
+number replaces the entry.
 
 A committed profile is taken over by the decoder and the encoder in one
 clock. A frame captures its profile entry with its first beat, and keeps it
