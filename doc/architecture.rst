@@ -1323,9 +1323,11 @@ within 10% of the formula.
 ==================
 
 The selection unit (``tk_trial_select``) and the trials of the reference
-model are built. The ports, registers and retry loop of this section are
-not yet in the RTL, so the interface specification does not list them. They
-are planned for release 1.2.
+model are built, and each is tested by its own tests (``test-trial_select``
+and ``test-model``). The ports and registers of this section, the unit's
+connection to the block and the retry loop are not yet in the RTL, so the
+interface specification does not list them. They are planned for release
+1.2.
 
 A frame that fails its first decode can often be decoded once its least
 reliable columns are erased. The decoder takes a reliability for every
@@ -1381,7 +1383,8 @@ Column ``c`` of a frame, from 0 to ``N - 1``, is a candidate unless one of
 its rows has a flag that the decoder takes. A flag is taken as in Section
 3.1, in a valid lane and only when the build has ERASURE_EN and the frame's
 erasure enable (of its profile, or of HDR_CFG for a header frame) is on.
-With the erasure enable off every column is a candidate. Trial erasures and flags therefore never meet on one symbol.
+With the erasure enable off every column is a candidate. Trial erasures and
+flags therefore never meet on one symbol.
 
 The score of a column is the sum of REL over its ``l`` rows, from 0 to
 ``7l`` (``SCORE_W`` is 6 bits). The candidates are ranked by score, lowest
@@ -1400,76 +1403,169 @@ before column 7 at the same score. The reference model forms the list with
 10.2 Selection unit
 -------------------
 
-``tk_trial_select`` sits beside the syndrome unit at the output of the delay
-buffer (Section 9.2). It takes the same beats in the same clocks, with their
-lane map and counted flags, and their REL, so a header frame is ranked with
-the lane map of its decoded profile.
+``tk_trial_select`` ranks the columns of every frame and gives its trial
+list. It takes the beats that enter the syndrome unit, in the same clocks,
+with their lane map, flags and REL, so a header frame is ranked with the
+lane map of its decoded profile. Its ports are listed in the next table.
 
-The delay buffer holds 172 entries, and their REL would take 8,256 bits,
-over the limit of Section 6, while the two data banks are full (DR-30). REL
-is therefore held in two ``fakeram_256x128`` of its own behind
-``tk_ram_1p``, even entries in one and odd entries in the other, using 48 of
-the 128 bits of 86 words of each. The REL banks are written and read in the
-same clocks and at the same addresses as the data banks, through the same
-hold register, so the timing of the buffer does not change. A beat that
-passes the empty buffer takes its REL from the push.
+======================  ===  ==============  ================================================
+Port                    Dir  Type            Description
+======================  ===  ==============  ================================================
+``start_ready_o``       out  logic           a first beat can be taken in the next clock
+``start_pair_ready_o``  out  logic           the same, when this clock carries a first beat
+``beat_valid_i``        in   logic           a beat, at most one per clock, no backpressure
+``beat_first_i``        in   logic           first beat of a frame
+``beat_desc_i``         in   frame_desc_t    descriptor, sampled with the first beat
+``beat_trial_i``        in   trial_cfg_t     trial word, sampled with the first beat
+``beat_flags_i``        in   16 bits         erasure flag of each lane
+``beat_lane_i``         in   lane_t x 16     valid, row and column of each lane
+``beat_rel_i``          in   48 bits         REL of each lane, lane ``k`` at bits 3k+2:3k
+``close_valid_i``       in   logic           the frame is closed
+``close_desc_i``        in   frame_desc_t    descriptor with the final verdict
+``list_valid_o``        out  logic           a list is offered
+``list_ready_i``        in   logic           the list is taken
+``list_slot_o``         out  4 bits          decode slot of the list's frame
+``list_o``              out  trial_list_t    the list
+======================  ===  ==============  ================================================
 
-The unit has two column sets, which frames take in turn like the
-accumulator sets of the syndrome unit, and a pass buffer. A set holds a
-6-bit score and a candidate bit for each of 255 columns and a histogram of
-57 counts of 8 bits (scores 0 to 56), 2,241 bits. The pass buffer holds the
-scores and candidate bits of one frame, 1,785 bits. Every array is in
-flops. A frame is processed in the following steps.
+The start handshake is that of the syndrome unit (Section 3.1). A first beat
+may arrive in the clock after ``start_ready_o`` was high, or after
+``start_pair_ready_o`` was high when that clock carried a first beat too,
+because a start is counted only from the clock after it. Both outputs come
+from registers. ``start_ready_o`` is high while fewer than 16 frames are in
+the unit and the score ring has room for a frame of 255 columns, and
+``start_pair_ready_o`` while fewer than 15 are in the unit and the ring has
+room for two such frames. A frame is in the unit from its first beat, or
+from a close without beats, until its list is taken. A close without beats
+is not gated. It finds a free entry as long as every frame keeps its decode
+slot until its list has been taken, which the integration must keep and an
+assertion of the unit checks.
 
-1. Column sums. The lanes of a beat are summed by column. The rows of a
-   column are consecutive lanes, and a column split across two beats
-   carries its partial sum into the next beat. A counted flag in any row
-   clears the candidate bit of the column.
-2. Histogram. A column's score is final with the lane of its row ``l - 1``.
-   The score of a candidate then increments its histogram count. Up to 16
-   columns end in one beat (l = 1), so each count adds the number of ending
-   candidates with its score.
-3. Hand-over. When the frame's last column is final, its scores and
-   candidate bits move to the pass buffer and its histogram to the
-   threshold stages in one clock, which frees the set for the frame after
-   next.
-4. Thresholds. From the cumulative counts ``C(s)`` (candidates with a score
-   of at most ``s``, ``C(-1) = 0``), every trial ``k`` in use gets
-   ``taken_k = min(e_k, C(7l))``, the threshold ``T_k``, the smallest
-   ``s`` with ``C(s) >= taken_k``, and the tie quota
-   ``q_k = taken_k - C(T_k - 1)``. Trial ``k`` takes every candidate scoring
-   below ``T_k`` and the first ``q_k`` candidates scoring ``T_k`` in stream
-   order.
-5. Stream-order pass. The pass buffer is read in groups of 32 columns from
-   ``N - 1`` down, one group per clock, the groups of the root search
-   (Section 3.4). For every trial a running count of the candidates at its
-   threshold, plus a prefix count within the group, settles the ties. A
-   column's level is the first trial that takes it. The columns taken by any
-   trial are packed into the list in stream order, each at the running count
-   of taken columns plus its prefix count within the group.
-6. Writes. The two CTX_TRIAL words of the frame's slot are written through
-   the write port of the syndrome unit, behind its raw writes and ahead of
-   erasure job writes.
+A flag counts when its lane is valid, the unit's ERASURE_EN parameter is set
+and the frame's ``erasure_en`` is on (Section 10.1). The trial word and the
+descriptor are sampled with the first beat and kept to the close. Only
+``count`` and ``erase`` of the trial word are used, and the radius caps are
+left to the tracker.
 
-The list is complete ``ceil(N/32) + 5`` clocks after the frame's last beat
-reaches the unit, and its words are written in the next two clocks the write
-port allows. The syndrome unit offers the frame's descriptor only once both
-words are written, so the tracker never reads a list that is not in the
-store. The descriptor also carries the frame's trial word, captured with its
-profile, and the counts ``taken_k``. A frame whose ingress verdict is not ok,
-or whose trial word has TRIALS = 0, writes no list and does not wait. At
-N = 255 the second word is written 15 clocks after the last beat, against
-``l + 3`` clocks for the syndromes, so the descriptor of a frame with trials
-in use comes ``Y = max(0, ceil(N/32) + 4 - l)`` clocks later than without:
-4 clocks at l = 8, within the 16 of Section 6, and 11 at l = 1.
+Every close gives exactly one list, in close order, so the lists pair up
+with the descriptors of the syndrome unit. A close whose verdict is not ok,
+a close without beats and a frame with TRIALS = 0 give an empty list, with
+every column, level and taken count 0. An empty list takes one clock of the
+pass instead of ``ceil(N/32)``.
 
-A pass takes ``ceil(N/32)`` clocks, never more than the beats of its frame,
-and the threshold stages are pipelined, so the unit keeps one beat per clock
-at every profile, two-beat frames included. A frame's scores move to the
-pass buffer only while it is free. At N = 255 every frame has at least 16
-beats against a pass of at most 8 clocks, so this never delays a frame.
-Behind a longer frame, a frame of a few beats can wait a few clocks in the
-delay buffer, as it can behind the syndrome unit (Section 6).
+A frame is processed in the following stages. ``G = ceil(N/32)`` is the
+frame's number of column groups.
+
+1. S1, rows within the beat. Each lane sums the REL of the earlier rows of
+   its column that fall in the same beat, and ORs their flags.
+2. S2, finished columns. A column that started in the beat before adds the
+   partial sum carried from that beat's last lane. A column is final at the
+   lane of its row ``l - 1``, and up to 16 columns end in one beat
+   (l = 1). A flagged column takes the score 63. The final columns are
+   sorted into 16 slots by the low four bits of their stream position
+   ``N - 1 - c``.
+3. S3, ring and counts. The scores are written into the frame's groups of
+   the score ring, and for every score ``s`` from 0 to 56 the count
+   ``C(s)`` of candidates with a score of at most ``s`` adds the number of
+   final columns of the beat at or below ``s``. The counts are cleared by
+   the frame's first beat.
+4. Thresholds, once S3 holds the counts of the last beat. For every trial
+   ``k`` in use the unit takes ``taken_k = min(e_k, C(56))``, the bound
+   ``T_k``, the smallest ``s`` with ``C(s) >= taken_k``, and the quota
+   ``q_k = taken_k - C(T_k - 1)`` (``C(-1) = 0``). Trial ``k`` takes every
+   candidate scoring below ``T_k`` and the first ``q_k`` candidates scoring
+   ``T_k`` in stream order. The three results are stored with the frame's
+   entry in a frame queue of 16 entries, in close order.
+5. Pass, one group of 32 columns per clock. The head of the frame queue is
+   read from the group of column ``N - 1`` down, the groups of the root
+   search (Section 3.4), through four stages. P0 reads the group from the
+   ring and compares every score with every ``T_k``, a position past the
+   frame's last column reading as 63. P1 forms running counts within the group of the
+   scores at each bound and of those below the bound of the last trial in
+   use. P2 gives each column its level, the first trial that takes it, from
+   the quota that earlier groups left, and the list index of each column the
+   last trial takes, which is the number of columns already placed plus
+   those before it in the group. P3 writes each of the 32 list entries from
+   the column whose index names it, and the list is registered after the
+   last group.
+
+Every trial's columns are a subset of those of the last trial in use, so the
+last trial alone places the columns in the list, and the other trials only
+set the levels.
+
+The scores wait for the pass in a ring of 24 groups of 32 columns, two
+arrays of 16 scores per group, 4,608 bits in flops. A frame reserves ``G``
+groups at its first beat and the pass gives each group back as it reads it.
+``start_ready_o`` cannot see the length of the next frame, so every start
+needs 8 free groups, the largest frame. The other 16 groups hold a largest
+frame waiting for its pass together with the short frames that follow it at
+full rate until its pass has freed its groups. The ring is written in the
+clock that the pass reads it, which a single-port macro cannot serve, so it
+stays in flops like the encoder's lookahead vectors (Section 7).
+
+Score 63 lies above the largest score, ``7l = 56`` at l = 8, so a flagged
+column is counted in no ``C(s)`` and taken by no trial, and neither is a
+position past the frame's last column. The other arrays of the unit are
+small: the counts are 57 words of 8 bits and the frame queue 16 entries of
+79 bits.
+
+The list is offered with ``list_valid_o`` and held until ``list_ready_i``.
+While it waits, the pass and its four stages hold, while S1 to S3 and the
+thresholds go on taking beats, because the beats have no backpressure.
+Closed frames then wait in the frame queue with their thresholds, and
+``start_ready_o`` drops once 16 frames are in the unit or the ring has no
+room for a largest frame, so a held list reaches the ingress only through
+the start handshake.
+
+The list of a frame is offered ``7 + G`` clocks after its close, which comes
+with the last beat, when the unit is idle and the output ready. Counting the
+close as clock 0, the S1 to S3 registers are loaded by clocks 1 to 3, the
+thresholds are formed in clock 3, the pass issues its groups in clocks 4 to
+``G + 3``, and the registers after P0, P1, P2 and P3 add four clocks.
+``test-trial_select`` measures 15 clocks at N = 255 for l = 1 and l = 8,
+and 8 clocks at l = 1, N = 32. A pass never takes more clocks than the beats
+of its frame, and the thresholds are pipelined, so with the output ready the
+unit keeps one beat per clock at every profile, frames of two beats
+included.
+
+The unit is built and tested on its own. Its connection to the block is the
+integration step and consists of the following parts.
+
+- REL banks. The delay buffer holds 172 entries, and their REL would take
+  8,256 bits, over the limit of Section 6, while the two data banks are full
+  (DR-30). REL is therefore to be held in two ``fakeram_256x128`` of its own
+  behind ``tk_ram_1p``, even entries in one and odd entries in the other,
+  using 48 of the 128 bits of 86 words of each. The REL banks are written
+  and read in the same clocks and at the same addresses as the data banks,
+  through the same hold register, so the timing of the buffer does not
+  change. A beat that passes the empty buffer takes its REL from the push.
+- Start. The delay buffer releases a first beat only when both the syndrome
+  unit and the selection unit grant it.
+- Trial word. A header frame whose HDR_TRIAL breaks a rule for its code
+  (Section 10.3) must reach the unit with TRIALS = 0, because an assertion
+  of the unit checks the rules of ``e_k`` on every first beat.
+- CTX_TRIAL writes. The syndrome unit takes each list in close order and
+  writes its two CTX_TRIAL words through its write port, behind its raw
+  writes and ahead of erasure job writes, and takes the list with the
+  second write. It offers the frame's descriptor only once both words are
+  written, so the tracker never reads a list that is not in the store. The
+  descriptor also carries the trial word, captured with the profile, and
+  the counts ``taken_k``. An empty list is taken without a write, and the
+  descriptor of its frame does not wait for it.
+
+With the write port free, the two words are written ``7 + G`` and ``8 + G``
+clocks after the last beat, and the descriptor can be offered ``9 + G``
+clocks after it, against ``l + 3`` clocks for the syndromes of a frame
+without flags (Section 5.1). The descriptor of a frame with trials in use
+is therefore held
+
+``Y = max(0, ceil(N/32) + 6 - l)``
+
+clocks longer than without. At N = 255 this is 6 clocks at l = 8 and 13 at
+l = 1. At l = 8 the descriptor then follows the last beat by 17 clocks, one
+more than the stage budget of 16 in Section 6, and at l = 1 by 17 clocks
+against 4. Frames with flags are held less or not at all, because their
+erasure jobs delay the descriptor anyway.
 
 The list is the ``trial_list_t`` of ``tk_pkg``. Entry ``i`` holds a column
 ``col[i]`` and its level ``level[i]``, the first trial that erases it. The
@@ -1494,8 +1590,8 @@ Word    Bits          Field
 -------------
 
 Each profile gains a trial word, which is staged and committed with the
-profile. Header frames take theirs from HDR_TRIAL0 and HDR_TRIAL1. The registers are listed
-in the next table. The group of a committed profile (``0x100 + 16p``) has
+profile. Header frames take theirs from HDR_TRIAL0 and HDR_TRIAL1. The
+registers are listed in the next table. The group of a committed profile (``0x100 + 16p``) has
 only one free word, ``0x10C + 16p``, so the two committed words take a page
 of their own at 0x400 with the same stride, and the profile number is
 address bits 7:4 in both pages. Words ``0x408 + 16p`` and ``0x40C + 16p``
@@ -1537,11 +1633,11 @@ Trial ``k`` has its own largest radius, the ``t_max`` of Section 5.3 with
   t_max_k = min(floor(sum over rows of (N - K_r - e_k) / (l + 1)),
                 min over rows of (N - K_r - e_k))
 
-A
-commit checks the trial word after the checks of the interface
-specification (Section 7.5) and is refused with reason 9 (TRIAL) when a rule
-of the next table fails for a trial ``k`` from 1 to TRIALS and a row ``r``
-below ``l``. Rules d and e are ``c_k <= t_max_k`` without a divide. The
+The radius applied to a frame in trial ``k`` also counts the frame's flags
+(Section 10.4). A commit checks the trial word after the checks of the
+interface specification (Section 7.5) and is refused with reason 9 (TRIAL)
+when a rule of the next table fails for a trial ``k`` from 1 to TRIALS and a
+row ``r`` below ``l``. Rules d and e are ``c_k <= t_max_k`` without a divide. The
 fields of trials past TRIALS are not checked and are stored as written.
 
 =====  =========================================================================
@@ -1567,11 +1663,13 @@ beat. The header decoder checks the captured word with the same rules
 against the header's ``l``, ``N`` and ``K_r`` (DR-29). A word that fails
 runs no trial for that frame. The frame is decoded on pass 0 alone with
 TRIAL 0, and the failure is not a header cause, raises no interrupt and
-changes no outcome. HDR_CFG.CAP does not bound ``c_k``.
+changes no outcome. HDR_CFG.CAP does not bound ``c_k``. The profile beat
+that leads the egress data of a header frame (Section 3.4) carries no trial
+word.
 
 In a build without erasures the six trial registers read 0 and ignore
-writes. TRIALS is then 0 for every frame, no commit is refused with reason
-9, and no frame runs a trial. The build leaves out ``tk_trial_select``, the
+writes. A commit then takes TRIALS as 0, which passes every trial rule, so
+no commit is refused with reason 9, and no frame runs a trial. The build leaves out ``tk_trial_select``, the
 REL banks and, with the second context macro, CTX_TRIAL. BUILD.VERSION reads
 0x0102 in release 1.2.
 
@@ -1590,11 +1688,7 @@ and the ``e_k`` columns of trial ``k`` erased. Pass ``k + 1`` (trial
 - every row keeps ``f_r + e_(k+1) <= N - K_r``
 - the frame has at least ``e_(k+1)`` candidates (``taken_(k+1) = e_(k+1)``)
 
-Otherwise pass ``k`` is final and no later trial runs. The radius of a
-trial counts the frame's flags as well as the trial's columns, which is the
-equation count and the errata check of Section 5.3 again, so the radius and
-those two checks fail the same frames and differ only in the cause
-reported. A failure found in
+Otherwise pass ``k`` is final and no later trial runs. A failure found in
 the evaluator (errata, consistent, zero) is final and starts no trial.
 Fast-path, overflow, short, long, profile-error and header-error frames
 never run a trial. The parameters of trial ``k`` are listed in the next
@@ -1609,6 +1703,25 @@ radius              ``min(c_k, t_f)``, where ``t_f`` is ``t_max_k`` taken
                     with ``f_r + e_k`` in place of ``e_k``
 checks              those of Section 5.3, with ``e_r = f_r + e_k``
 ==================  ===========================================================
+
+The radius ``t_f`` counts the frame's flags as well as the trial's columns.
+A locator of degree ``L <= t_f`` leaves at least ``L`` equations and has at
+most ``f_r + e_k + L <= N - K_r`` errata in every row, so a trial never
+fails on the equation count or the errata check. A locator past ``t_f``
+fails with cause radius, and the evaluator can fail a trial only with cause
+consistent or zero.
+
+The cap ``c_k`` is checked at commit against ``t_max_k``, which counts no
+flags, so it leaves no margin for them. This is a weakness of the design.
+In a frame with flags ``t_f`` can fall to half of the syndromes that the
+trial leaves, and the trial then decodes up to the full capability of those
+syndromes. At l = 1, N = 255, K = 223 with the trial word (8, 8), (16, 4),
+(24, 0), a frame with 8 flags and 22 errors of the lowest REL leaves trial 2
+eight syndromes and a radius of 4. The model miscorrected 528 of 20,000
+such frames (2.6%) in trial 2. In a second run of 20,000 it miscorrected
+520, and a further 267 (1.3%) failed in trial 2 with cause consistent, which
+is final, although trial 3 erases every error. Frames without flags showed no miscorrection, because
+trial 2 then keeps 16 syndromes for its radius of 4.
 
 The loop of the tracker, the erasure unit, the engines and the root search
 is drawn below.
@@ -1716,7 +1829,8 @@ a flagged symbol goes to the erasure values as before. The value of a trial
 column goes to the column's entry in the column list, in every row. The
 trial columns are not subject to the zero check, as erased columns are not.
 A located column that is also a trial column is erased in every row, so it
-fails the zero check like a located column flagged in every row.
+fails the zero check like a located column flagged in every row, and the
+failure is final.
 
 The column list holds the located and the trial columns in descending
 column order, each with a value per row (0 for a located column in a row
@@ -1740,8 +1854,10 @@ Bits      Field        Description
                        run for a failed one, 0 for a frame decided by pass 0
 ========  ===========  ===========================================================
 
-OUTCOME, CAUSE, T and CORRECTED are those of the frame's last pass, and
-CORRECTED counts the changed symbols of the trial columns too. ERASURES is
+OUTCOME, CAUSE, T and CORRECTED are those of the frame's last pass.
+CORRECTED counts the nonzero values at located symbols that are not erased,
+at flagged symbols and at the symbols of the trial columns, and is 0 for a
+failed frame. ERASURES is
 the flags taken (interface specification, Section 8) plus ``l * e_k`` for
 the frame's last pass ``k`` (``e_0 = 0``), whatever the profile's erasure
 enable (DR-31). A failed frame forwarded under the raw or marked policy
@@ -1833,33 +1949,34 @@ k      S_k    2 S_k      sum of ceil(e_k/4)        D_k
 
 ``X`` is 996 clocks. A frame that runs every trial, as one with 31 error
 columns does when its error symbols have the lowest REL, therefore has a
-latency of 780 + 996 = 1,776 clocks from its last beat to its last egress
-beat, against the 2,000 required. Here 780 is the sum of the stage budgets
-of Section 6 (16 + 8 + 520 + 16 + 100 + 120).
+latency of 781 + 996 = 1,777 clocks from its last beat to its last egress
+beat, against the 2,000 required. Here 781 is the sum of the stage budgets
+of Section 6 (17 + 8 + 520 + 16 + 100 + 120), with the 17 clocks to the
+descriptor of Section 10.2 (``l + 3 + Y`` with ``Y = 6``) in place of 16.
 
 With one frame in 32 running every trial and the rest decoded on pass 0,
 the ring binds first, because eight frames fit it against 16 slots. A
-frame holds its beats for ``2B + 2S + 60 + Y = 832`` clocks, and the ring
-admits the frame eight places later ``8B - 3 = 1,021`` clocks after its
-first beat, a slack of 189 clocks. The frame in its trials stalls the
-ingress for 996 - 189 = 807 clocks in every 32 frames, so the ingress runs
-at 32 * 128 / (32 * 128 + 807) = 4,096 / 4,903 = 83.5% of one beat per
-clock, against the 75% required. The other terms stay below ``B = 128``.
+frame holds its beats for ``2B + 2S + 60 + Y = 256 + 512 + 60 + 6 = 834``
+clocks, and the ring admits the frame eight places later ``8B - 3 = 1,021``
+clocks after its first beat, a slack of 187 clocks. The frame in its trials
+stalls the ingress for 996 - 187 = 809 clocks in every 32 frames, so the
+ingress runs at 32 * 128 / (32 * 128 + 809) = 4,096 / 4,905 = 83.5% of one
+beat per clock, against the 75% required. The other terms stay below ``B = 128``.
 ``W / (2E)`` is ``(32 * 529 + 401 + 273 + 145) / (6 * 32) = 92.4``,
 ``P_root`` is ``35 * 8 / 32 = 8.75``, ``P_era`` is ``96 / 32 = 3`` and
 ``P_ctx`` is ``(31 * 26 + 26 + 3 * 26 + 2) / 32 = 28.5`` (Section 10.8).
-The slots hold a frame for ``B + 2S + 8l + 40 + Y = 748`` clocks, and the
-frame in its trials for 1,744, against ``16B - 2 = 2,046``, so they do not
+The slots hold a frame for ``B + 2S + 8l + 40 + Y = 750`` clocks, and the
+frame in its trials for 1,746, against ``16B - 2 = 2,046``, so they do not
 bind.
 
 At l = 1 with the trials (8, 8), (16, 4), (24, 0) and one frame in 32 with 24
 errors, ``S_k`` is 24, 16 and 8, the multiply takes 2, 4 and 6 clocks, and
 ``D_k`` is 48 + 2 + 36 = 86, 32 + 4 + 36 = 72 and 16 + 6 + 36 = 58, so
 ``X`` is 216. Here the slots bind. A frame holds its slot for
-``B + 2S + 8l + 40 + Y = 16 + 64 + 8 + 40 + 11 = 139`` clocks, and the slot
+``B + 2S + 8l + 40 + Y = 16 + 64 + 8 + 40 + 13 = 141`` clocks, and the slot
 is needed again by the frame 16 places later ``16B - 2 = 254`` clocks after
-the first beat, a slack of 115 clocks. The stall is 216 - 115 = 101 clocks
-in every 32 frames, and the ingress runs at 512 / 613 = 83.5% of one beat
+the first beat, a slack of 113 clocks. The stall is 216 - 113 = 103 clocks
+in every 32 frames, and the ingress runs at 512 / 615 = 83.3% of one beat
 per clock, against 75%. The other terms stay below ``B = 16``.
 ``W / (2E)`` is ``(32 * 74 + 58 + 42 + 26) / (6 * 32) = 13.0``, ``P_root``
 is 8.75, ``P_era`` is ``12 / 32 = 0.4``, ``P_ctx`` is
@@ -1897,7 +2014,7 @@ trials makes 104 accesses to the first macro and 154 in all.
 
 The store serves one access per clock over both macros, writes first, then
 the evaluator, then the tracker. At l = 8, N = 255 the rate target above
-makes 912 accesses in 4,903 clocks, 19% of the clocks, and the same
+makes 912 accesses in 4,905 clocks, 19% of the clocks, and the same
 sequence with flags in every row 31 * 50 + 154 = 1,704, 35%. The tracker's
 reads for trial jobs and engine loads, which come last, therefore find a
 free clock within a few clocks, and the ``2 + 2l + f`` reads of a trial job
@@ -1941,6 +2058,10 @@ The tests must reach the following cases.
 - A row without flags in a trial, in a slot whose previous frame left a
   CTX_ERASED word for that row.
 - A located column that is also a trial column, which fails the zero check.
+- Flags that bring ``t_f`` below ``c_k``, so a trial runs with the radius
+  ``t_f``.
+- Closes without beats, closes that are not ok and frames with TRIALS = 0
+  among frames with trials, each with its empty list in close order.
 - A profile's trial word committed while its frames are in their trials,
   each frame keeping the word it captured.
 - Header frames with HDR_TRIAL, and with each of its rules broken, decoded
