@@ -81,7 +81,23 @@ Make target            Unit                             Content
 test-model             model                            synthesis against the exact solver on
                                                         1,100 sequence sets (every row order),
                                                         encode and syndrome round trips, frames
-                                                        at seven profiles, galois cross-checks
+                                                        at seven profiles, galois cross-checks.
+                                                        Trials: commit rules and radii, builds
+                                                        without erasures, the ranking against a
+                                                        plain sort, each cause of pass 0 that
+                                                        starts a trial, a trial that does not
+                                                        fit a row, too few candidates,
+                                                        ``f_r + e_k = N - K_r``, the radius with
+                                                        flags, fast-path and overflow frames,
+                                                        the erasure enable off, heterogeneous
+                                                        rows, HDR_TRIAL and each of its rules
+                                                        broken, 14 generated sets with REL
+                                                        against the generator's ranking and, at
+                                                        l = 1, its reedsolo decode of every
+                                                        pass, and the rates of
+                                                        ``measure-model-trials`` at 200 frames
+                                                        per t (1,000 at three t with
+                                                        uninformative REL)
 test-engine            tk_synth_engine                  2,000 random jobs against the model, l 1
                                                         to 8, lengths 0 to 32, two contexts, out
                                                         of order results, completion bound
@@ -122,12 +138,18 @@ test-hdr_decoder       tk_hdr_decoder                   headers against galois a
                                                         headers, every check and cap, gaps
                                                         between beats, resets, the fixed latency
                                                         and start_ready_o, both erasure builds
-test-trial_select      tk_trial_select                  trial lists against the model at every l
-                                                        and N, ties at each trial's cut, flags
-                                                        with the erasure enable on and off, too
-                                                        few candidates, TRIALS 0 to 3, full rate
-                                                        with no first beat held, backpressure,
-                                                        error closes, resets in mid-frame
+test-trial_select      tk_trial_select                  trial lists against ``tkm::select_trials``
+                                                        at every l and N, ties at each trial's
+                                                        cut, flags with the erasure enable on
+                                                        and off, too few candidates, TRIALS 0
+                                                        to 3, full rate with no first beat held
+                                                        (switches between the largest and
+                                                        smallest frames included), backpressure,
+                                                        short, long and profile-error closes,
+                                                        resets in mid-frame. It prints the
+                                                        close-to-list latency with the output
+                                                        ready (15 clocks at N = 255, 8 at
+                                                        l = 1, N = 32).
 =====================  ===============================  =========================================
 
 3.2 Top-level tests
@@ -368,6 +390,18 @@ N = 250 (``test-measure-rate-l8_n250``, ``test-measure-rate-l3_n250``), and
 the frame period of shorter frames against the formula of the architecture
 specification, within 10%, at four profiles (``test-measure-rate-l8_n128``,
 ``-l4_n128``, ``-l1_n64``, ``-l2_n64``).
+
+The trial decode rates of the model are measured by
+``measure-model-trials``, outside CI because it runs for several minutes.
+The frames carry no flags. With ideal reliability (REL 0 or 1 on the error
+symbols, 2 to 7 elsewhere) it decodes 1,000 frames per t, at l = 1,
+RS(255,223), cap 16 with the trials (8, 8), (16, 4), (24, 0) for t from 17
+to 24, and at l = 4, RS(255,223), cap 25 with the trials (8, 19), (16, 12),
+(24, 6) for t from 26 to 30. At every t at least 99% must be decoded and
+none miscorrected. With uninformative reliability (REL drawn from 0 to 7) it
+decodes 20,000 frames per t from 25 to 32 at l = 1 and from 26 to 32 at
+l = 4, and none may be miscorrected. ``test-model`` runs the same checks
+with fewer frames (Section 3.1).
 
 5. Cover Points
 ===============
