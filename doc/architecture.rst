@@ -1997,7 +1997,7 @@ Access                                     Pass 0   Trial k
 CTX_SYN write, syndrome unit               ``l``    0
 CTX_MOD write, erasure unit                ``f``    ``l``
 CTX_ERASED write, erasure unit             ``f``    0
-CTX_TRIAL write, selection unit            2        0
+CTX_TRIAL write, syndrome unit             2        0
 CTX_TRIAL read, trial job                  0        2
 CTX_SYN read, trial job                    0        ``l``
 CTX_ERASED read, trial job                 0        ``f``
