@@ -1494,14 +1494,15 @@ last trial alone places the columns in the list, and the other trials only
 set the levels.
 
 The scores wait for the pass in a ring of 24 groups of 32 columns, two
-arrays of 16 scores per group, 4,608 bits in flops. A frame reserves ``G``
+arrays of 16 scores per group, 2,304 bits each and 4,608 in all, in
+flops. A frame reserves ``G``
 groups at its first beat and the pass gives each group back as it reads it.
 ``start_ready_o`` cannot see the length of the next frame, so every start
 needs 8 free groups, the largest frame. The other 16 groups hold a largest
 frame waiting for its pass together with the short frames that follow it at
-full rate until its pass has freed its groups. The ring is written in the
-clock that the pass reads it, which a single-port macro cannot serve, so it
-stays in flops like the encoder's lookahead vectors (Section 7).
+full rate until its pass has freed its groups. Each array is under the
+4,096 bits of Section 7, and the ring is written in the clock that the pass
+reads it, which a single-port macro could not serve in any case.
 
 Score 63 lies above the largest score, ``7l = 56`` at l = 8, so a flagged
 column is counted in no ``C(s)`` and taken by no trial, and neither is a

@@ -121,6 +121,7 @@ test-model: $(MODEL_BUILD)/sets.txt
 # Trial decode rates at the frame counts of the targets, outside the test
 # suite because it runs for minutes. The table goes to the log and the screen.
 measure-model-trials:
+	@mkdir -p $(MODEL_BUILD)
 	@$(MODEL_MAKE) model-test-bin > $(MODEL_BUILD)/build.log 2>&1 \
 	  || { cat $(MODEL_BUILD)/build.log; exit 1; }
 	@$(MODEL_TEST) --measure-trials | tee $(MODEL_BUILD)/measure_trials.log; \
