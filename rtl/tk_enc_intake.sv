@@ -83,12 +83,11 @@ module tk_enc_intake
   logic                                      accept;
   logic                                      accept_first;
   logic                                      hold_drain;
-  logic                                      accept_ok;
   logic       [NUM_PROFILES-1:0]             entry_changed;
   logic       [ VEC_BUFFERS-1:0]             tag_live;
   logic       [ VEC_BUFFERS-1:0]             tag_hit;
-  logic       [ VEC_BUFFERS-1:0]             buffer_free;
   logic                                      hit;
+  logic                                      unused_buffer;
   logic                                      free_buffer;
   logic                                      admit_pending;
   logic                                      admit;
@@ -115,24 +114,18 @@ module tk_enc_intake
   end
 
   // A frame is admitted from the holding register: on a tag hit at once, else
-  // when the lookahead unit is idle, into a buffer no frame uses.
+  // when the lookahead unit is idle and a buffer is unused, into that buffer.
+  // The first beat is held while the frame waits, so its header beats can be
+  // queued behind the frame ahead before the frame two back frees a buffer.
   assign hit           = |tag_hit;
+  assign unused_buffer = (refs_q[0] == '0) || (refs_q[1] == '0);
   assign free_buffer   = ((refs_q[0] == '0) && (refs_q[1] == '0)) ? victim_q : (refs_q[0] != '0);
   assign admit_pending = hold_valid_q && hold_first_q && frame_committed_q && !admitted_q;
-  assign admit         = admit_pending && (hit || derive_idle_i);
+  assign admit         = admit_pending && (hit || (derive_idle_i && unused_buffer));
   assign admit_buffer  = hit ? tag_hit[1] : free_buffer;
   assign frame_buffer  = admitted_q ? frame_buffer_q : admit_buffer;
 
-  // A first beat is taken only while a buffer stays free after this clock's
-  // admission, so a frame never waits for the output before its reads.
-  always_comb begin
-    for (int b = 0; b < int'(VEC_BUFFERS); b++) begin
-      buffer_free[b] = (refs_q[b] == '0) && !(admit && (admit_buffer == 1'(b)));
-    end
-  end
-
-  assign accept_ok = |buffer_free;
-  assign in_ready_o = run_q && (!hold_valid_q || hold_drain) && (!expect_first_q || accept_ok);
+  assign in_ready_o = run_q && (!hold_valid_q || hold_drain);
   assign accept = in_valid_i && in_ready_o;
   assign accept_first = accept && expect_first_q;
 
@@ -142,7 +135,7 @@ module tk_enc_intake
   assign derive_bank_o = frame_bank_q;
   assign derive_buffer_o = admit_buffer;
 
-  // The bank of a frame that waits for the lookahead unit is in use
+  // The bank of a frame that waits for admission is in use
   always_comb begin
     busy_o = '0;
     if (admit_pending) begin
@@ -208,10 +201,11 @@ module tk_enc_intake
   assign hold_drain = hold_valid_q && beat_done && desc_done;
 
   // A header frame that is not admitted in its first clock waits for the
-  // lookahead unit, so a frame ahead has not started yet. Its header beats
-  // go ahead as a descriptor of their own and leave behind that frame
-  // without vectors, and the frame's descriptor follows at admission. The
-  // header descriptor names buffer 0, because no buffer is chosen yet.
+  // lookahead unit or for a buffer, so a frame ahead is still to be output.
+  // Its header beats go ahead as a descriptor of their own and leave behind
+  // that frame without vectors, and the frame's descriptor follows at
+  // admission. The header descriptor names buffer 0, because no buffer is
+  // chosen yet.
   assign header_go  = push_desc && frame_header_q && !header_sent_q
                       && (header_ahead_q || !(admitted_q || admit));
 
@@ -384,7 +378,8 @@ module tk_enc_intake
   `TK_ASSERT(RefsNoUnderflow_A, release_valid_i |-> refs_q[release_buffer_i] != '0)
   `TK_ASSERT(SingleHit_A, !(&tag_hit))
   `TK_ASSERT(AdmitBeforePush_A, desc_go || (beat_valid_o && hold_first_q) |-> admitted_q || admit)
-  `TK_ASSERT(HeaderAheadWhileDeriving_A, header_go && !header_ahead_q |-> !derive_idle_i)
+  `TK_ASSERT(HeaderAheadBehindFrame_A,
+             header_go && !header_ahead_q |-> !derive_idle_i || !unused_buffer)
   `TK_ASSERT(HeaderAheadOnce_A, !(header_go && desc_go))
   `TK_ASSERT(HeaderAheadFirst_A, desc_go && header_ahead_q |-> header_sent_q && !desc_o.header)
 
