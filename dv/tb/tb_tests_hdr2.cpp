@@ -1144,10 +1144,12 @@ void enc_compare(Env& env, const std::vector<std::vector<tkm::InBeat>>& want,
 // source and the sink always ready: header beat 0 leaves on the clock after
 // the last beat of the frame ahead, beat 1 on the next clock, and after an
 // empty encoder the data follows the header at once (Architecture 8.4 and
-// 8.5). HEADER on later input beats is ignored, HEADER on an uncommitted
-// profile gives no output and counts in ENC_LEN_ERR, and a commit to the
-// profile of a header frame in flight leaves its header with the entry the
-// frame captured, while the next frame takes the new one.
+// 8.5). Long and short frames in turn make a frame wait for a vector buffer
+// as well, and there the first data beat must also keep the frame period.
+// HEADER on later input beats is ignored, HEADER on an uncommitted profile
+// gives no output and counts in ENC_LEN_ERR, and a commit to the profile of
+// a header frame in flight leaves its header with the entry the frame
+// captured, while the next frame takes the new one.
 void test_hdr_enc_corner(Env& env, const CornerOptions& options) {
   require(env, env.encoder_built, "the build has no encoder, so the test cannot run");
   tkm::Model model(env.field_poly, tkm::Build{env.erasure_built, true});
@@ -1183,21 +1185,36 @@ void test_hdr_enc_corner(Env& env, const CornerOptions& options) {
       make_profile(2, 32, {20, 24}, -1, 0), make_profile(1, 48, {30}, -1, 0),
       make_profile(3, 40, {30, 28, 33}, -1, 0)};
   for (int p = 0; p < int(shorts.size()); ++p) commit_both(p, shorts[size_t(p)]);
+
+  // Long and short frames in turn, l = 1 and T(1) = 11 clocks. The frame
+  // behind the short one waits for the buffer of the long one.
+  const int derive_clocks = 11;
+  const std::vector<int> mixed_ids = {5, 8, 9};
+  const std::vector<tkm::Profile> mixed = {make_profile(1, 255, {223}, -1, 0),
+                                           make_profile(1, 32, {20}, -1, 0),
+                                           make_profile(1, 64, {50}, -1, 0)};
+  for (size_t m = 0; m < mixed.size(); ++m) commit_both(mixed_ids[m], mixed[m]);
+
   const int rounds = options.count > 0 ? options.count : 2;
   std::vector<std::string> late;
   uint64_t header_frames = 0;
-  for (int round = 0; round < 2 * rounds; ++round) {
-    const bool one_profile = round % 2 == 1;
+  for (int round = 0; round < 3 * rounds; ++round) {
+    const bool one_profile = round % 3 == 1;
+    const bool long_short = round % 3 == 2;
+    const char* kind = one_profile  ? ", one profile"
+                       : long_short ? ", long and short frames in turn"
+                                    : ", a new profile on every frame";
     const size_t from = env.enc_out.size();
     const size_t cycles_from = out_cycles.size();
     std::vector<std::vector<tkm::InBeat>> want;
     std::vector<std::string> names;
     for (int i = 0; i < 12; ++i) {
-      const int id = one_profile ? 4 : i % 5;
-      const std::vector<tkm::InBeat> beats = enc_input(env.rng, id, shorts[size_t(id)], true);
+      const int id = one_profile ? 4 : long_short ? mixed_ids[size_t(i % 3)] : i % 5;
+      const tkm::Profile& prof = long_short ? mixed[size_t(i % 3)] : shorts[size_t(id)];
+      const std::vector<tkm::InBeat> beats = enc_input(env.rng, id, prof, true);
       want.push_back(model.encode_frame(beats).beats);
       names.push_back("header frame " + std::to_string(i) + " of profile " + std::to_string(id) +
-                      (one_profile ? ", one profile" : ", a new profile on every frame"));
+                      kind);
       enc_push(env, beats);
     }
     size_t total = 0;
@@ -1227,10 +1244,26 @@ void test_hdr_enc_corner(Env& env, const CornerOptions& options) {
         late.push_back(names[f] + ": first data beat " + std::to_string(data0 - beat1 - 1) +
                        " clocks after the header" + (f == 0 ? ", after an empty encoder" : ""));
       }
+
+      // Every frame derives, so it starts at most max(B + 2, T) clocks after
+      // the frame ahead, whose B data beats and 2 header beats make up its size
+      if (long_short && f > 0) {
+        const size_t ahead = at - want[f - 1].size();
+        const uint64_t period = data0 - out_cycles[ahead + 2];
+        const uint64_t formula = std::max<uint64_t>(want[f - 1].size(), uint64_t(derive_clocks));
+        if (period > formula) {
+          late.push_back(names[f] + ": first data beat " + std::to_string(period) +
+                         " clocks after that of the frame ahead, formula " +
+                         std::to_string(formula));
+        }
+      }
       at += want[f].size();
     }
     std::printf("hdr_enc_corner: %s, gaps before header beat 0 and after header beat 1:%s\n",
-                one_profile ? "one profile" : "five profiles in turn", pattern.c_str());
+                one_profile  ? "one profile"
+                : long_short ? "long and short frames in turn"
+                             : "five profiles in turn",
+                pattern.c_str());
   }
   std::printf("hdr_enc_corner: %llu short header frames, header beat timing checked\n",
               (unsigned long long)header_frames);
