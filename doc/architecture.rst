@@ -957,10 +957,12 @@ banks stay off the admission path. A hit in the clock of the change is
 still right, because the frame compares the bank and entry it captured. A stream of one profile, or of two profiles in turn,
 therefore reads the table only on its first frames.
 
-The first beat of a frame is accepted only while one buffer stays unused,
-and the frame is admitted from the intake's holding register: at once on a
-tag hit, else as soon as the lookahead unit is idle. A frame therefore waits
-at most for one derivation before its own reads, and never for the output.
+The first beat of a frame is accepted as soon as the intake's holding
+register is free, and the frame is admitted from that register: at once on a
+tag hit, else as soon as the lookahead unit is idle and one buffer is unused.
+A frame that derives therefore waits at most for one derivation and for the
+buffer that the frame two ahead frees with its last beat. Its profile entry
+is captured with the first beat, before that wait.
 ``gen_busy_o`` is high from the clock after the capture to the response of
 the last row. The reads of one frame span ``(l - 1) * c + 1`` clocks, at
 most 9 (l = 5). Every read uses both macros, so a write from the generator
@@ -988,20 +990,22 @@ is 0. A frame starts with its first data beat. With the source and the sink
 always ready, a frame whose profile has a live vector buffer starts ``H``
 clocks after the previous frame's last beat, its header beats taking the
 clocks in between. A frame that derives its vectors waits for the lookahead
-unit, which is idle at the earliest in the clock the previous frame starts,
+unit, which is idle at the latest in the clock the previous frame starts,
 and for an unused buffer, which the frame before the previous one frees with
-its last beat. It starts ``T(l)`` clocks after its derivation does. Its
-header beats need no vectors and leave straight after the previous frame's
-last beat. Frame ``k`` therefore starts
+its last beat. A derivation that waits for the buffer starts in the clock
+after that last beat is issued, which is no later than the clock the
+previous frame starts. The frame starts ``T(l)`` clocks after its derivation
+does. Its header beats need no vectors and leave straight after the previous
+frame's last beat, whether the frame waits for the lookahead unit or for a
+buffer. Frame ``k`` therefore starts at most
 
 ``P_k = max(B_(k-1) + H_k, T(l_k))``
 
 clocks after frame ``k - 1`` when it derives, and ``B_(k-1) + H_k`` clocks
-after it otherwise. A derivation that waits for the buffer starts one clock
-after the previous frame, so in a stream without headers where ``B_(k-1)``
-equals ``T(l_k)`` on every frame, frames alternate between ``T`` and
-``T + 1`` clocks. The sustained rate of a stream of one l and N is listed in
-the next table.
+after it otherwise. It starts earlier only when frame ``k - 1`` itself waited
+for the output after its vectors were ready, as a short frame behind a long
+one does. The sustained rate of a stream of one l and N is listed in the
+next table.
 
 ======================================================  ====================================
 Profile change pattern                                  Output symbols per clock
@@ -1057,7 +1061,7 @@ l, N            B    T    P       P measured          Symbols per clock
 ==============  ===  ===  ======  ==================  ===================
 1, 64           4    11   11      11.00               5.82
 1, 128          8    11   11      11.00               11.64
-1, 176          11   11   11      11.48               15.33
+1, 176          11   11   11      11.00               16.00
 2, 64           8    11   11      11.00               11.64
 3, 48           9    12   12      12.00               12.00
 4, 32           8    11   11      11.00               11.64
@@ -1091,10 +1095,10 @@ A header plan has no information or parity lanes. It passes the LFSR stages
 without changing the state, and its symbols go into the output beat as they
 are. The output sets HEADER (bit 20 of ``enc_out_tuser_o``) on beat 0 and
 PROFILE on both beats. A header frame that is not admitted in the first
-clock its first beat is held waits for the lookahead unit, so a frame ahead
-of it has not started. The intake then queues the header beats at once as a
-descriptor of their own, which names no buffer, and queues the frame's
-descriptor at admission. These header plans issue without vectors and leave
+clock its first beat is held waits for the lookahead unit or for a vector
+buffer, so a frame ahead of it is still to be output. The intake then queues
+the header beats at once as a descriptor of their own, which names no
+buffer, and queues the frame's descriptor at admission. These header plans issue without vectors and leave
 straight after the last beat of the frame ahead, which gives the frame period
 of Section 8.4. Other header plans issue without vectors only on the clock
 after another beat has issued. A frame cut or completed for its length keeps

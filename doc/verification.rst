@@ -295,6 +295,9 @@ hdr_irq              HDR_ERR under four IRQ_ENABLE patterns and its write one to
 hdr_enc_corner       short encoder header frames, a new profile on every frame or one
                      profile: header beats straight after the last beat ahead and data
                      straight after the header as Architecture 8.4 and 8.5 give them,
+                     l = 1 frames of N = 255, 32 and 64 in turn, where a frame also
+                     waits for a vector buffer: header beats straight after the last
+                     beat ahead and data within the frame period,
                      the same rotation with the sink stalling (content only),
                      HEADER on later beats ignored, HEADER on an uncommitted profile
                      without output, a commit to the profile of a header frame in

@@ -144,7 +144,7 @@ any of these runs:
 | l = 8, N = 255, 16 erasures per row, one frame at a time | latency 518 | test-measure-latency-era |
 | encoder, 16 output symbols per clock at l = 1, 2, 3 and 8 | no empty output clock | test-top-enc_rate |
 | encoder, all 16 profiles in turn at N = 255, l and K changing on every frame | no empty output clock (2,976 beats in 2,976 clocks) | test-top-enc_rate |
-| encoder frame period with a new profile on every frame, against the formula of `doc/architecture.rst` (section 8.4) | within 10% at nine l and N (11.00 to 16.00 cycles, 11.48 where the beats equal the vector time) | test-top-enc_rate |
+| encoder frame period with a new profile on every frame, against the formula of `doc/architecture.rst` (section 8.4) | within 10% at nine l and N (11.00 to 16.00 cycles, each equal to the formula) | test-top-enc_rate |
 | one l = 8 and five l = 1 frames in turn, N = 255, 600 frames | stalls as the corrected formula gives: 47.2 cycles per frame and 7,543 stall cycles against 47.5 and 7,722 | test-measure-depths-l8_5l1 |
 | N = 255 with l drawn from 1 to 8 for every frame, and l alternating 8 and 1 or 1 and 8, egress ready | no stall, 71.7 and 72.0 cycles per frame as the formula gives, latency 754 worst | test-measure-depths-random, -l8_l1, -l1_l8 |
 | frame period of shorter frames against the formula of `doc/architecture.rst` (section 6) | within 10% at l = 8 and l = 4, N = 128, and l = 2 and l = 1, N = 64 (84.9, 42.8, 22.5 and 11.8 cycles) | test-measure-rate-l8_n128 and others |
