@@ -677,3 +677,43 @@ Test            Frames                                            Cycles   Resul
 ``enc_header``  48 looped header frames, 24 short header frames   9,166    pass
                 with a new profile on every frame
 ==============  ================================================  =======  ======
+
+9. Changes After Release 1.1
+============================
+
+9.1 Encoder intake
+------------------
+
+The encoder intake takes a frame's first beat as soon as its holding
+register is free and admits the frame once a vector buffer is unused, so
+the header beats of a frame that waits for a buffer leave straight after the
+frame ahead (Architecture, Section 8.4). The default build was synthesized
+again and the encoder laid out and checked alone. The results are listed in
+the next table.
+
+=================================  ========================================================
+Run                                Result
+=================================  ========================================================
+``make synth``                     met, worst slack +2.8 ps in the LFSR state loop of the
+                                   encoder, which the change does not touch, +12 ps by the
+                                   layout estimate
+``make pnr-tk_encoder``            PASS, setup +141.7 ps at WC, hold +18.4 ps at BC, 0 DRC,
+                                   327,033 of 327,033 nets routed, 675,227 cells,
+                                   41,523.5 um²
+``make equivalence-tk_encoder``    proved in 360 s
+=================================  ========================================================
+
+The worst setup path of the encoder layout starts at ``enc_in_tuser_i``
+(700 ps of input delay and about 480 ps of hold repair buffers) and ends at
+the intake's profile register. The release layout had +179.6 ps on the
+same path. The synthesis slack of +2.8 ps is within the run-to-run spread of
+the tool (Section 8.1) and below the +67.2 ps of the release run.
+
+9.2 Trial selection unit
+------------------------
+
+``tk_trial_select`` is not yet part of the top level, so ``make synth``
+leaves it out. It was laid out alone by ``make pnr-tk_trial_select`` with
+the settings of Section 5: setup +501.9 ps at WC and +1,100.9 ps at BC, hold
++49.5 ps at WC and +15.5 ps at BC, 0 DRC, 8,151.8 um² of cells. Its
+equivalence was not checked.

@@ -12,6 +12,8 @@ produces the frames that the decoder takes.
 
 Release 1.1 is the tag `v1.1` (`BUILD.VERSION` 0x0101). It adds in-band
 profile headers to release 1.0, the tag `v1.0` (`BUILD.VERSION` 0x0100).
+Reliability-driven trial erasures, planned for release 1.2, are specified
+and partly built (see the features and the known issues).
 
 ```
  dec_in ─► ingress ─┬─► syndrome and erasure ─► frame tracker ─► synthesis engine ─► frame tracker ─► root search ─► error evaluator ─► egress ─► dec_out
@@ -41,6 +43,7 @@ profile headers to release 1.0, the tag `v1.0` (`BUILD.VERSION` 0x0100).
 | Systematic encoder, lookahead LFSR per row, 16 output symbols per clock | built (`ENCODER_EN`) |
 | Commit rules defined once (`tk_profile_check`), for the register unit and later the header decoder | built |
 | In-band profile headers: a two-beat RS(32,8) header per frame, corrected up to 12 symbol errors in the ingress, checked by the commit rules, receiver settings in HDR_CFG, the profile sent as one egress beat ahead of the data, headers emitted by the encoder (`doc/interface.rst`, section 9) | built, tested at the top level in all four builds |
+| Reliability-driven trial erasures: a 3-bit reliability per symbol, columns ranked per frame, up to three trials that erase the least reliable columns after a failed first pass (`doc/architecture.rst`, section 10) | in development: the selection unit `tk_trial_select` is built and tested on its own (test-trial_select), and the reference model decodes with trials (test-model, measure-model-trials). The unit is not connected, and the ports, registers and retry loop are not built, so the block runs no trial |
 
 The build options `ENCODER_EN` and `ERASURE_EN` are set by the file lists
 (`rtl/tk_irs.f` has both, `rtl/tk_irs_enc0_era1.f`, `rtl/tk_irs_enc1_era0.f`
@@ -167,17 +170,19 @@ parallel.
 ## Known issues
 
 A failing test listed in `dv/known_issues.txt` stays in the suite and does
-not fail CI. It lists the two runs of enc_hdr_wait (default build and the
-build without erasures). The open items are these.
+not fail CI. No test is listed there now. The open items are these.
 
 | Item | Reason |
 |---|---|
 | Header decoder in the proofs | the ingress proofs read the header decoder as a black box under its contract. That its `start_ready` stays high until a beat 0 is proved (formal-hdr-decoder), but its results (one per header, in order, within `HDR_LATENCY` clocks, with a profile that passes the commit checks) are checked by test-hdr_decoder only. The ingress proofs build the delay buffer with 0 or 1 spare entries (`DELAY_SPARE`, 42 as shipped) at two slots (`doc/verification.rst`, section 7.5) |
-| Encoder header beats behind a buffer wait | a header frame whose derivation waits for a free vector buffer, behind a frame of fewer than five beats with its header, sends its header beats up to 10 clocks after the last beat ahead, just before its data, where `doc/architecture.rst` (section 8.4) has them leave straight after that beat. Its data start when the section says. The test enc_hdr_wait covers it and fails on it (listed in `dv/known_issues.txt`). Every late frame follows a 2-beat (1, 32) frame, and its first input beat is taken 6 clocks before that frame's last beat. Behind a (1, 32) frame whose own derivation was hidden by a long frame, as with (1, 255), (1, 32) and (1, 64) in turn, the header is 8 clocks late (10 at l = 5). Behind one that followed an 8-beat frame, the header of an l = 1 frame leaves 8 clocks after its first input beat and is 1 clock late, so the straight-after timing needs a path of at most 7 clocks from the first input beat to header beat 0. The intake takes such a first beat only once the frame two back has freed its buffer, and a descriptor queue that passes an entry through in one clock would add a path from the datapath's issue into the intake's wide holding register |
+| Encoder commit behind a waiting frame | a frame that waits in the encoder intake for a vector buffer holds the generator bank it captured, so a second commit of the same profile waits until the frame two ahead has left the output. With the encoder's sink stalled that wait has no bound. The first beat is taken early so that header beats leave on time (`doc/architecture.rst`, section 8.3) |
 | Root search of failing frames | a job with an outer pass (a failing frame whose locator has roots beyond N or a coefficient above L) takes 8 to 11 clocks, and the rate rule of `doc/architecture.rst` (section 6) leaves such jobs out. A bypass job is taken only while the search is idle or on its last group, so decoded and bypass frames in turn at N = 255 take 6 clocks each, far below the 16 beats of such a frame |
-| Synthesis margin | make synth meets the clock on the release RTL (+67.2 ps), but the tool's results vary between runs by tens of picoseconds, also for units whose RTL did not change (the first header tree's ingress gave +18.4 ps and then -60.8 ps). The five runs after the first change to the delay buffer met the clock with +17.4 to +75.0 ps (`doc/synthesis.rst`, section 8.1) |
+| Synthesis margin | make synth meets the clock on the release RTL (+67.2 ps), but the tool's results vary between runs by tens of picoseconds, also for units whose RTL did not change (the first header tree's ingress gave +18.4 ps and then -60.8 ps). The five runs after the first change to the delay buffer met the clock with +17.4 to +75.0 ps (`doc/synthesis.rst`, section 8.1). The run after the encoder intake change met it with +2.8 ps, in the encoder's LFSR state loop, which the change does not touch (`doc/synthesis.rst`, section 9.1) |
 | Encoder vector buffers | after a commit of one profile, its new derivation may take the buffer holding the other profile's live tag while a buffer with a dead tag is free, so the other profile derives once more. The specification asks only for a buffer that no frame uses, and the extra derivation costs T(l) cycles once |
 | Deep frames followed by many shallow ones | one l = 8 and five l = 1 frames in turn at N = 255 stall the ingress 27% of clocks (47.2 clocks per frame against 34.7 beats, 7,543 stall cycles in 600 frames, test-measure-depths-l8_5l1), because a frame keeps its decode slot until the verdicts ahead of it are taken. 32 slots clear it but cost 7.4% more area by make synth (`doc/synthesis.rst`, section 2.5), more than the 5% allowed for the change |
 | Layout | unit by unit, because the whole block had not started global placement after 7 minutes and would run well past an hour. Paths between units are timed only against the port budgets, the top level's own cells and clock tree are not laid out, and the fakeram Liberty files have one corner, used at WC and BC |
 | Failure causes capacity and zero | not reachable at the ports as far as coverage and a model probe found (no capacity in 820,000 sequence sets, no zero column in 60,000 frames with erasures), so both are reached only in the unit tests (test-root-search, test-eval) |
 | Counter saturation | reached in the statistics unit test only; 2^32 events are out of reach at the top level |
+| Trial erasures not built | the selection unit and the model's trials exist, but REL, the trial words, HDR_TRIAL, the retry loop of the tracker, the erasure unit's trial jobs, the evaluator's trial columns, the TRIAL status field and the counters are not in the RTL, so `doc/interface.rst` does not list them and the block runs no trial. The targets of `doc/architecture.rst` (section 10) are measured on the model only (measure-model-trials) |
+| Trial radius and flags | a trial's cap `c_k` leaves no margin for the frame's flags. With 8 flags and 22 errors at l = 1 and the trials (8, 8), (16, 4), (24, 0), trial 2 keeps 8 syndromes and radius 4, and the model miscorrected 2.6% of 20,000 such frames (1.3% more failed with cause consistent, which ends the frame before trial 3). Frames without flags gave none (`doc/architecture.rst`, section 10.4) |
+| Selection unit latency | a frame's trial list is complete 7 + ceil(N/32) clocks after its last beat (15 at N = 255), where the syndrome descriptor leaves l + 3 clocks after it, so the integration holds the descriptor until the list is written: 6 clocks at l = 8 and 13 at l = 1, one clock past the syndrome budget of `doc/architecture.rst` (section 6) at l = 8 |
