@@ -132,6 +132,19 @@ free cores before). `make test` runs the same measurement with
 to 25 and failed every frame at t 26 to 32, but is too short for the
 miscorrection target.
 
+The trial erasures of `doc/architecture.rst` (section 10) are not in the
+RTL yet. Their decode targets were measured on the reference model alone by
+`make measure-model-trials` (outside CI), with the figures in the next table.
+`make test` runs the same measurement with 200 frames per t inside
+test-model. With ideal reliability an error column never outranks a clean
+one, so these figures check the trial schedule, not noisy reliabilities.
+
+| Model run | Required | Measured |
+|---|---|---|
+| l = 1, RS(255,223), trials (8, 8), (16, 4), (24, 0), ideal reliability, t 17 to 24, 1,000 frames per t | ≥ 99% decoded | 100% at every t |
+| l = 4, RS(255,223), cap 25, trials (8, 19), (16, 12), (24, 6), ideal reliability, t 26 to 30, 1,000 frames per t | ≥ 99% decoded | 100% at every t |
+| both profiles, uninformative reliability, t 25 to 32 (l = 1) and 26 to 32 (l = 4), 20,000 frames per t | < 1 miscorrection in 20,000 | 0 at every t (no frame decoded) |
+
 The budgets of the design review are measured too, with no ingress stall in
 any of these runs:
 
