@@ -1721,5 +1721,5 @@ option builds last. With the unit models cached and the top-level models
 compiled again it took 14 minutes (29 minutes of processor time), and with
 every model cached 12 minutes (25 minutes), with the same figures. The
 longest run is ``test-measure-rate-l8`` (6 to 11 minutes under that load).
-CI runs ``make -k -j8 coverage`` after ``make test lint elab`` and before
-``make mutants``, and prints its time.
+CI runs ``make -k -j8 coverage`` after ``make test lint elab formal``,
+beside ``make mutants``, and prints its time.
