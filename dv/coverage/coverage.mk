@@ -76,6 +76,7 @@ coverage-runs:
 	$(shell mkdir -p $(COV_BIN))$(file > $(COV_BIN)/verilator,$(COV_WRAPPER))
 	@chmod +x $(COV_BIN)/verilator
 	@start=$$(date +%s); \
+	 PATH=$(COV_BIN):$$PATH $(MAKE) --no-print-directory -k $(COV_SUBMAKE_VARS) $(COV_BUILDS); \
 	 PATH=$(COV_BIN):$$PATH $(MAKE) --no-print-directory -k $(COV_SUBMAKE_VARS) $(COV_ORDER); \
 	 echo "coverage runs $$(( $$(date +%s) - start )) s"
 
