@@ -10,6 +10,13 @@ mutants:
 	@$(RUN_TEST) mutants 7200 python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) \
 	  --timeout $(MUTANT_TIMEOUT)
 
+# A mutant copy builds its top-level model at -O1, because the compile of
+# that model takes most of a copy's time and the compiler cache seldom serves
+# it: the mutated unit is inlined into most of the generated files.
+ifeq ($(MUTANT_RUN),1)
+TB_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+endif
+
 # One top-level test as its own target, for the mutant table
 mutant-top-%: tb-build
 	@$(RUN_TEST) mutant-top-$* 900 $(TB_BIN) --test $(firstword $(subst _s, ,$*)) \
