@@ -86,11 +86,12 @@ include dv/coverage/coverage.mk
 include tools/pnr.mk
 include tools/equivalence.mk
 
-# CI builds the four top-level models and the reduced packages of the proofs
-# ahead of everything else, and runs the longest proofs beside them
-# (formal-first), so the rest of the proofs follow as formal-rest.
-.PHONY: models formal-rest
-models: tb-build $(addprefix tb-build-,$(TB_OPTION_BUILDS)) $(FORMAL_PKGS)
+# CI builds the reduced packages of the proofs and the four top-level models
+# ahead of everything else, and runs the longest proofs (formal-first) beside
+# the models, so the rest of the proofs follow as formal-rest.
+.PHONY: models formal-packages formal-rest
+models: tb-build $(addprefix tb-build-,$(TB_OPTION_BUILDS))
+formal-packages: $(FORMAL_PKGS)
 formal-rest: $(filter-out $(FORMAL_FIRST),$(FORMAL_TARGETS))
 
 # Every check of the goals in CHECKS must leave a verdict. A target that make
