@@ -86,14 +86,6 @@ include dv/coverage/coverage.mk
 include tools/pnr.mk
 include tools/equivalence.mk
 
-# CI builds the reduced packages of the proofs and the four top-level models
-# ahead of everything else, and runs the longest proofs (formal-first) beside
-# the models, so the rest of the proofs follow as formal-rest.
-.PHONY: models formal-packages formal-rest
-models: tb-build $(addprefix tb-build-,$(TB_OPTION_BUILDS))
-formal-packages: $(FORMAL_PKGS)
-formal-rest: $(filter-out $(FORMAL_FIRST),$(FORMAL_TARGETS))
-
 # Every check of the goals in CHECKS must leave a verdict. A target that make
 # never reached, for example behind a failed build under -k, counts as failed.
 CHECKS         ?= lint test elab formal coverage mutants

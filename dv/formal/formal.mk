@@ -55,7 +55,7 @@ endef
 $(foreach proof,$(FORMAL_PROOFS),$(eval $(call FORMAL_RULE,$(word 1,$(subst :, ,$(proof))),$(word 2,$(subst :, ,$(proof))),$(word 3,$(subst :, ,$(proof))))))
 
 # The longest proofs by the run times of a cold CI run, which CI starts
-# beside the model builds
+# ahead of every other check
 FORMAL_FIRST := formal-engine formal-egress-data formal-egress-cover formal-egress-header \
                 formal-error-eval-rows formal-root-search formal-ingress-wide
 
