@@ -72,8 +72,8 @@ make reset-x      # synthesized netlist from unknown state through reset (outsid
 ```
 
 CI runs `.ci/run`, which installs what the tests use and runs `make lint test
-elab formal`, then `make coverage` and `make mutants`, and prints one line of
-passed and failed checks.
+elab formal` with the longest proofs first, then `make coverage` and `make
+mutants` side by side, and prints one line of passed and failed checks.
 The tool-specific commands and versions are kept in `tools/`
 (`tools/README.rst`). Verilator runs the unit and top-level tests and the
 coverage. The simulator named in `tools/` runs the properties of the proofs
