@@ -364,7 +364,8 @@ in the next table. A test marked planned is not yet in the suite.
        l = 4, RS(255,223), cap 25, trials (8, 19), (16, 12), (24, 6). Four
        flagged error columns and 23 unflagged ones with REL 0 or 1: pass 0
        ends with L = 23 and fails the equation count (4 * (28 - 23) = 20 is
-       below 23), while trial 1 (8 columns, radius 19) decodes the frame.
+       below 23), while trial 1 (8 columns, radius 16 with the flags) decodes
+       the frame.
      - medium
      - Any cause that the engine or the root search sets (capacity, radius,
        equations, ambiguous, degree, beyond, roots) starts the next trial

@@ -165,11 +165,18 @@ any of these runs:
 | N = 255 with l drawn from 1 to 8 for every frame, and l alternating 8 and 1 or 1 and 8, egress ready | no stall, 71.7 and 72.0 cycles per frame as the formula gives, latency 754 worst | test-measure-depths-random, -l8_l1, -l1_l8 |
 | frame period of shorter frames against the formula of `doc/architecture.rst` (section 6) | within 10% at l = 8 and l = 4, N = 128, and l = 2 and l = 1, N = 64 (84.9, 42.8, 22.5 and 11.8 cycles) | test-measure-rate-l8_n128 and others |
 
-CI (`.ci/run` on a clean clone with an empty HOME) took 28 minutes on
-release 1.1, on eight cores shared with other jobs: 554 s for `make -k -j8
-test lint elab formal` (the proofs run beside the tests, the longest
-formal-ingress-header at 436 s), 256 s for `make coverage` and 893 s for the
-mutants. All 257 checks passed. Release 1.0 took 24 minutes for 152 checks.
+`.ci/run` on a clean clone with an empty HOME and a cold compiler cache,
+on eight cores with no other jobs, passed 263 checks in 68.5 minutes (384
+minutes of processor time): 2,101 s for `make -k -j8 test lint elab formal`,
+then 1,995 s for `make coverage` and `make mutants` side by side. That run
+built the four top-level models ahead of the other checks, an order that
+was dropped because the stage took 1,324 s in the present order in an
+earlier cold run on the same machine (stopped during its coverage). With
+the compiler cache of the cold run, `make -k -j8 test lint elab formal` took
+957 s in the present order. The
+cold run measured 1,003 of 1,003 line points and 1,681 of 1,682 branch
+points, every cover point (78) and covergroup bin (80), and handled every
+mutant row (64 of 67 killed, 1 proved equivalent, 2 waived).
 `.ci/run` installs ccache
 and keeps its cache in `/tmp/tackle-irs-ccache`, so a later run on the same
 machine recompiles only changed sources, and each mutant copy recompiles
@@ -196,6 +203,8 @@ not fail CI. No test is listed there now. The open items are these.
 | Layout | unit by unit, because the whole block had not started global placement after 7 minutes and would run well past an hour. Paths between units are timed only against the port budgets, the top level's own cells and clock tree are not laid out, and the fakeram Liberty files have one corner, used at WC and BC |
 | Failure causes capacity and zero | not reachable at the ports as far as coverage and a model probe found (no capacity in 820,000 sequence sets, no zero column in 60,000 frames with erasures), so both are reached only in the unit tests (test-root-search, test-eval) |
 | Counter saturation | reached in the statistics unit test only; 2^32 events are out of reach at the top level |
+| CI time | the cold run takes about an hour on eight cores (68.5 minutes measured, `.ci/run`), against the half hour the requirements aim at. Its 384 minutes of processor time set a floor of about 50 minutes on eight cores. By the build times of that run, most of it is compiling Verilated models: four top-level builds, four instrumented ones for coverage, eleven mutant copies of the top level (at -O1) and the unit models of every unit test and unit mutant. With a warm compiler cache the test, lint, elab and formal stage takes 957 s |
+| Selection unit coverage | the range guard of the score ring's read pointer in `tk_trial_select` (`ring_read`) has an else branch that test-trial_select never reaches, because the pointer stays below 24 by construction. It is the one branch point of the block not covered, and it stays as a finding until the unit is connected |
 | Trial erasures not built | the selection unit and the model's trials exist, but REL, the trial words, HDR_TRIAL, the retry loop of the tracker, the erasure unit's trial jobs, the evaluator's trial columns, the TRIAL status field and the counters are not in the RTL, so `doc/interface.rst` does not list them and the block runs no trial. The targets of `doc/architecture.rst` (section 10) are measured on the model only (measure-model-trials) |
 | Trial radius and flags | a trial's cap `c_k` leaves no margin for the frame's flags. With 8 flags and 22 errors at l = 1 and the trials (8, 8), (16, 4), (24, 0), trial 2 keeps 8 syndromes and radius 4, and the model miscorrected 2.6% of 20,000 such frames (1.3% more failed with cause consistent, which ends the frame before trial 3). Frames without flags gave none (`doc/architecture.rst`, section 10.4) |
 | Selection unit latency | a frame's trial list is complete 7 + ceil(N/32) clocks after its last beat (15 at N = 255), where the syndrome descriptor leaves l + 3 clocks after it, so the integration holds the descriptor until the list is written: 6 clocks at l = 8 and 13 at l = 1, one clock past the syndrome budget of `doc/architecture.rst` (section 6) at l = 8 |
