@@ -172,8 +172,9 @@ then 1,995 s for `make coverage` and `make mutants` side by side. That run
 built the four top-level models ahead of the other checks, an order that
 was dropped because the stage took 1,324 s in the present order in an
 earlier cold run on the same machine (stopped during its coverage). With
-the compiler cache of the cold run, `make -k -j8 test lint elab formal` took
-957 s in the present order. The
+the compiler cache of the cold run, `.ci/run` in the present order passed
+the same 263 checks in 36.7 minutes: 956 s for the tests and proofs, then
+1,232 s for coverage and the mutants. The
 cold run measured 1,003 of 1,003 line points and 1,681 of 1,682 branch
 points, every cover point (78) and covergroup bin (80), and handled every
 mutant row (64 of 67 killed, 1 proved equivalent, 2 waived).
@@ -203,7 +204,7 @@ not fail CI. No test is listed there now. The open items are these.
 | Layout | unit by unit, because the whole block had not started global placement after 7 minutes and would run well past an hour. Paths between units are timed only against the port budgets, the top level's own cells and clock tree are not laid out, and the fakeram Liberty files have one corner, used at WC and BC |
 | Failure causes capacity and zero | not reachable at the ports as far as coverage and a model probe found (no capacity in 820,000 sequence sets, no zero column in 60,000 frames with erasures), so both are reached only in the unit tests (test-root-search, test-eval) |
 | Counter saturation | reached in the statistics unit test only; 2^32 events are out of reach at the top level |
-| CI time | the cold run takes about an hour on eight cores (68.5 minutes measured, `.ci/run`), against the half hour the requirements aim at. Its 384 minutes of processor time set a floor of about 50 minutes on eight cores. By the build times of that run, most of it is compiling Verilated models: four top-level builds, four instrumented ones for coverage, eleven mutant copies of the top level (at -O1) and the unit models of every unit test and unit mutant. With a warm compiler cache the test, lint, elab and formal stage takes 957 s |
+| CI time | the cold run takes about an hour on eight cores (68.5 minutes measured, `.ci/run`), against the half hour the requirements aim at. Its 384 minutes of processor time set a floor of about 50 minutes on eight cores. By the build times of that run, most of it is compiling Verilated models: four top-level builds, four instrumented ones for coverage, eleven mutant copies of the top level (at -O1) and the unit models of every unit test and unit mutant. With a warm compiler cache it takes 36.7 minutes |
 | Selection unit coverage | the range guard of the score ring's read pointer in `tk_trial_select` (`ring_read`) has an else branch that test-trial_select never reaches, because the pointer stays below 24 by construction. It is the one branch point of the block not covered, and it stays as a finding until the unit is connected |
 | Trial erasures not built | the selection unit and the model's trials exist, but REL, the trial words, HDR_TRIAL, the retry loop of the tracker, the erasure unit's trial jobs, the evaluator's trial columns, the TRIAL status field and the counters are not in the RTL, so `doc/interface.rst` does not list them and the block runs no trial. The targets of `doc/architecture.rst` (section 10) are measured on the model only (measure-model-trials) |
 | Trial radius and flags | a trial's cap `c_k` leaves no margin for the frame's flags. With 8 flags and 22 errors at l = 1 and the trials (8, 8), (16, 4), (24, 0), trial 2 keeps 8 syndromes and radius 4, and the model miscorrected 2.6% of 20,000 such frames (1.3% more failed with cause consistent, which ends the frame before trial 3). Frames without flags gave none (`doc/architecture.rst`, section 10.4) |
