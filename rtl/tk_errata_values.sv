@@ -141,7 +141,7 @@ module tk_errata_values
 
   // The frame register index and Lambda are used by the errata locator only
   logic                               unused_inputs;
-  assign unused_inputs = row_i.frame ^ (^frame_i.lambda);
+  assign unused_inputs = row_i.frame ^ (^frame_i.lambda) ^ (^frame_i.pass);
 
   assign row_ready_o   = (state_q == ST_TAKE);
   assign take          = row_valid_i && row_ready_o;
@@ -646,6 +646,7 @@ module tk_errata_values
   assign verdict_o.cause          = cause_q;
   assign verdict_o.outcome        = outcome_q;
   assign verdict_o.sd             = frame_sd_q;
+  assign verdict_o.pass           = '0;
 
   // ---------------------------------------------------------------------------
   // Assertions

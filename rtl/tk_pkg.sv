@@ -68,7 +68,7 @@ package tk_pkg;
   // ---------------------------------------------------------------------------
   // Commit checks
   // ---------------------------------------------------------------------------
-  // The profile check gives reasons 1 to 7. REASON_BUSY is the register
+  // The profile check gives reasons 1 to 7 and 9. REASON_BUSY is the register
   // unit's own, for a COMMIT write while a commit runs.
   localparam int unsigned REASON_W              = 4;
   localparam int unsigned PROFILE_CHECK_LATENCY = 2;
@@ -82,7 +82,8 @@ package tk_pkg;
     REASON_RATE     = 4'd5,
     REASON_HEADROOM = 4'd6,
     REASON_POLICY   = 4'd7,
-    REASON_BUSY     = 4'd8
+    REASON_BUSY     = 4'd8,
+    REASON_TRIAL    = 4'd9
   } reason_e;
 
   // ---------------------------------------------------------------------------
@@ -154,7 +155,11 @@ package tk_pkg;
 
   // A header frame carries its header decoder's cause and correction count
   // to the status record. Both are 0 for a committed-profile frame.
+  // trial is the frame's trial word, captured with its profile. TRIALS is 0
+  // in a build without erasures and for a header frame whose HDR_TRIAL fails
+  // the rules of its code.
   typedef struct packed {
+    trial_cfg_t             trial;
     hdr_cause_e             hdr_cause;
     logic [HDR_FIXED_W-1:0] hdr_fixed;
     logic                   header;
@@ -176,10 +181,14 @@ package tk_pkg;
   typedef enum logic [1:0] {
     CTX_SYN    = 2'd0,
     CTX_MOD    = 2'd1,
-    CTX_ERASED = 2'd2
+    CTX_ERASED = 2'd2,
+    CTX_TRIAL  = 2'd3
   } ctx_kind_e;
 
+  // taken[k-1] is min(e_k, candidates) from the frame's trial list, 0 for a
+  // frame without a list.
   typedef struct packed {
+    logic [MAX_TRIALS-1:0][LEN_W-1:0] taken;
     logic [CNT9_W-1:0]              erasures;
     logic [MAX_ROWS-1:0][LEN_W-1:0] erased;
     logic                           overflow;
@@ -237,7 +246,12 @@ package tk_pkg;
   // ---------------------------------------------------------------------------
   // Root search and evaluation
   // ---------------------------------------------------------------------------
+  // One engine result of one pass, in completion order. Pass 0 takes the
+  // profile's cap and no trial columns; trial k takes c_k and e_k.
   typedef struct packed {
+    logic [LEN_W-1:0]   cap;
+    logic [LEN_W-1:0]   erase;
+    logic [TRIAL_W-1:0] pass;
     logic              decode;
     logic              ambiguous;
     logic              capacity;
@@ -246,7 +260,32 @@ package tk_pkg;
     syn_desc_t         sd;
   } locate_job_t;
 
+  // Root search outcome of one pass, back to the tracker's outcome table.
+  // cols holds the located columns, in descending order, when cause is none.
   typedef struct packed {
+    col_t [MAX_PARITY-1:0] cols;
+    logic [LEN_W-1:0]      found;
+    cause_e                cause;
+    logic [TRIAL_W-1:0]    pass;
+    logic [SLOT_W-1:0]     slot;
+  } search_outcome_t;
+
+  // One row of a trial job, tracker to erasure unit. columns holds the row's
+  // flagged columns followed by the trial's columns, count of them in all.
+  typedef struct packed {
+    col_t [MAX_PARITY-1:0] columns;
+    syn_word_t             syndromes;
+    logic [LEN_W-1:0]      parity;
+    logic [LEN_W-1:0]      count;
+    logic                  last;
+    logic [ROW_W-1:0]      row;
+    logic [SLOT_W-1:0]     slot;
+  } trial_row_t;
+
+  // A frame released to the evaluator in arrival order. pass is the frame's
+  // last pass, whose trial columns the evaluator reads from CTX_TRIAL.
+  typedef struct packed {
+    logic [TRIAL_W-1:0]    pass;
     col_t [MAX_PARITY-1:0] cols;
     logic [LEN_W-1:0]      found;
     cause_e                cause;
@@ -282,6 +321,7 @@ package tk_pkg;
   typedef sym_t [MAX_ROWS-1:0][MAX_PARITY-1:0] erasure_values_t;
 
   typedef struct packed {
+    logic [TRIAL_W-1:0]    pass;
     erasure_values_t       erasure_values;
     fix_t [MAX_PARITY-1:0] fixes;
     logic [LEN_W-1:0]      count;
@@ -296,7 +336,8 @@ package tk_pkg;
   // Status record
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [2:0]             reserved3;
+    logic                   reserved3;
+    logic [TRIAL_W-1:0]     trial;
     logic [HDR_FIXED_W-1:0] hdr_fixed;
     logic [CNT9_W-1:0]      corrected;
     logic [2:0]             reserved2;

@@ -644,6 +644,7 @@ module tk_root_search
   assign eval_o.len    = job_q[head_q].len;
   assign eval_o.lambda = job_q[head_q].lambda;
   assign eval_o.sd     = job_q[head_q].sd;
+  assign eval_o.pass   = '0;
 
   // ---------------------------------------------------------------------------
   // Assertions
