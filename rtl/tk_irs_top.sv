@@ -23,7 +23,7 @@ module tk_irs_top
   input  logic         dec_in_tvalid_i,
   output logic         dec_in_tready_o,
   input  logic [127:0] dec_in_tdata_i,
-  input  logic [ 20:0] dec_in_tuser_i,
+  input  logic [ 68:0] dec_in_tuser_i,
   input  logic         dec_in_tlast_i,
   output logic         dec_out_tvalid_o,
   input  logic         dec_out_tready_i,
@@ -52,7 +52,7 @@ module tk_irs_top
   output logic         enc_out_tvalid_o,
   input  logic         enc_out_tready_i,
   output logic [127:0] enc_out_tdata_o,
-  output logic [ 20:0] enc_out_tuser_o,
+  output logic [ 68:0] enc_out_tuser_o,
   output logic         enc_out_tlast_o
 );
 
@@ -264,7 +264,7 @@ module tk_irs_top
     .dec_in_tvalid_i(dec_in_tvalid_i),
     .dec_in_tready_o(dec_in_tready_o),
     .dec_in_tdata_i (dec_in_tdata_i),
-    .dec_in_tuser_i (dec_in_tuser_i),
+    .dec_in_tuser_i (dec_in_tuser_i[20:0]),
     .dec_in_tlast_i (dec_in_tlast_i),
     .profiles_i     (profiles),
     .profile_valid_i(profile_valid),
@@ -493,7 +493,12 @@ module tk_irs_top
   // ---------------------------------------------------------------------------
   // Encoder
   // ---------------------------------------------------------------------------
+  // Encoder output REL: every lane at 7
+  logic [20:0] enc_out_tuser;
+
   if (ENCODER_EN) begin : g_encoder
+
+    assign enc_out_tuser_o = {{(LANES * REL_W){1'b1}}, enc_out_tuser};
 
     tk_gen_table u_gen_table (
       .clk_i     (clk_i),
@@ -532,7 +537,7 @@ module tk_irs_top
       .enc_out_tvalid_o(enc_out_tvalid_o),
       .enc_out_tready_i(enc_out_tready_i),
       .enc_out_tdata_o (enc_out_tdata_o),
-      .enc_out_tuser_o (enc_out_tuser_o),
+      .enc_out_tuser_o (enc_out_tuser),
       .enc_out_tlast_o (enc_out_tlast_o),
       .frame_done_o    (enc_frame_done),
       .len_err_o       (enc_len_err)
@@ -545,6 +550,7 @@ module tk_irs_top
     assign enc_out_tvalid_o = 1'b0;
     assign enc_out_tdata_o  = '0;
     assign enc_out_tuser_o  = '0;
+    assign enc_out_tuser    = '0;
     assign enc_out_tlast_o  = 1'b0;
     assign enc_frame_done   = 1'b0;
     assign enc_len_err      = 1'b0;
@@ -566,7 +572,7 @@ module tk_irs_top
   end
 
   logic unused_frame_event;
-  assign unused_frame_event = frame_event;
+  assign unused_frame_event = frame_event ^ (^dec_in_tuser_i[68:21]) ^ (^enc_out_tuser);
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -18,6 +18,10 @@
 #define TK_IRS_STAGE_DIM1               0x028u
 #define TK_IRS_COMMIT                   0x02Cu
 #define TK_IRS_HDR_CFG                  0x030u
+#define TK_IRS_STAGE_TRIAL0             0x018u
+#define TK_IRS_STAGE_TRIAL1             0x01Cu
+#define TK_IRS_HDR_TRIAL0               0x034u
+#define TK_IRS_HDR_TRIAL1               0x038u
 
 #define TK_IRS_PROFILES                 16u
 #define TK_IRS_PROF_BASE                0x100u
@@ -25,6 +29,9 @@
 #define TK_IRS_PROF_CFG(p)              (TK_IRS_PROF_BASE + TK_IRS_PROF_STRIDE * (unsigned)(p))
 #define TK_IRS_PROF_DIM0(p)             (TK_IRS_PROF_CFG(p) + 0x4u)
 #define TK_IRS_PROF_DIM1(p)             (TK_IRS_PROF_CFG(p) + 0x8u)
+#define TK_IRS_PROF_TRIAL_BASE          0x400u
+#define TK_IRS_PROF_TRIAL0(p)           (TK_IRS_PROF_TRIAL_BASE + TK_IRS_PROF_STRIDE * (unsigned)(p))
+#define TK_IRS_PROF_TRIAL1(p)           (TK_IRS_PROF_TRIAL0(p) + 0x4u)
 
 /* Statistics */
 #define TK_IRS_STATS_BASE               0x200u
@@ -40,6 +47,8 @@
 #define TK_IRS_ENC_FRAMES               0x220u
 #define TK_IRS_ENC_LEN_ERR              0x224u
 #define TK_IRS_FRAMES_HEADER            0x228u
+#define TK_IRS_FRAMES_TRIAL             0x22Cu
+#define TK_IRS_TRIALS_RUN               0x230u
 #define TK_IRS_FAIL_CAUSE_FIRST         1u
 #define TK_IRS_FAIL_CAUSE_LAST          11u
 #define TK_IRS_FAIL_CAUSE(c)            (0x240u + 0x4u * (unsigned)(c))
@@ -93,6 +102,7 @@
 #define TK_IRS_REASON_CAP_MAX           6u
 #define TK_IRS_REASON_POLICY            7u
 #define TK_IRS_REASON_BUSY              8u
+#define TK_IRS_REASON_TRIAL             9u
 
 /* -----------------------------------------------------------------------------
  * IRQ_STATUS and IRQ_ENABLE
@@ -152,6 +162,14 @@
 #define TK_IRS_DIM_SHIFT(r)             (8u * ((unsigned)(r) % 4u))
 #define TK_IRS_DIM_MASK(r)              (0xFFu << TK_IRS_DIM_SHIFT(r))
 
+/* TRIAL0 and TRIAL1, staged, committed and header words. Trial k is 1 to 3. */
+#define TK_IRS_TRIAL0_TRIALS_SHIFT      0u
+#define TK_IRS_TRIAL0_TRIALS_MASK       0x00000003u
+#define TK_IRS_TRIAL0_E_SHIFT(k)        (8u * (unsigned)(k))
+#define TK_IRS_TRIAL0_E_MASK(k)         (0x3Fu << TK_IRS_TRIAL0_E_SHIFT(k))
+#define TK_IRS_TRIAL1_C_SHIFT(k)        (8u * ((unsigned)(k) - 1u))
+#define TK_IRS_TRIAL1_C_MASK(k)         (0x3Fu << TK_IRS_TRIAL1_C_SHIFT(k))
+
 /* -----------------------------------------------------------------------------
  * Status record, 64 bits
  * ----------------------------------------------------------------------------- */
@@ -173,7 +191,9 @@
 #define TK_IRS_STS_CORRECTED_MASK       0x01FF000000000000ull
 #define TK_IRS_STS_HDR_FIXED_SHIFT      57u
 #define TK_IRS_STS_HDR_FIXED_MASK       0x1E00000000000000ull
-#define TK_IRS_STS_RESERVED_MASK        0xE000E00C00000000ull
+#define TK_IRS_STS_TRIAL_SHIFT          61u
+#define TK_IRS_STS_TRIAL_MASK           0x6000000000000000ull
+#define TK_IRS_STS_RESERVED_MASK        0x8000E00C00000000ull
 
 #define TK_IRS_STS_FIELD(rec, name) \
   ((unsigned)(((rec) & TK_IRS_STS_##name##_MASK) >> TK_IRS_STS_##name##_SHIFT))
@@ -219,6 +239,8 @@
 #define TK_IRS_DEC_IN_PROFILE_MASK      0xF0000u
 #define TK_IRS_DEC_IN_HEADER_SHIFT      20u
 #define TK_IRS_DEC_IN_HEADER_MASK       0x100000u
+#define TK_IRS_DEC_IN_REL_SHIFT         21u
+#define TK_IRS_DEC_IN_REL_W             3u
 #define TK_IRS_DEC_OUT_ERASE_MASK       0x0FFFFu
 #define TK_IRS_DEC_OUT_MARK_SHIFT       16u
 #define TK_IRS_DEC_OUT_MARK_MASK        0x10000u
@@ -232,5 +254,6 @@
 #define TK_IRS_ENC_OUT_PROFILE_MASK     0xF0000u
 #define TK_IRS_ENC_OUT_HEADER_SHIFT     20u
 #define TK_IRS_ENC_OUT_HEADER_MASK      0x100000u
+#define TK_IRS_ENC_OUT_REL_SHIFT        21u
 
 #endif /* TK_IRS_REGS_H */

@@ -8,7 +8,7 @@ module tk_cov_top
   input logic                           rst_ni,
   input logic                           dec_in_tvalid_i,
   input logic                           dec_in_tready_o,
-  input logic [                   19:0] dec_in_tuser_i,
+  input logic [                   68:0] dec_in_tuser_i,
   input logic                           dec_in_tlast_i,
   input profile_t    [NUM_PROFILES-1:0] profiles,
   input logic        [NUM_PROFILES-1:0] profile_valid,

@@ -20,7 +20,8 @@ struct PinsIn {
 
   bool     dec_in_tvalid = false;
   Lanes    dec_in_tdata{};
-  uint32_t dec_in_tuser  = 0;
+  uint32_t dec_in_tuser  = 0;                   // bits 20:0
+  uint64_t dec_in_rel    = 0xFFFFFFFFFFFFull;    // REL, bits 68:21, lane k at 3k+2:3k
   bool     dec_in_tlast  = false;
   bool     dec_out_tready = false;
   bool     sts_tready     = false;
@@ -60,7 +61,8 @@ struct PinsOut {
   bool     enc_in_tready  = false;
   bool     enc_out_tvalid = false;
   Lanes    enc_out_tdata{};
-  uint32_t enc_out_tuser  = 0;
+  uint32_t enc_out_tuser  = 0;                  // bits 20:0
+  uint64_t enc_out_rel    = 0;                  // REL, bits 68:21
   bool     enc_out_tlast  = false;
 };
 

@@ -43,6 +43,21 @@ Lanes unpack_lanes(const Wide& bus) {
   return lanes;
 }
 
+// Tuser of 69 bits: the 21 low bits, then REL at bits 68:21
+template <typename Wide>
+void pack_tuser(Wide& bus, uint32_t low, uint64_t rel) {
+  const uint64_t rel48 = rel & 0xFFFFFFFFFFFFull;
+  bus[0] = (low & 0x1FFFFFu) | uint32_t(rel48 << 21);
+  bus[1] = uint32_t(rel48 >> 11);
+  bus[2] = uint32_t(rel48 >> 43) & 0x1Fu;
+}
+
+template <typename Wide>
+void unpack_tuser(const Wide& bus, uint32_t& low, uint64_t& rel) {
+  low = bus[0] & 0x1FFFFFu;
+  rel = (uint64_t(bus[0]) >> 21) | (uint64_t(bus[1]) << 11) | (uint64_t(bus[2] & 0x1Fu) << 43);
+}
+
 #ifndef TB_NO_PROBE
 // -----------------------------------------------------------------------------
 // locate_job_t layout
@@ -164,7 +179,7 @@ class VerilatorDut : public Dut {
 
     top_->dec_in_tvalid_i = in.dec_in_tvalid;
     pack_lanes(top_->dec_in_tdata_i, in.dec_in_tdata);
-    top_->dec_in_tuser_i  = in.dec_in_tuser;
+    pack_tuser(top_->dec_in_tuser_i, in.dec_in_tuser, in.dec_in_rel);
     top_->dec_in_tlast_i  = in.dec_in_tlast;
     top_->dec_out_tready_i = in.dec_out_tready;
     top_->sts_tready_i     = in.sts_tready;
@@ -207,7 +222,7 @@ class VerilatorDut : public Dut {
     out.enc_in_tready  = top_->enc_in_tready_o;
     out.enc_out_tvalid = top_->enc_out_tvalid_o;
     out.enc_out_tdata  = unpack_lanes(top_->enc_out_tdata_o);
-    out.enc_out_tuser  = top_->enc_out_tuser_o;
+    unpack_tuser(top_->enc_out_tuser_o, out.enc_out_tuser, out.enc_out_rel);
     out.enc_out_tlast  = top_->enc_out_tlast_o;
     return out;
   }
