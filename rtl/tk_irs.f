@@ -32,6 +32,7 @@ rtl/tk_erasure_capture.sv
 rtl/tk_erasure.sv
 rtl/tk_syndrome.sv
 rtl/tk_ctx_store.sv
+rtl/tk_trial_job.sv
 rtl/tk_frame_tracker.sv
 rtl/tk_synth_engine.sv
 rtl/tk_root_search.sv

@@ -136,6 +136,7 @@ module tk_irs_top
   logic                           load_req_ready;
   logic        [      SLOT_W-1:0] load_req_slot;
   logic        [       ROW_W-1:0] load_req_row;
+  ctx_kind_e                      load_req_kind;
   logic                           load_rsp_valid;
   syn_word_t                      load_rsp_word;
 
@@ -159,10 +160,20 @@ module tk_irs_top
   logic        [ NUM_ENGINES-1:0] engine_result_ready;
   engine_result_t [NUM_ENGINES-1:0] engine_result;
 
-  // Root search and evaluator
+  // Decode loop: root search outcomes and trial rows
   logic                           locate_valid;
   logic                           locate_ready;
   locate_job_t                    locate;
+  logic                           outcome_valid;
+  logic                           outcome_ready;
+  search_outcome_t                outcome;
+  logic                           trial_row_valid;
+  logic                           trial_row_ready;
+  trial_row_t                     trial_row;
+  logic                           trial_done_valid;
+  logic        [      SLOT_W-1:0] trial_done_slot;
+
+  // Evaluator
   logic                           eval_valid;
   logic                           eval_ready;
   eval_job_t                      eval;
@@ -391,6 +402,7 @@ module tk_irs_top
     .ctx_req_ready_i(load_req_ready),
     .ctx_req_slot_o (load_req_slot),
     .ctx_req_row_o  (load_req_row),
+    .ctx_req_kind_o (load_req_kind),
     .ctx_rsp_valid_i(load_rsp_valid),
     .ctx_rsp_word_i (load_rsp_word),
     .load_valid_o   (engine_load_valid),
@@ -404,8 +416,25 @@ module tk_irs_top
     .result_i       (engine_result),
     .locate_valid_o (locate_valid),
     .locate_ready_i (locate_ready),
-    .locate_o       (locate)
+    .locate_o       (locate),
+    .outcome_valid_i(outcome_valid),
+    .outcome_ready_o(outcome_ready),
+    .outcome_i      (outcome),
+    .trial_row_valid_o(trial_row_valid),
+    .trial_row_ready_i(trial_row_ready),
+    .trial_row_o    (trial_row),
+    .trial_done_valid_i(trial_done_valid),
+    .trial_done_slot_i(trial_done_slot),
+    .eval_valid_o   (eval_valid),
+    .eval_ready_i   (eval_ready),
+    .eval_o         (eval)
   );
+
+  // The erasure unit takes no trial rows yet and the store serves engine
+  // loads only, which holds while no profile runs a trial.
+  assign trial_row_ready  = 1'b0;
+  assign trial_done_valid = 1'b0;
+  assign trial_done_slot  = '0;
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : gen_engine
     tk_synth_engine u_synth_engine (
@@ -432,9 +461,9 @@ module tk_irs_top
     .locate_valid_i(locate_valid),
     .locate_ready_o(locate_ready),
     .locate_i      (locate),
-    .eval_valid_o  (eval_valid),
-    .eval_ready_i  (eval_ready),
-    .eval_o        (eval)
+    .outcome_valid_o(outcome_valid),
+    .outcome_ready_i(outcome_ready),
+    .outcome_o     (outcome)
   );
 
   tk_error_eval u_error_eval (
@@ -572,7 +601,8 @@ module tk_irs_top
   end
 
   logic unused_frame_event;
-  assign unused_frame_event = frame_event ^ (^dec_in_tuser_i[68:21]) ^ (^enc_out_tuser);
+  assign unused_frame_event = frame_event ^ (^dec_in_tuser_i[68:21]) ^ (^enc_out_tuser)
+                            ^ (^load_req_kind) ^ (^trial_row) ^ trial_row_valid;
 
   // ---------------------------------------------------------------------------
   // Assertions

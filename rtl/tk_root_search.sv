@@ -14,9 +14,9 @@ module tk_root_search
   output logic        locate_ready_o,
   input  locate_job_t locate_i,
 
-  output logic      eval_valid_o,
-  input  logic      eval_ready_i,
-  output eval_job_t eval_o
+  output logic            outcome_valid_o,
+  input  logic            outcome_ready_i,
+  output search_outcome_t outcome_o
 );
 
   // ---------------------------------------------------------------------------
@@ -31,6 +31,7 @@ module tk_root_search
   localparam int unsigned SLACK_W = 10;
   localparam int unsigned EXCESS_W = 6;
   localparam int unsigned SUM_W = 9;
+  localparam int unsigned BOUND_W = 10;
   localparam int unsigned FOUND_MAX = (1 << LEN_W) - 1;
   localparam int unsigned JOBS = 2;
   localparam int unsigned JOB_W = 1;
@@ -128,8 +129,10 @@ module tk_root_search
   logic                                     degree_fail_d;
   logic                                     degree_fail_q;
   logic                                     slack_capacity_q;
-  logic                                     slack_radius_q;
   logic                                     slack_ambiguous_q;
+  logic        [     LEN_W-1:0]             slack_cap_q;
+  logic                                     slack_trial_q;
+  logic                                     radius_fail_d;
   cause_e                                   early_d;
 
   // Search stage
@@ -196,18 +199,20 @@ module tk_root_search
 
   assign locate_ready_o = !held_q[tail_q] && search_free && !(|outer_wait_q);
   assign accept         = locate_valid_i && locate_ready_o;
-  assign offer_done     = eval_valid_o && eval_ready_i;
+  assign offer_done     = outcome_valid_o && outcome_ready_i;
 
   // ---------------------------------------------------------------------------
   // Checks that need no roots
   // ---------------------------------------------------------------------------
   // Three stages from acceptance. The first failed check reaches the entry one
-  // clock before a frame pass of one group can finish.
+  // clock before a frame pass of one group can finish. A trial erases erase
+  // columns in every row on top of the row's flags.
   always_ff @(posedge clk_i) begin
     for (int r = 0; r < MAX_ROWS; r++) begin
       slack_q[r] <= slack_t'(locate_i.sd.desc.prof.length)
                   - slack_t'(locate_i.sd.desc.prof.dim[r])
-                  - slack_t'(locate_i.sd.erased[r]);
+                  - slack_t'(locate_i.sd.erased[r])
+                  - slack_t'(locate_i.erase);
     end
     for (int i = 0; i < TAPS; i++) begin
       nonzero_q[i] <= (locate_i.lambda[i] != '0);
@@ -216,7 +221,8 @@ module tk_root_search
     slack_len_q       <= locate_i.len;
     slack_rows_q      <= locate_i.sd.desc.prof.rows;
     slack_capacity_q  <= locate_i.capacity;
-    slack_radius_q    <= (locate_i.len > locate_i.sd.desc.prof.cap);
+    slack_cap_q       <= locate_i.cap;
+    slack_trial_q     <= (locate_i.pass != '0);
     slack_ambiguous_q <= locate_i.ambiguous;
   end
 
@@ -226,6 +232,34 @@ module tk_root_search
     for (int r = 0; r < MAX_ROWS; r++) begin
       margin = slack_q[r] - slack_t'(slack_len_q);
       excess_d[r] = ((margin > 0) && (ROWS_W'(r) < slack_rows_q)) ? excess_t'(margin) : '0;
+    end
+  end
+
+  // Radius of the pass. A trial is bounded by t_f as well as by its cap,
+  // min(floor(sum of left / (l + 1)), smallest left), with left the syndromes
+  // each row keeps. The floor is taken as L * (l + 1) > sum, without a divide.
+  always_comb begin
+    logic [SUM_W-1:0]   left_sum;
+    logic [LEN_W:0]     left_min;
+    logic [BOUND_W-1:0] weighted;
+    left_sum = '0;
+    left_min = (LEN_W + 1)'(MAX_PARITY);
+    for (int r = 0; r < MAX_ROWS; r++) begin
+      if (ROWS_W'(r) < slack_rows_q) begin
+        if (slack_q[r] > 0) begin
+          left_sum = left_sum + SUM_W'(slack_q[r]);
+          if ((LEN_W + 1)'(slack_q[r]) < left_min) begin
+            left_min = (LEN_W + 1)'(slack_q[r]);
+          end
+        end else begin
+          left_min = '0;
+        end
+      end
+    end
+    weighted      = BOUND_W'(slack_len_q) * (BOUND_W'(slack_rows_q) + BOUND_W'(1));
+    radius_fail_d = (slack_len_q > slack_cap_q);
+    if (slack_trial_q && ((weighted > BOUND_W'(left_sum)) || ((LEN_W + 1)'(slack_len_q) > left_min))) begin
+      radius_fail_d = 1'b1;
     end
   end
 
@@ -249,7 +283,7 @@ module tk_root_search
     excess_len_q     <= slack_len_q;
     excess_exact_q   <= exact_d;
     capacity_fail_q  <= slack_capacity_q;
-    radius_fail_q    <= slack_radius_q;
+    radius_fail_q    <= radius_fail_d;
     ambiguous_fail_q <= slack_ambiguous_q;
     degree_fail_q    <= degree_fail_d;
   end
@@ -636,37 +670,37 @@ module tk_root_search
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign eval_valid_o  = done_q[head_q];
-  assign eval_o.cols   = cols_q[head_q];
-  assign eval_o.found  = found_q[head_q];
-  assign eval_o.cause  = cause_q[head_q];
-  assign eval_o.decode = job_q[head_q].decode;
-  assign eval_o.len    = job_q[head_q].len;
-  assign eval_o.lambda = job_q[head_q].lambda;
-  assign eval_o.sd     = job_q[head_q].sd;
-  assign eval_o.pass   = '0;
+  assign outcome_valid_o = done_q[head_q];
+  assign outcome_o.cols  = cols_q[head_q];
+  assign outcome_o.found = found_q[head_q];
+  assign outcome_o.cause = cause_q[head_q];
+  assign outcome_o.pass  = job_q[head_q].pass;
+  assign outcome_o.slot  = job_q[head_q].sd.desc.slot;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   `TK_ASSERT_KNOWN(LocateReadyKnown_A, locate_ready_o)
-  `TK_ASSERT_KNOWN(EvalValidKnown_A, eval_valid_o)
-  `TK_ASSERT_HANDSHAKE(EvalOffer_A, eval_valid_o, eval_ready_i, eval_o)
+  `TK_ASSERT_KNOWN(OutcomeValidKnown_A, outcome_valid_o)
+  `TK_ASSERT_HANDSHAKE(OutcomeOffer_A, outcome_valid_o, outcome_ready_i, outcome_o)
   `TK_ASSERT_HANDSHAKE(LocateOffer_A, locate_valid_i, locate_ready_o, locate_i)
   `TK_ASSERT(SearchOnlyWhenBusy_A, flag_valid_q |-> held_q[flag_job_q] && !done_q[flag_job_q])
   `TK_ASSERT(RankOnlyWhenBusy_A, rank_valid_q |-> held_q[rank_job_q] && !done_q[rank_job_q])
-  `TK_ASSERT(BypassClean_A, (eval_valid_o && !eval_o.decode) |-> (eval_o.cause == CAUSE_NONE))
+  `TK_ASSERT(BypassClean_A, (outcome_valid_o && !job_q[head_q].decode) |-> (outcome_o.cause == CAUSE_NONE))
   `TK_ASSERT(
       AmbiguousFails_A,
-      (eval_valid_o && eval_o.decode && job_q[head_q].ambiguous && !job_q[head_q].capacity) |-> (eval_o.cause != CAUSE_NONE))
+      (outcome_valid_o && job_q[head_q].decode && job_q[head_q].ambiguous && !job_q[head_q].capacity) |-> (outcome_o.cause != CAUSE_NONE))
   `TK_ASSERT(
       LocatedMatchesLength_A,
-      (eval_valid_o && eval_o.decode && (eval_o.cause == CAUSE_NONE)) |-> (eval_o.found == eval_o.len))
+      (outcome_valid_o && job_q[head_q].decode && (outcome_o.cause == CAUSE_NONE)) |-> (outcome_o.found == job_q[head_q].len))
   // A locator with a coefficient above L may have more than L roots
   `TK_ASSERT(
       RootsWithinDegree_A,
-      (eval_valid_o && eval_o.decode && exact_q[head_q]
-       && ((eval_o.cause == CAUSE_BEYOND) || (eval_o.cause == CAUSE_ROOTS))) |-> (eval_o.found <= eval_o.len))
+      (outcome_valid_o && job_q[head_q].decode && exact_q[head_q]
+       && ((outcome_o.cause == CAUSE_BEYOND) || (outcome_o.cause == CAUSE_ROOTS))) |-> (outcome_o.found <= job_q[head_q].len))
+  `TK_ASSERT(FirstPassPlain_A, locate_valid_i && (locate_i.pass == '0) |-> (locate_i.erase == '0))
+  `TK_ASSERT(TrialWithinCap_A, outcome_valid_o && (outcome_o.pass != '0) && (outcome_o.cause == CAUSE_NONE)
+                               |-> (job_q[head_q].len <= job_q[head_q].cap))
 
   // Entries
   `TK_ASSERT(DoneOnlyHeld_A, (done_q & ~held_q) == '0)

@@ -107,10 +107,14 @@ def search_expect(job):
     roots = root_columns(lam)
     located = sorted((c for c in roots if c < n), reverse=True)
     beyond = any(c >= n for c in roots)
-    lens = [n - prof["dim"][r] - job["erased"][r] for r in range(rows)]
+    lens = [n - prof["dim"][r] - job["erased"][r] - job["erase"] for r in range(rows)]
+    radius = job["cap"]
+    if job["pass"]:
+        left = [max(0, x) for x in lens]
+        radius = min(radius, sum(left) // (rows + 1), min(left))
     if job["capacity"]:
         cause = "CAUSE_CAPACITY"
-    elif length_l > prof["cap"]:
+    elif length_l > radius:
         cause = "CAUSE_RADIUS"
     elif sum(max(0, x - length_l) for x in lens) < length_l:
         cause = "CAUSE_EQUATION"
@@ -127,10 +131,13 @@ def search_expect(job):
     return cause, min(len(located), 63), located[:MAX_PARITY]
 
 
-def search_job(prof, lam, length_l, decode=1, capacity=0, erased=None, ambiguous=0):
+def search_job(prof, lam, length_l, decode=1, capacity=0, erased=None, ambiguous=0,
+               trial=0, cap=None, erase=0):
+    """A pass 0 job takes the profile's cap, trial k its own cap and erase."""
     return {"prof": prof, "lambda": lam + [0] * (TAPS - len(lam)), "len": length_l,
             "decode": decode, "capacity": capacity, "ambiguous": ambiguous,
-            "erased": (erased or []) + [0] * (MAX_ROWS - len(erased or []))}
+            "erased": (erased or []) + [0] * (MAX_ROWS - len(erased or [])),
+            "pass": trial, "cap": prof["cap"] if cap is None else cap, "erase": erase}
 
 
 def search_cases(rng, mix_rng):
@@ -200,7 +207,44 @@ def search_cases(rng, mix_rng):
     cases.append(("one group", search_job(profile(1, 32, [20], 6), locator([31, 0]), 2)))
     cases.append(("one group, root beyond", search_job(profile(1, 20, [8], 6),
                                                        locator([31, 250, 0]), 3)))
+    cases += trial_search_cases(rng)
     cases += mixed_search_cases(mix_rng, quadratic)
+    return cases
+
+
+def trial_search_cases(rng):
+    """Trial passes: radius min(c_k, t_f) and the equations with e_k erased."""
+    cases = []
+    one = profile(1, 255, [223], 16)
+    # l = 1, 8 flags and e_2 = 16 leave 8 syndromes, t_f = 4
+    cases.append(("trial within t_f", search_job(one, locator([200, 150, 3, 1]), 4, erased=[8],
+                                                 trial=2, cap=8, erase=16)))
+    cases.append(("trial past t_f", search_job(one, locator([200, 150, 99, 3, 1]), 5,
+                                               erased=[8], trial=2, cap=8, erase=16)))
+    cases.append(("trial past c_k", search_job(one, locator([200, 150, 99, 3, 1]), 5,
+                                               trial=1, cap=4, erase=8)))
+    cases.append(("trial at c_k", search_job(one, locator([200, 150, 99, 3]), 4,
+                                             trial=1, cap=4, erase=8)))
+    # t_f from the frame sum: l = 2 keeps 4 and 16, floor(20 / 3) = 6 but min 4
+    two = profile(2, 100, [68, 68], 16)
+    cases.append(("trial smallest row", search_job(two, locator([90, 50, 20, 10, 5]), 5,
+                                                   erased=[12, 0], trial=1, cap=12, erase=16)))
+    cases.append(("trial sum bound", search_job(profile(3, 100, [92, 92, 92], 16),
+                                                locator([90, 50, 20, 10, 5]), 5, trial=1,
+                                                cap=6, erase=2)))
+    cases.append(("trial within sum", search_job(profile(3, 100, [92, 92, 92], 16),
+                                                 locator([90, 50, 20, 10]), 4, trial=1, cap=6,
+                                                 erase=2)))
+    cases.append(("trial zero left", search_job(two, [1], 0, erased=[16, 0], trial=3, cap=0,
+                                                erase=16)))
+    dense = profile(8, 255, [223] * 8, 28)
+    for k in range(1, 4):
+        erase = 8 * k
+        left = 32 - erase
+        t_f = min(left * 8 // 9, left)
+        count = rng.randint(max(0, t_f - 1), t_f + 1)
+        cases.append((f"trial {k} dense", search_job(dense, locator(rng.sample(range(255), count)),
+                                                     count, trial=k, cap=t_f, erase=erase)))
     return cases
 
 
@@ -506,6 +550,9 @@ def write_search(path, cases):
         lines.append(f"  rs_job[{n}].capacity = 1'b{job['capacity']};")
         lines.append(f"  rs_job[{n}].ambiguous = 1'b{job['ambiguous']};")
         lines.append(f"  rs_job[{n}].len = 6'd{job['len']};")
+        lines.append(f"  rs_job[{n}].pass = 2'd{job['pass']};")
+        lines.append(f"  rs_job[{n}].cap = 6'd{job['cap']};")
+        lines.append(f"  rs_job[{n}].erase = 6'd{job['erase']};")
         lines.append(f"  rs_job[{n}].sd.desc.slot = SLOT_W'({n % SLOTS});")
         lines.append(f"  rs_job[{n}].sd.desc.base = STORE_W'({(n * 97) % STORE_BEATS});")
         lines.append(f"  rs_job[{n}].sd.desc.seq = 16'd{n};")

@@ -15,9 +15,9 @@ module tb_root_search;
   logic        locate_valid;
   logic        locate_ready;
   locate_job_t locate;
-  logic        eval_valid;
-  logic        eval_ready;
-  eval_job_t   eval;
+  logic            outcome_valid;
+  logic            outcome_ready;
+  search_outcome_t outcome;
 
   `include "root_search_cases.svh"
 
@@ -27,9 +27,9 @@ tk_root_search dut (
     .locate_valid_i(locate_valid),
     .locate_ready_o(locate_ready),
     .locate_i      (locate),
-    .eval_valid_o  (eval_valid),
-    .eval_ready_i  (eval_ready),
-    .eval_o        (eval)
+    .outcome_valid_o(outcome_valid),
+    .outcome_ready_i(outcome_ready),
+    .outcome_o      (outcome)
   );
 
   initial clk = 1'b0;
@@ -60,7 +60,7 @@ tk_root_search dut (
 
   // The testbench drives and samples on the falling edge, so a handshake
   // seen there completes on the next rising edge.
-  always @(negedge clk) eval_ready = ($urandom_range(3) != 0);
+  always @(negedge clk) outcome_ready = ($urandom_range(3) != 0);
 
   // Source
   initial begin
@@ -95,7 +95,7 @@ tk_root_search dut (
       @(negedge clk);
       #0;
       // Timed from acceptance, or from the offer of the job ahead when later
-      if (eval_valid && !seen) begin
+      if (outcome_valid && !seen) begin
         seen    = 1'b1;
         latency = cycle - ((sent_at[checked] > left_at) ? sent_at[checked] : left_at) - 1;
         if (rs_job[checked].decode && two_passes(checked) && latency > worst_two) begin
@@ -104,16 +104,15 @@ tk_root_search dut (
           worst = latency;
         end
       end
-      if (eval_valid && eval_ready) begin
+      if (outcome_valid && outcome_ready) begin
         seen    = 1'b0;
         left_at = cycle;
-        if (eval.cause != rs_cause[checked] || eval.found != rs_found[checked]
-            || eval.cols != rs_cols[checked] || eval.len != rs_job[checked].len
-            || eval.lambda != rs_job[checked].lambda || eval.sd != rs_job[checked].sd
-            || eval.decode != rs_job[checked].decode) begin
+        if (outcome.cause != rs_cause[checked] || outcome.found != rs_found[checked]
+            || outcome.cols != rs_cols[checked] || outcome.slot != rs_job[checked].sd.desc.slot
+            || outcome.pass != rs_job[checked].pass) begin
           $display("case %0d (%s): cause %0d/%0d found %0d/%0d cols %s", checked, rs_name[checked],
-                   eval.cause, rs_cause[checked], eval.found, rs_found[checked],
-                   (eval.cols == rs_cols[checked]) ? "ok" : "differ");
+                   outcome.cause, rs_cause[checked], outcome.found, rs_found[checked],
+                   (outcome.cols == rs_cols[checked]) ? "ok" : "differ");
           errors++;
         end
         checked++;
