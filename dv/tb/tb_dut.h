@@ -80,6 +80,7 @@ struct LocateProbe {
   bool     ambiguous = false;
   bool     capacity  = false;
   int      len      = 0;
+  int      pass     = 0;
   uint16_t seq      = 0;
   std::array<uint8_t, kProbeTaps> lambda{};
   std::array<uint8_t, kProbeRows> erased{};

@@ -78,6 +78,7 @@ struct LocateLayout {
   Field ambiguous{"ambiguous", 0, 0, 1};
   Field capacity{"capacity", 0, 0, 1};
   Field len{"len", 0, 0, 6};
+  Field pass{"pass", 0, 0, 2};
   Field lambda{"lambda[0]", 0, 0, 8};
   Field seq{"sd.desc.seq", 0, 0, 16};
   Field erased{"sd.erased[0]", 0, 0, 6};
@@ -99,6 +100,8 @@ LocateLayout read_layout(int bus_words) {
   layout.capacity.width = int(Layout::LocateCapacityW);
   layout.len.lsb = int(Layout::LocateLenLsb);
   layout.len.width = int(Layout::LocateLenW);
+  layout.pass.lsb = int(Layout::LocatePassLsb);
+  layout.pass.width = int(Layout::LocatePassW);
   layout.lambda.lsb = int(Layout::LocateLambdaLsb);
   layout.lambda.width = int(Layout::LocateLambdaSymW);
   layout.seq.lsb = int(Layout::LocateSeqLsb);
@@ -121,7 +124,7 @@ LocateLayout read_layout(int bus_words) {
   expect("lambda stride", layout.lambda_stride, layout.lambda.want_width);
   expect("erased stride", layout.erased_stride, layout.erased.want_width);
   const Field* fields[] = {&layout.decode, &layout.ambiguous, &layout.capacity, &layout.len,
-                           &layout.lambda, &layout.seq, &layout.erased};
+                           &layout.pass, &layout.lambda, &layout.seq, &layout.erased};
   for (const Field* field : fields) {
     expect(std::string(field->name) + " width", field->width, field->want_width);
     if (field->lsb + field->width > width) {
@@ -260,6 +263,7 @@ class VerilatorDut : public Dut {
     probe->ambiguous = field(bus, words, layout_.ambiguous) != 0;
     probe->capacity = field(bus, words, layout_.capacity) != 0;
     probe->len = int(field(bus, words, layout_.len));
+    probe->pass = int(field(bus, words, layout_.pass));
     probe->seq = uint16_t(field(bus, words, layout_.seq));
     for (int i = 0; i < kProbeTaps; ++i) {
       probe->lambda[i] = uint8_t(field(bus, words, layout_.lambda.lsb + i * layout_.lambda_stride,

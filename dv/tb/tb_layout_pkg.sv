@@ -20,6 +20,7 @@ package tb_layout_pkg;
     FieldAmbiguous,
     FieldCapacity,
     FieldLen,
+    FieldPass,
     FieldLambda0,
     FieldLambda1,
     FieldSeq,
@@ -35,6 +36,7 @@ package tb_layout_pkg;
       FieldAmbiguous: job.ambiguous = '1;
       FieldCapacity:  job.capacity = '1;
       FieldLen:       job.len = '1;
+      FieldPass:      job.pass = '1;
       FieldLambda0:   job.lambda[0] = '1;
       FieldLambda1:   job.lambda[1] = '1;
       FieldSeq:       job.sd.desc.seq = '1;
@@ -76,6 +78,8 @@ package tb_layout_pkg;
   localparam int unsigned LocateCapacityW      = field_width(FieldCapacity);
   localparam int unsigned LocateLenLsb         = field_lsb(FieldLen);
   localparam int unsigned LocateLenW           = field_width(FieldLen);
+  localparam int unsigned LocatePassLsb        = field_lsb(FieldPass);
+  localparam int unsigned LocatePassW          = field_width(FieldPass);
   localparam int unsigned LocateLambdaLsb      = field_lsb(FieldLambda0);
   localparam int unsigned LocateLambdaStride   = field_lsb(FieldLambda1) - field_lsb(FieldLambda0);
   localparam int unsigned LocateLambdaSymW     = field_width(FieldLambda0);
