@@ -33,7 +33,7 @@ flatten
 # The column flags are free, so the Chien registers leave the cone. The order
 # and the offer bound hold for any flags.
 cutpoint w:zero_q
-delete -output w:eval_o
+delete -output w:outcome_o
 opt_clean
 prep -top tk_root_search
 

@@ -27,7 +27,18 @@ module tk_frame_tracker_fv
   input engine_result_t [NUM_ENGINES-1:0]      result_i,
   input logic                                  locate_valid_o,
   input logic                                  locate_ready_i,
-  input locate_job_t                           locate_o
+  input locate_job_t                           locate_o,
+  input logic                                  outcome_valid_i,
+  input logic                                  outcome_ready_o,
+  input search_outcome_t                       outcome_i,
+  input logic                                  trial_row_valid_o,
+  input logic                                  trial_row_ready_i,
+  input trial_row_t                            trial_row_o,
+  input logic                                  trial_done_valid_i,
+  input logic           [SLOT_W-1:0]           trial_done_slot_i,
+  input logic                                  eval_valid_o,
+  input logic                                  eval_ready_i,
+  input eval_job_t                             eval_o
 );
 
   // The shadow queues are a power of two deep, so their pointers wrap freely
@@ -39,24 +50,26 @@ module tk_frame_tracker_fv
   logic desc_fire;
   logic order_fire;
   logic locate_fire;
+  logic eval_fire;
   logic desc_decode;
 
   assign desc_fire   = desc_valid_i && desc_ready_o;
   assign order_fire  = order_valid_o && order_ready_i;
   assign locate_fire = locate_valid_o && locate_ready_i;
+  assign eval_fire   = eval_valid_o && eval_ready_i;
   assign desc_decode = (desc_i.desc.verdict == ING_OK) && !desc_i.fast && !desc_i.overflow;
 
   // ---------------------------------------------------------------------------
   // Arrival order
   // ---------------------------------------------------------------------------
   // Two copies of the arrival order, one drained by the order port and one
-  // by the root search port
+  // by the evaluator port
   logic [DEPTH-1:0][SLOT_W-1:0] order_tags_q;
   logic [PTR_W-1:0]             order_head_q;
   logic [CNT_W-1:0]             order_count_q;
-  logic [DEPTH-1:0][SLOT_W-1:0] locate_tags_q;
-  logic [PTR_W-1:0]             locate_head_q;
-  logic [CNT_W-1:0]             locate_count_q;
+  logic [DEPTH-1:0][SLOT_W-1:0] eval_tags_q;
+  logic [PTR_W-1:0]             eval_head_q;
+  logic [CNT_W-1:0]             eval_count_q;
   logic [SLOTS-1:0]             tracked_q;
   logic [SLOTS-1:0]             decode_q;
   logic [1:0]                   turns_q;
@@ -66,33 +79,33 @@ module tk_frame_tracker_fv
       order_tags_q   <= '0;
       order_head_q   <= '0;
       order_count_q  <= '0;
-      locate_tags_q  <= '0;
-      locate_head_q  <= '0;
-      locate_count_q <= '0;
+      eval_tags_q  <= '0;
+      eval_head_q  <= '0;
+      eval_count_q <= '0;
       tracked_q      <= '0;
       decode_q       <= '0;
       turns_q        <= '0;
     end else begin
-      if (locate_fire && (locate_head_q == PTR_W'(SLOTS - 1)) && (turns_q != '1)) begin
+      if (eval_fire && (eval_head_q == PTR_W'(SLOTS - 1)) && (turns_q != '1)) begin
         turns_q <= turns_q + 1'b1;
       end
       if (desc_fire) begin
         order_tags_q[order_head_q + PTR_W'(order_count_q)]    <= desc_i.desc.slot;
-        locate_tags_q[locate_head_q + PTR_W'(locate_count_q)] <= desc_i.desc.slot;
+        eval_tags_q[eval_head_q + PTR_W'(eval_count_q)] <= desc_i.desc.slot;
       end
       if (order_fire) begin
         order_head_q <= order_head_q + 1'b1;
       end
-      if (locate_fire) begin
-        locate_head_q <= locate_head_q + 1'b1;
-        tracked_q[locate_o.sd.desc.slot] <= 1'b0;
+      if (eval_fire) begin
+        eval_head_q <= eval_head_q + 1'b1;
+        tracked_q[eval_o.sd.desc.slot] <= 1'b0;
       end
       if (desc_fire) begin
         tracked_q[desc_i.desc.slot] <= 1'b1;
         decode_q[desc_i.desc.slot]  <= desc_decode;
       end
       order_count_q  <= order_count_q + CNT_W'(desc_fire) - CNT_W'(order_fire);
-      locate_count_q <= locate_count_q + CNT_W'(desc_fire) - CNT_W'(locate_fire);
+      eval_count_q <= eval_count_q + CNT_W'(desc_fire) - CNT_W'(eval_fire);
     end
   end
 
@@ -138,6 +151,41 @@ module tk_frame_tracker_fv
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Root search and erasure unit
+  // ---------------------------------------------------------------------------
+  // An outcome names a slot in the search with the pass it was given, and a
+  // trial is reported done only after its last row was taken.
+  logic [SLOTS-1:0]              searching_q;
+  logic [SLOTS-1:0][TRIAL_W-1:0] search_pass_q;
+  logic [SLOTS-1:0]              rows_sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      searching_q   <= '0;
+      search_pass_q <= '0;
+      rows_sent_q   <= '0;
+    end else begin
+      if (outcome_valid_i && outcome_ready_o) begin
+        searching_q[outcome_i.slot] <= 1'b0;
+      end
+      if (locate_fire) begin
+        searching_q[locate_o.sd.desc.slot]   <= 1'b1;
+        search_pass_q[locate_o.sd.desc.slot] <= locate_o.pass;
+      end
+      if (trial_done_valid_i) begin
+        rows_sent_q[trial_done_slot_i] <= 1'b0;
+      end
+      if (trial_row_valid_o && trial_row_ready_i && trial_row_o.last) begin
+        rows_sent_q[trial_row_o.slot] <= 1'b1;
+      end
+    end
+  end
+
+  `TK_FV_ASSUME(OutcomeSearched_M, outcome_valid_i, searching_q[outcome_i.slot]
+                && (outcome_i.pass == search_pass_q[outcome_i.slot]))
+  `TK_FV_ASSUME(DoneAfterRows_M, trial_done_valid_i, rows_sent_q[trial_done_slot_i])
+
   `TK_FV_ASSUME(DescSlotRange_M, desc_valid_i, (SLOT_W + 1)'(desc_i.desc.slot) < (SLOT_W + 1)'(SLOTS))
   `TK_FV_ASSUME(DescSlotFree_M, desc_valid_i, !tracked_q[desc_i.desc.slot])
   `TK_FV_ASSUME(ResponseRequested_M, ctx_rsp_valid_i, requests_q != '0)
@@ -154,19 +202,21 @@ module tk_frame_tracker_fv
   // ---------------------------------------------------------------------------
   `TK_FV_ASSERT(OrderInArrival_A, order_valid_o,
                 (order_count_q != '0) && (order_o.desc.slot == order_tags_q[order_head_q]))
-  `TK_FV_ASSERT(LocateInArrival_A, locate_valid_o,
-                (locate_count_q != '0) && (locate_o.sd.desc.slot == locate_tags_q[locate_head_q]))
-  `TK_FV_ASSERT(LocateDecodeFlag_A, locate_valid_o,
-                locate_o.decode == decode_q[locate_o.sd.desc.slot])
+  `TK_FV_ASSERT(EvalInArrival_A, eval_valid_o,
+                (eval_count_q != '0) && (eval_o.sd.desc.slot == eval_tags_q[eval_head_q]))
+  `TK_FV_ASSERT(EvalDecodeFlag_A, eval_valid_o, eval_o.decode == decode_q[eval_o.sd.desc.slot])
+  `TK_FV_ASSERT(LocateTracked_A, locate_valid_o,
+                tracked_q[locate_o.sd.desc.slot] && decode_q[locate_o.sd.desc.slot])
   `TK_FV_ASSERT(OrderBounded_A, 1'b1, order_count_q <= CNT_W'(SLOTS))
-  `TK_FV_ASSERT(LocateBounded_A, 1'b1, locate_count_q <= CNT_W'(SLOTS))
-  `TK_FV_ASSERT(ResultAlwaysTaken_A, 1'b1, &result_ready_o)
+  `TK_FV_ASSERT(EvalBounded_A, 1'b1, eval_count_q <= CNT_W'(SLOTS))
+  `TK_FV_ASSERT(ResultTaken_A, |result_valid_i, |(result_valid_i & result_ready_o))
   `TK_FV_ASSERT(LoadRowsQuiet_A, |load_valid_o, load_rows_quiet)
 
   `TK_FV_COVER(AllSlotsTracked_C, &tracked_q)
-  `TK_FV_COVER(TagWrap_C, locate_fire && (locate_head_q == PTR_W'(SLOTS - 1)))
-  `TK_FV_COVER(SecondTurn_C, locate_fire && (turns_q == 2'd1)
-                            && (locate_head_q == PTR_W'(SLOTS - 1)))
+  `TK_FV_COVER(TagWrap_C, eval_fire && (eval_head_q == PTR_W'(SLOTS - 1)))
+  `TK_FV_COVER(SecondTurn_C, eval_fire && (turns_q == 2'd1)
+                            && (eval_head_q == PTR_W'(SLOTS - 1)))
+  `TK_FV_COVER(TrialReleased_C, eval_fire && (eval_o.pass != '0))
 
 `ifndef FORMAL
   int unsigned frames_seen;
@@ -176,7 +226,7 @@ module tk_frame_tracker_fv
     if (!rst_ni) begin
       frames_seen <= 0;
     end else begin
-      frames_seen <= frames_seen + 32'(locate_fire);
+      frames_seen <= frames_seen + 32'(eval_fire);
     end
   end
 

@@ -6,14 +6,14 @@
 module tk_root_search_fv
   import tk_pkg::*;
 (
-  input logic        clk_i,
-  input logic        rst_ni,
-  input logic        locate_valid_i,
-  input logic        locate_ready_o,
-  input locate_job_t locate_i,
-  input logic        eval_valid_o,
-  input logic        eval_ready_i,
-  input eval_job_t   eval_o
+  input logic            clk_i,
+  input logic            rst_ni,
+  input logic            locate_valid_i,
+  input logic            locate_ready_o,
+  input locate_job_t     locate_i,
+  input logic            outcome_valid_o,
+  input logic            outcome_ready_i,
+  input search_outcome_t outcome_o
 );
 
   // The shadow is deeper than the unit, so a third job taken while two are
@@ -31,13 +31,14 @@ module tk_root_search_fv
   logic leave;
 
   assign accept = locate_valid_i && locate_ready_o;
-  assign leave  = eval_valid_o && eval_ready_i;
+  assign leave  = outcome_valid_o && outcome_ready_i;
 
   // ---------------------------------------------------------------------------
   // Jobs in acceptance order
   // ---------------------------------------------------------------------------
   logic [DEPTH-1:0][SLOT_W-1:0] slots_q;
   logic [DEPTH-1:0]             decode_q;
+  logic [DEPTH-1:0][TRIAL_W-1:0] pass_q;
   logic [PTR_W-1:0]             head_q;
   logic [CNT_W-1:0]             count_q;
   logic [WAIT_W-1:0]            wait_q;
@@ -47,6 +48,7 @@ module tk_root_search_fv
     if (!rst_ni) begin
       slots_q  <= '0;
       decode_q <= '0;
+      pass_q   <= '0;
       head_q   <= '0;
       count_q  <= '0;
       turns_q  <= '0;
@@ -54,6 +56,7 @@ module tk_root_search_fv
       if (accept) begin
         slots_q[head_q + PTR_W'(count_q)]  <= locate_i.sd.desc.slot;
         decode_q[head_q + PTR_W'(count_q)] <= locate_i.decode;
+        pass_q[head_q + PTR_W'(count_q)]   <= locate_i.pass;
       end
       if (leave) begin
         head_q <= head_q + 1'b1;
@@ -72,7 +75,7 @@ module tk_root_search_fv
       wait_q <= '0;
     end else if ((accept && (count_q == '0)) || leave) begin
       wait_q <= '0;
-    end else if ((count_q != '0) && !eval_valid_o && (wait_q != '1)) begin
+    end else if ((count_q != '0) && !outcome_valid_o && (wait_q != '1)) begin
       wait_q <= wait_q + 1'b1;
     end
   end
@@ -80,15 +83,16 @@ module tk_root_search_fv
   // ---------------------------------------------------------------------------
   // Order
   // ---------------------------------------------------------------------------
-  `TK_FV_ASSERT(LeaveInOrder_A, eval_valid_o,
-                (count_q != '0) && (eval_o.sd.desc.slot == slots_q[head_q]))
-  `TK_FV_ASSERT(LeaveDecodeFlag_A, eval_valid_o, eval_o.decode == decode_q[head_q])
+  `TK_FV_ASSERT(LeaveInOrder_A, outcome_valid_o,
+                (count_q != '0) && (outcome_o.slot == slots_q[head_q]))
+  `TK_FV_ASSERT(LeavePass_A, outcome_valid_o, outcome_o.pass == pass_q[head_q])
   `TK_FV_ASSERT(TwoJobsHeld_A, 1'b1, count_q <= CNT_W'(HELD))
   `TK_FV_ASSERT(OfferInBudget_A, count_q != '0, wait_q < WAIT_W'(SEARCH_CLOCKS))
 
-  `TK_FV_COVER(DecodeLeaves_C, leave && eval_o.decode)
-  `TK_FV_COVER(BypassLeaves_C, leave && !eval_o.decode)
-  `TK_FV_COVER(HeldOffer_C, eval_valid_o && !eval_ready_i)
+  `TK_FV_COVER(DecodeLeaves_C, leave && decode_q[head_q])
+  `TK_FV_COVER(BypassLeaves_C, leave && !decode_q[head_q])
+  `TK_FV_COVER(TrialLeaves_C, leave && (outcome_o.pass != '0))
+  `TK_FV_COVER(HeldOffer_C, outcome_valid_o && !outcome_ready_i)
   `TK_FV_COVER(LongestWait_C, wait_q == WAIT_W'(SEARCH_CLOCKS - 1))
   `TK_FV_COVER(SecondTurn_C, leave && (turns_q == 2'd1) && (head_q == '1))
 
