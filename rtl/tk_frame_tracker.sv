@@ -450,71 +450,95 @@ module tk_frame_tracker
   assign syn_word_o  = syn_word_q;
 
   // ---------------------------------------------------------------------------
-  // Engine results
-  // ---------------------------------------------------------------------------
-  // One result per clock, the lowest engine first, so the search queue takes
-  // slots in completion order
-  logic                  result_take;
-  engine_idx_t           result_pick;
-  engine_result_t        result;
-
-  always_comb begin
-    result_take = 1'b0;
-    result_pick = '0;
-    for (int e = NUM_ENGINES - 1; e >= 0; e--) begin
-      if (result_valid_i[e]) begin
-        result_take = 1'b1;
-        result_pick = engine_idx_t'(e);
-      end
-    end
-    result_ready_o              = '0;
-    result_ready_o[result_pick] = result_take;
-    result                      = result_i[result_pick];
-  end
-
-  // ---------------------------------------------------------------------------
   // Search queue
   // ---------------------------------------------------------------------------
-  // Slots in completion order. As in the slot tag queue, the head is a
-  // register of its own and a slot goes straight to a free head.
-  logic                  search_in_valid;
-  logic                  search_in_ready;
-  logic                  search_out_valid;
-  logic [SLOT_W-1:0]     search_out;
-  logic [SLOT_CNT_W-1:0] search_count;
-  logic                  search_load;
-  logic                  search_bypass;
-  logic                  search_head_valid_q;
-  logic [SLOT_W-1:0]     search_head_slot_q;
-  logic                  locate_fire;
+  // Slots in completion order, results of one clock in engine order. Every
+  // result is taken in its clock, so the queue takes up to NUM_ENGINES slots
+  // a clock. It cannot overflow, because a slot has one pass in flight. As in
+  // the slot tag queue, the head is a register of its own and a slot goes
+  // straight to a free head.
+  localparam int unsigned NEW_W = $clog2(NUM_ENGINES + 1);
 
-  assign search_load     = !search_head_valid_q || locate_fire;
-  assign search_bypass   = search_load && !search_out_valid;
-  assign search_in_valid = result_take && !search_bypass;
+  logic                                  search_load;
+  logic                                  search_head_valid_q;
+  logic [SLOT_W-1:0]                     search_head_slot_q;
+  logic                                  locate_fire;
+  logic [SLOTS-1:0][SLOT_W-1:0]          search_slots_d;
+  logic [SLOTS-1:0][SLOT_W-1:0]          search_slots_q;
+  logic [SLOT_W-1:0]                     search_read_d;
+  logic [SLOT_W-1:0]                     search_read_q;
+  logic [SLOT_CNT_W-1:0]                 search_count_d;
+  logic [SLOT_CNT_W-1:0]                 search_count_q;
+  logic [NUM_ENGINES-1:0][SLOT_W-1:0]    new_slot;
+  logic [NEW_W-1:0]                      new_count;
+  logic                                  search_head_d;
+  logic [SLOT_W-1:0]                     search_head_slot_d;
 
-  tk_fifo #(
-    .WIDTH(SLOT_W),
-    .DEPTH(SLOTS)
-  ) u_search_queue (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (search_in_valid),
-    .in_ready_o (search_in_ready),
-    .in_data_i  (result.slot),
-    .out_valid_o(search_out_valid),
-    .out_ready_i(search_load),
-    .out_data_o (search_out),
-    .count_o    (search_count)
-  );
+  if (SLOTS != (1 << SLOT_W)) begin : g_bad_slots
+    $fatal(1, "tk_frame_tracker: the search queue wraps at %0d slots", 1 << SLOT_W);
+  end
+
+  assign result_ready_o = '1;
+  assign search_load    = !search_head_valid_q || locate_fire;
+
+  // Results of the clock, packed in engine order
+  always_comb begin
+    new_slot  = '0;
+    new_count = '0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (result_valid_i[e]) begin
+        new_slot[new_count] = result_i[e].slot;
+        new_count           = new_count + NEW_W'(1);
+      end
+    end
+  end
+
+  always_comb begin
+    logic [SLOT_W-1:0] write;
+    int unsigned       first;
+    search_slots_d     = search_slots_q;
+    search_read_d      = search_read_q;
+    search_count_d     = search_count_q;
+    search_head_d      = search_head_valid_q && !locate_fire;
+    search_head_slot_d = search_head_slot_q;
+    first              = 0;
+    if (search_load) begin
+      if (search_count_q != '0) begin
+        search_head_d      = 1'b1;
+        search_head_slot_d = search_slots_q[search_read_q];
+        search_read_d      = search_read_q + SLOT_W'(1);
+        search_count_d     = search_count_q - SLOT_CNT_W'(1);
+      end else if (new_count != '0) begin
+        search_head_d      = 1'b1;
+        search_head_slot_d = new_slot[0];
+        first              = 1;
+      end
+    end
+    write = search_read_d + SLOT_W'(search_count_d);
+    for (int k = 0; k < NUM_ENGINES; k++) begin
+      if ((k >= int'(first)) && (k < int'(new_count))) begin
+        search_slots_d[write] = new_slot[k];
+        write                 = write + SLOT_W'(1);
+        search_count_d        = search_count_d + SLOT_CNT_W'(1);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       search_head_valid_q <= 1'b0;
-      search_head_slot_q  <= '0;
-    end else if (search_load) begin
-      search_head_valid_q <= search_out_valid || result_take;
-      search_head_slot_q  <= search_out_valid ? search_out : result.slot;
+      search_read_q       <= '0;
+      search_count_q      <= '0;
+    end else begin
+      search_head_valid_q <= search_head_d;
+      search_read_q       <= search_read_d;
+      search_count_q      <= search_count_d;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    search_head_slot_q <= search_head_slot_d;
+    search_slots_q     <= search_slots_d;
   end
 
   // ---------------------------------------------------------------------------
@@ -618,9 +642,11 @@ module tk_frame_tracker
       stage_d[job_out.slot].dispatch = 1'b0;
       stage_d[job_out.slot].engine   = 1'b1;
     end
-    if (result_take) begin
-      stage_d[result.slot].engine = 1'b0;
-      stage_d[result.slot].search = 1'b1;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (result_valid_i[e]) begin
+        stage_d[result_i[e].slot].engine = 1'b0;
+        stage_d[result_i[e].slot].search = 1'b1;
+      end
     end
     if (outcome_fire) begin
       stage_d[outcome_i.slot].search = 1'b0;
@@ -674,11 +700,13 @@ module tk_frame_tracker
         fit_q[s]        <= desc_fit;
       end
     end
-    if (result_take) begin
-      lambda_table_q[result.slot]    <= result.lambda[MAX_PARITY:1];
-      len_table_q[result.slot]       <= result.len;
-      capacity_table_q[result.slot]  <= result.capacity;
-      ambiguous_table_q[result.slot] <= result.ambiguous;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (result_valid_i[e]) begin
+        lambda_table_q[result_i[e].slot]    <= result_i[e].lambda[MAX_PARITY:1];
+        len_table_q[result_i[e].slot]       <= result_i[e].len;
+        capacity_table_q[result_i[e].slot]  <= result_i[e].capacity;
+        ambiguous_table_q[result_i[e].slot] <= result_i[e].ambiguous;
+      end
     end
     if (outcome_fire) begin
       cause_table_q[outcome_i.slot] <= outcome_i.cause;
@@ -846,8 +874,7 @@ module tk_frame_tracker
   // Unused
   // ---------------------------------------------------------------------------
   logic unused_counts;
-  assign unused_counts = ^{slot_count, job_count, tag_count, search_count, trial_count,
-                           search_in_ready, trial_in_ready};
+  assign unused_counts = ^{slot_count, job_count, tag_count, trial_count, trial_in_ready};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -870,9 +897,9 @@ module tk_frame_tracker
   `TK_ASSERT(HeadQueued_A, head_valid_q |-> queued_q[head_slot_q])
   `TK_ASSERT(DispatchOrder_A, job_count <= slot_count + SLOT_CNT_W'(head_valid_q))
   `TK_ASSERT(JobQueueRoom_A, job_in_valid |-> job_in_ready)
-  `TK_ASSERT(SearchQueueRoom_A, search_in_valid |-> search_in_ready)
+  `TK_ASSERT(SearchQueueRoom_A, search_count_q + SLOT_CNT_W'(search_head_valid_q) <= SLOT_CNT_W'(SLOTS))
   `TK_ASSERT(TrialQueueRoom_A, trial_in_valid |-> trial_in_ready)
-  `TK_ASSERT(SearchHeadFirst_A, !search_head_valid_q |-> !search_out_valid)
+  `TK_ASSERT(SearchHeadFirst_A, !search_head_valid_q |-> (search_count_q == '0))
   `TK_ASSERT(SearchHeadStage_A, search_head_valid_q |-> stage_q[search_head_slot_q].search)
   `TK_ASSERT(OutcomeSearched_A, outcome_valid_i |-> stage_q[outcome_i.slot].search
                                 && (outcome_i.pass == pass_q[outcome_i.slot]))
@@ -907,6 +934,6 @@ module tk_frame_tracker
   `TK_COVER(TrialQueued_C, trial_in_valid)
   `TK_COVER(TrialDispatched_C, trial_engine_fire)
   `TK_COVER(ColsReadWaits_C, head_final && head_cols && !cols_read_q && cols_write)
-  `TK_COVER(ResultsTogether_C, result_take && ((result_valid_i & ~result_ready_o) != '0))
+  `TK_COVER(ResultsTogether_C, new_count > NEW_W'(1))
 
 endmodule
