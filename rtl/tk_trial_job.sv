@@ -34,78 +34,159 @@ module tk_trial_job
   output engine_job_t            engine_o
 );
 
-  localparam int unsigned WORD_W  = MAX_PARITY * SYM_W;
-  localparam int unsigned POS_W   = $clog2(MAX_PARITY);
-  localparam int unsigned INDEX_W = POS_W + 1;
+  localparam int unsigned WORD_W   = MAX_PARITY * SYM_W;
+  localparam int unsigned POS_W    = $clog2(MAX_PARITY);
+  localparam int unsigned INDEX_W  = POS_W + 1;
+  localparam int unsigned WORDS    = 4;
+  localparam int unsigned WORDS_W  = $clog2(WORDS + 1);
 
   typedef enum logic [2:0] {
     STATE_IDLE   = 3'd0,
     STATE_LOAD   = 3'd1,
-    STATE_LIST   = 3'd2,
-    STATE_ROW    = 3'd3,
-    STATE_BUILD  = 3'd4,
-    STATE_OFFER  = 3'd5,
-    STATE_DONE   = 3'd6,
-    STATE_ENGINE = 3'd7
+    STATE_RUN    = 3'd2,
+    STATE_DONE   = 3'd3,
+    STATE_ENGINE = 3'd4
   } state_e;
+
+  // Words taken from the response buffer, in the order they were read
+  typedef enum logic [2:0] {
+    TAKE_COLS   = 3'd0,
+    TAKE_LEVELS = 3'd1,
+    TAKE_SYN    = 3'd2,
+    TAKE_FLAGS  = 3'd3,
+    TAKE_BUILD  = 3'd4,
+    TAKE_END    = 3'd5
+  } take_e;
 
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
-  state_e                         state_d;
-  state_e                         state_q;
-  logic      [      SLOT_W-1:0]   slot_q;
-  logic      [     TRIAL_W-1:0]   pass_q;
-  logic      [      ROWS_W-1:0]   rows_q;
-  logic      [MAX_ROWS-1:0][LEN_W-1:0] parity_q;
-  logic      [MAX_ROWS-1:0][LEN_W-1:0] flags_q;
-  logic      [       LEN_W-1:0]   erase_q;
-  logic      [       ROW_W-1:0]   row_d;
-  logic      [       ROW_W-1:0]   row_q;
-  logic      [             1:0]   issued_d;
-  logic      [             1:0]   issued_q;
-  logic      [             1:0]   received_d;
-  logic      [             1:0]   received_q;
-  logic      [             1:0]   needed;
-  logic                           last_row;
-  syn_word_t                      list_cols_q;
-  col_t      [  MAX_PARITY-1:0]   packed_d;
-  col_t      [  MAX_PARITY-1:0]   packed_q;
-  syn_word_t                      syn_q;
-  syn_word_t                      flag_word_q;
-  trial_row_t                     row_d_out;
-  trial_row_t                     row_q_out;
+  state_e                                state_d;
+  state_e                                state_q;
+  logic      [      SLOT_W-1:0]          slot_q;
+  logic      [     TRIAL_W-1:0]          pass_q;
+  logic      [      ROWS_W-1:0]          rows_q;
+  logic      [MAX_ROWS-1:0][LEN_W-1:0]   parity_q;
+  logic      [MAX_ROWS-1:0][LEN_W-1:0]   flags_q;
+  logic      [       LEN_W-1:0]          erase_q;
+  syn_word_t                             list_cols_q;
+  col_t      [  MAX_PARITY-1:0]          packed_d;
+  col_t      [  MAX_PARITY-1:0]          packed_q;
+  syn_word_t                             syn_q;
+  syn_word_t                             flag_word_q;
+  trial_row_t                            row_next;
+  trial_row_t                            row_out_q;
+  logic                                  row_valid_d;
+  logic                                  row_valid_q;
 
-  logic                           job_fire;
-  logic                           req_fire;
-  logic                           row_fire;
-  logic                           done_hit;
+  // Read sequence: both list words, then CTX_SYN and, with flags,
+  // CTX_ERASED of every row
+  logic                                  read_list_d;
+  logic                                  read_list_q;
+  logic                                  read_second_d;
+  logic                                  read_second_q;
+  logic                                  read_end_d;
+  logic                                  read_end_q;
+  logic      [       ROW_W-1:0]          read_row_d;
+  logic      [       ROW_W-1:0]          read_row_q;
+  logic      [     WORDS_W-1:0]          in_flight_q;
+  logic                                  read_room;
+
+  take_e                                 take_d;
+  take_e                                 take_q;
+  logic      [       ROW_W-1:0]          take_row_d;
+  logic      [       ROW_W-1:0]          take_row_q;
+  logic                                  take_last;
+
+  logic                                  word_valid;
+  logic                                  word_pop;
+  syn_word_t                             word;
+  logic      [     WORDS_W-1:0]          word_count;
+  logic                                  word_ready;
+
+  logic                                  job_fire;
+  logic                                  req_fire;
+  logic                                  row_fire;
+  logic                                  done_hit;
 
   assign job_ready_o = (state_q == STATE_IDLE);
   assign job_fire    = job_valid_i && job_ready_o;
   assign req_fire    = req_valid_o && req_ready_i;
   assign row_fire    = row_valid_o && row_ready_i;
   assign done_hit    = done_valid_i && (done_slot_i == slot_q);
-  assign last_row    = (ROWS_W'(row_q) == rows_q - ROWS_W'(1));
-
-  // Reads of the phase: both list words, or CTX_SYN and, with flags, CTX_ERASED
-  assign needed = (state_q == STATE_LIST) ? 2'd2
-                : (flags_q[row_q] != '0)  ? 2'd2 : 2'd1;
+  assign take_last   = (ROWS_W'(take_row_q) == rows_q - ROWS_W'(1));
 
   // ---------------------------------------------------------------------------
   // Context reads
   // ---------------------------------------------------------------------------
-  assign req_valid_o = ((state_q == STATE_LIST) || (state_q == STATE_ROW)) && (issued_q < needed);
+  // Reads are issued back to back while the response buffer has room for
+  // every word in flight.
+  assign read_room   = (in_flight_q + word_count) < WORDS_W'(WORDS);
+  assign req_valid_o = (state_q == STATE_RUN) && !read_end_q && read_room;
+  assign req_row_o   = read_list_q ? ROW_W'(read_second_q) : read_row_q;
 
   always_comb begin
-    if (state_q == STATE_LIST) begin
+    if (read_list_q) begin
       req_kind_o = CTX_TRIAL;
-      req_row_o  = ROW_W'(issued_q);
     end else begin
-      req_kind_o = (issued_q == '0) ? CTX_SYN : CTX_ERASED;
-      req_row_o  = row_q;
+      req_kind_o = read_second_q ? CTX_ERASED : CTX_SYN;
     end
   end
+
+  always_comb begin
+    read_list_d   = read_list_q;
+    read_second_d = read_second_q;
+    read_end_d    = read_end_q;
+    read_row_d    = read_row_q;
+    if (state_q == STATE_LOAD) begin
+      read_list_d   = 1'b1;
+      read_second_d = 1'b0;
+      read_end_d    = 1'b0;
+      read_row_d    = '0;
+    end else if (req_fire) begin
+      if (read_list_q) begin
+        read_second_d = !read_second_q;
+        read_list_d   = !read_second_q;
+      end else if (!read_second_q && (flags_q[read_row_q] != '0)) begin
+        read_second_d = 1'b1;
+      end else begin
+        read_second_d = 1'b0;
+        read_row_d    = read_row_q + ROW_W'(1);
+        read_end_d    = (ROWS_W'(read_row_q) == rows_q - ROWS_W'(1));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_list_q   <= 1'b0;
+      read_second_q <= 1'b0;
+      read_end_q    <= 1'b1;
+      read_row_q    <= '0;
+      in_flight_q   <= '0;
+    end else begin
+      read_list_q   <= read_list_d;
+      read_second_q <= read_second_d;
+      read_end_q    <= read_end_d;
+      read_row_q    <= read_row_d;
+      in_flight_q   <= in_flight_q + WORDS_W'(req_fire) - WORDS_W'(rsp_valid_i);
+    end
+  end
+
+  tk_fifo #(
+    .WIDTH(WORD_W),
+    .DEPTH(WORDS)
+  ) u_words (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (rsp_valid_i),
+    .in_ready_o (word_ready),
+    .in_data_i  (WORD_W'(rsp_word_i)),
+    .out_valid_o(word_valid),
+    .out_ready_i(word_pop),
+    .out_data_o (word),
+    .count_o    (word_count)
+  );
 
   // ---------------------------------------------------------------------------
   // Trial columns
@@ -113,11 +194,11 @@ module tk_trial_job
   // Entries whose level is 1 to the pass are packed from entry 0 in list
   // order by a prefix count over the 32 levels.
   always_comb begin
-    logic [WORD_W-1:0]                levels;
-    logic [MAX_PARITY-1:0]            taken;
+    logic [WORD_W-1:0]                  levels;
+    logic [MAX_PARITY-1:0]              taken;
     logic [MAX_PARITY-1:0][INDEX_W-1:0] index;
-    logic [INDEX_W-1:0]               running;
-    levels  = WORD_W'(rsp_word_i);
+    logic [INDEX_W-1:0]                 running;
+    levels  = WORD_W'(word);
     running = '0;
     for (int i = 0; i < MAX_PARITY; i++) begin
       taken[i] = (levels[2*i+:2] != '0) && (levels[2*i+:2] <= pass_q);
@@ -137,86 +218,124 @@ module tk_trial_job
   // Flags of the row first, then the trial columns shifted past them
   always_comb begin
     logic [LEN_W-1:0] flags;
-    flags               = flags_q[row_q];
-    row_d_out           = '0;
-    row_d_out.syndromes = syn_q;
-    row_d_out.parity    = parity_q[row_q];
-    row_d_out.count     = flags + erase_q;
-    row_d_out.last      = last_row;
-    row_d_out.row       = row_q;
-    row_d_out.slot      = slot_q;
+    flags              = flags_q[take_row_q];
+    row_next           = '0;
+    row_next.syndromes = syn_q;
+    row_next.parity    = parity_q[take_row_q];
+    row_next.count     = flags + erase_q;
+    row_next.last      = take_last;
+    row_next.row       = take_row_q;
+    row_next.slot      = slot_q;
     for (int i = 0; i < MAX_PARITY; i++) begin
       if (LEN_W'(i) < flags) begin
-        row_d_out.columns[i] = flag_word_q[i];
+        row_next.columns[i] = flag_word_q[i];
       end else begin
-        row_d_out.columns[i] = packed_q[POS_W'(LEN_W'(i)-flags)];
+        row_next.columns[i] = packed_q[POS_W'(LEN_W'(i)-flags)];
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Sequencing
+  // Rows
   // ---------------------------------------------------------------------------
+  // A row is built once its words are taken and the row ahead has left the
+  // output register, so the next row's words can wait in the buffer.
   always_comb begin
-    state_d    = state_q;
-    row_d      = row_q;
-    issued_d   = issued_q + 2'(req_fire);
-    received_d = received_q + 2'(rsp_valid_i);
-    unique case (state_q)
-      STATE_IDLE: begin
-        if (job_fire) begin
-          state_d = STATE_LOAD;
+    take_d      = take_q;
+    take_row_d  = take_row_q;
+    word_pop    = 1'b0;
+    row_valid_d = row_valid_q && !row_ready_i;
+    unique case (take_q)
+      TAKE_COLS: begin
+        word_pop = word_valid;
+        if (word_valid) take_d = TAKE_LEVELS;
+      end
+      TAKE_LEVELS: begin
+        word_pop = word_valid;
+        if (word_valid) take_d = TAKE_SYN;
+      end
+      TAKE_SYN: begin
+        word_pop = word_valid;
+        if (word_valid) take_d = (flags_q[take_row_q] != '0) ? TAKE_FLAGS : TAKE_BUILD;
+      end
+      TAKE_FLAGS: begin
+        word_pop = word_valid;
+        if (word_valid) take_d = TAKE_BUILD;
+      end
+      TAKE_BUILD: begin
+        if (!row_valid_q || row_ready_i) begin
+          row_valid_d = 1'b1;
+          take_d      = take_last ? TAKE_END : TAKE_SYN;
+          take_row_d  = take_row_q + ROW_W'(1);
         end
       end
-      STATE_LOAD: begin
-        state_d    = STATE_LIST;
-        issued_d   = '0;
-        received_d = '0;
-      end
-      STATE_LIST, STATE_ROW: begin
-        if (received_d == needed) begin
-          state_d    = (state_q == STATE_LIST) ? STATE_ROW : STATE_BUILD;
-          issued_d   = '0;
-          received_d = '0;
-        end
-      end
-      STATE_BUILD: begin
-        state_d = STATE_OFFER;
-      end
-      STATE_OFFER: begin
-        if (row_fire) begin
-          state_d = last_row ? STATE_DONE : STATE_ROW;
-          row_d   = row_q + ROW_W'(1);
-        end
-      end
-      STATE_DONE: begin
-        if (done_hit) begin
-          state_d = STATE_ENGINE;
-        end
-      end
-      STATE_ENGINE: begin
-        if (engine_ready_i) begin
-          state_d = STATE_IDLE;
-        end
-      end
-      default: state_d = STATE_IDLE;
+      default: ;
     endcase
     if (state_q == STATE_LOAD) begin
-      row_d = '0;
+      take_d     = TAKE_COLS;
+      take_row_d = '0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q    <= STATE_IDLE;
-      row_q      <= '0;
-      issued_q   <= '0;
-      received_q <= '0;
+      take_q      <= TAKE_END;
+      take_row_q  <= '0;
+      row_valid_q <= 1'b0;
     end else begin
-      state_q    <= state_d;
-      row_q      <= row_d;
-      issued_q   <= issued_d;
-      received_q <= received_d;
+      take_q      <= take_d;
+      take_row_q  <= take_row_d;
+      row_valid_q <= row_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (word_pop) begin
+      unique case (take_q)
+        TAKE_COLS:   list_cols_q <= word;
+        TAKE_LEVELS: packed_q    <= packed_d;
+        TAKE_SYN:    syn_q       <= word;
+        default:     flag_word_q <= word;
+      endcase
+    end
+    if ((take_q == TAKE_BUILD) && (!row_valid_q || row_ready_i)) begin
+      row_out_q <= row_next;
+    end
+  end
+
+  assign row_valid_o = row_valid_q;
+  assign row_o       = row_out_q;
+
+  // ---------------------------------------------------------------------------
+  // Sequencing
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      STATE_IDLE: begin
+        if (job_fire) state_d = STATE_LOAD;
+      end
+      STATE_LOAD: begin
+        state_d = STATE_RUN;
+      end
+      STATE_RUN: begin
+        if ((take_q == TAKE_END) && (!row_valid_q || row_ready_i)) state_d = STATE_DONE;
+      end
+      STATE_DONE: begin
+        if (done_hit) state_d = STATE_ENGINE;
+      end
+      STATE_ENGINE: begin
+        if (engine_ready_i) state_d = STATE_IDLE;
+      end
+      default: state_d = STATE_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= STATE_IDLE;
+    end else begin
+      state_q <= state_d;
     end
   end
 
@@ -234,27 +353,9 @@ module tk_trial_job
         flags_q[r]  <= desc_i.erased[r];
       end
     end
-    if (rsp_valid_i) begin
-      if (state_q == STATE_LIST) begin
-        if (received_q == '0) begin
-          list_cols_q <= rsp_word_i;
-        end else begin
-          packed_q <= packed_d;
-        end
-      end else if (received_q == '0) begin
-        syn_q <= rsp_word_i;
-      end else begin
-        flag_word_q <= rsp_word_i;
-      end
-    end
-    if (state_q == STATE_BUILD) begin
-      row_q_out <= row_d_out;
-    end
   end
 
-  assign slot_o      = slot_q;
-  assign row_valid_o = (state_q == STATE_OFFER);
-  assign row_o       = row_q_out;
+  assign slot_o = slot_q;
 
   // ---------------------------------------------------------------------------
   // Engine job of the trial
@@ -282,8 +383,9 @@ module tk_trial_job
   `TK_ASSERT_HANDSHAKE(ReqHold_A, req_valid_o, req_ready_i, {req_kind_o, req_row_o})
   `TK_ASSERT_HANDSHAKE(RowHold_A, row_valid_o, row_ready_i, row_o)
   `TK_ASSERT_HANDSHAKE(EngineHold_A, engine_valid_o, engine_ready_i, engine_o)
-  `TK_ASSERT(RspExpected_A, rsp_valid_i |-> ((state_q == STATE_LIST) || (state_q == STATE_ROW))
-                            && (received_q < issued_q))
+  `TK_ASSERT(RspExpected_A, rsp_valid_i |-> (in_flight_q != '0) && word_ready)
+  `TK_ASSERT(ReadsInJob_A, (state_q != STATE_RUN) |-> read_end_q && (in_flight_q == '0))
+  `TK_ASSERT(WordsInJob_A, (state_q != STATE_RUN) |-> !word_valid)
   `TK_ASSERT(DoneAfterRows_A, done_valid_i && (done_slot_i == slot_q) && (state_q != STATE_IDLE)
                               |-> (state_q == STATE_DONE))
   `TK_ASSERT(TrialPass_A, (state_q == STATE_LOAD) |-> (pass_i != '0))
