@@ -209,7 +209,7 @@ module tk_frame_tracker_fv
                 tracked_q[locate_o.sd.desc.slot] && decode_q[locate_o.sd.desc.slot])
   `TK_FV_ASSERT(OrderBounded_A, 1'b1, order_count_q <= CNT_W'(SLOTS))
   `TK_FV_ASSERT(EvalBounded_A, 1'b1, eval_count_q <= CNT_W'(SLOTS))
-  `TK_FV_ASSERT(ResultTaken_A, |result_valid_i, |(result_valid_i & result_ready_o))
+  `TK_FV_ASSERT(ResultAlwaysTaken_A, 1'b1, &result_ready_o)
   `TK_FV_ASSERT(LoadRowsQuiet_A, |load_valid_o, load_rows_quiet)
 
   `TK_FV_COVER(AllSlotsTracked_C, &tracked_q)

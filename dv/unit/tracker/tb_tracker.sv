@@ -100,6 +100,11 @@ module tb_tracker;
   syn_desc_t eval_exp[$];
   int n_sent = 0, n_order = 0, n_eval = 0, n_decode = 0, n_trials = 0, n_rows = 0;
   int n_final_pass[4];
+  // Fastest trial job from its first list read to its last row, per l
+  int cycle = 0;
+  int trial_start[SLOTS];
+  int trial_fastest[9];
+  always @(posedge clk) cycle <= cycle + 1;
 
   function automatic cause_e random_cause();
     cause_e starts[7] = '{CAUSE_CAPACITY, CAUSE_RADIUS, CAUSE_EQUATION, CAUSE_AMBIGUOUS,
@@ -254,6 +259,7 @@ module tb_tracker;
           errors++; $display("CTX_ERASED read of slot %0d row %0d without flags", s, r);
         end
         if (ctx_req_kind == CTX_TRIAL && r > 1) begin errors++; $display("CTX_TRIAL row %0d", r); end
+        if (ctx_req_kind == CTX_TRIAL && r == 0) trial_start[s] = cycle;
       end
       rsp_pipe_v[0] <= ctx_req_valid && ctx_req_ready;
       rsp_slot[0] <= ctx_req_slot; rsp_row[0] <= ctx_req_row; rsp_kind[0] <= ctx_req_kind;
@@ -405,7 +411,12 @@ module tb_tracker;
         end
         n_rows++;
         next_row[s] = x.last ? 0 : r + 1;
-        if (x.last) begin done_slot.push_back(s); done_delay.push_back($urandom_range(1, 12)); end
+        if (x.last) begin
+          int l, took;
+          l = d.desc.prof.rows; took = cycle - trial_start[s];
+          if (trial_fastest[l] == 0 || took < trial_fastest[l]) trial_fastest[l] = took;
+          done_slot.push_back(s); done_delay.push_back($urandom_range(1, 12));
+        end
       end
       foreach (done_delay[i]) if (done_delay[i] > 0) done_delay[i]--;
       if (done_delay.size() > 0 && done_delay[0] == 0) begin
@@ -463,6 +474,7 @@ module tb_tracker;
     $display("tracker_ne%0d: %0d decoded, last pass 0..3: %0d %0d %0d %0d, %0d trials, %0d trial rows",
              NE, n_decode, n_final_pass[0], n_final_pass[1], n_final_pass[2], n_final_pass[3],
              n_trials, n_rows);
+    for (int l = 1; l <= 8; l++) $display("tracker_ne%0d: fastest trial job at l = %0d, %0d clocks to its last row", NE, l, trial_fastest[l]);
     if (errors == 0) $display("TEST tracker_ne%0d: PASS (%0d frames, %0d decoded)", NE, n_eval, n_decode);
     else $display("TEST tracker_ne%0d: FAIL %0d errors", NE, errors);
     $finish;
