@@ -1815,6 +1815,37 @@ A frame whose last pass failed in the root search carries its cause and is
 not evaluated. Bypass frames no longer pass through the root search. The
 evaluator and the egress still take frames in arrival order.
 
+The built loop settles the following details.
+
+- Every engine result is taken in its clock, as before. The search queue is
+  a flop array that takes the results of one clock in engine order, and its
+  head sits in a register of its own, as the head of the in-order queue does.
+- The fit test of each trial is formed when the descriptor is accepted and
+  kept as three flags per slot. A failed outcome of pass ``k`` selects the
+  flag of trial ``k + 1``.
+- The root search forms the radius of a trial itself from ``cap`` and
+  ``erase`` of the job. Every row keeps ``N - K_r - f_r - e_k`` syndromes
+  in the first check stage, and the second stage fails the radius when
+  ``L > c_k``, when ``L * (l + 1)`` exceeds the sum of these counts, or
+  when ``L`` exceeds the smallest of them. Pass 0 keeps the radius ``cap`` and the checks of
+  Section 3.4. The unit still holds two jobs, which it offers in acceptance
+  order.
+- The trial job keeps its job until the erasure unit reports the last row
+  and the engine job has entered the dispatch queue, so the next trial job
+  starts after the done pulse. Its reads go out back to back into a buffer
+  of four words. A row is given to the erasure unit every two clocks, or
+  three for a row with flags, and ``test-tracker`` measures at best 8
+  clocks at l = 1 and 23 at l = 8 from the first CTX_TRIAL read to the last
+  row.
+- The engine job of a trial enters the dispatch queue in a clock without a
+  pass 0 job from a new descriptor.
+- On the tracker's port of the context store the engine loads go ahead of
+  the trial job, and a request that waits keeps its owner until it is taken.
+- A decoded frame whose last pass located columns reads them from the
+  macro only while the evaluator register will be free in the next clock,
+  so such frames leave at most every second clock. Every other frame can
+  leave in the clock it becomes the final head.
+
 10.5 Evaluation and column list
 -------------------------------
 
