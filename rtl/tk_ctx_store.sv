@@ -22,6 +22,7 @@ module tk_ctx_store
   output logic                   load_req_ready_o,
   input  logic      [SLOT_W-1:0] load_req_slot_i,
   input  logic      [ ROW_W-1:0] load_req_row_i,
+  input  ctx_kind_e              load_req_kind_i,
   output logic                   load_rsp_valid_o,
   output syn_word_t              load_rsp_word_o,
 
@@ -78,6 +79,8 @@ module tk_ctx_store
   // A row without erasures has no modified syndromes and no erased columns
   // of its own. Its CTX_MOD reads are served from CTX_SYN and its CTX_ERASED
   // reads return 0, so the syndrome unit writes one word for such a row.
+  // The tracker's reads are raw except for CTX_MOD, because a trial sets the
+  // flag of every row and reads CTX_ERASED only for rows with flags.
   if (ERASURE_EN) begin : g_alias
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -103,11 +106,15 @@ module tk_ctx_store
   always_comb begin
     eval_kind = eval_req_kind_i;
     eval_zero = 1'b0;
-    if ((eval_req_kind_i != CTX_SYN) && !modified_q[eval_req_slot_i][eval_req_row_i]) begin
+    if (((eval_req_kind_i == CTX_MOD) || (eval_req_kind_i == CTX_ERASED))
+        && !modified_q[eval_req_slot_i][eval_req_row_i]) begin
       eval_kind = CTX_SYN;
       eval_zero = (eval_req_kind_i == CTX_ERASED);
     end
-    load_kind = modified_q[load_req_slot_i][load_req_row_i] ? CTX_MOD : CTX_SYN;
+    load_kind = load_req_kind_i;
+    if ((load_req_kind_i == CTX_MOD) && !modified_q[load_req_slot_i][load_req_row_i]) begin
+      load_kind = CTX_SYN;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -161,7 +168,8 @@ module tk_ctx_store
   // Macros
   // ---------------------------------------------------------------------------
   // The top bit of the region picks the macro. CTX_SYN and CTX_MOD fill the
-  // first one, CTX_ERASED uses the lower half of the second.
+  // first one, CTX_ERASED uses the lower half of the second, and CTX_TRIAL
+  // takes rows 0 and 1 of each slot in the upper half.
   if (INDEX_W != ADDR_W + 1) begin : g_bad_index
     $fatal(1, "tk_ctx_store: index of %0d bits does not fit two macros", INDEX_W);
   end
@@ -234,14 +242,20 @@ module tk_ctx_store
   `TK_ASSERT_HANDSHAKE(Write_A, wr_valid_i, wr_ready_o, {wr_slot_i, wr_row_i, wr_kind_i,
                                                          wr_word_i})
   `TK_ASSERT_HANDSHAKE(LoadReq_A, load_req_valid_i, load_req_ready_o, {load_req_slot_i,
-                                                                       load_req_row_i})
+                                                                       load_req_row_i,
+                                                                       load_req_kind_i})
   `TK_ASSERT_HANDSHAKE(EvalReq_A, eval_req_valid_i, eval_req_ready_o, {eval_req_slot_i,
                                                                        eval_req_row_i,
                                                                        eval_req_kind_i})
-  `TK_ASSERT(WriteKindKnown_A, wr_valid_i |-> (wr_kind_i != ctx_kind_e'(2'd3)))
-  `TK_ASSERT(EvalKindKnown_A, eval_req_valid_i |-> (eval_req_kind_i != ctx_kind_e'(2'd3)))
+  `TK_ASSERT(WriteTrialRows_A, wr_valid_i && (wr_kind_i == CTX_TRIAL)
+                               |-> (wr_row_i <= ROW_W'(1)))
+  `TK_ASSERT(EvalTrialRows_A, eval_req_valid_i && (eval_req_kind_i == CTX_TRIAL)
+                              |-> (eval_req_row_i <= ROW_W'(1)))
+  `TK_ASSERT(LoadTrialRows_A, load_req_valid_i && (load_req_kind_i == CTX_TRIAL)
+                              |-> (load_req_row_i <= ROW_W'(1)))
   `TK_ASSERT(ZeroOnlyEval_A, zero_rsp_q |-> eval_rsp_valid_o)
-  `TK_ASSERT(ErasedLowerHalf_A, (access_q != ACCESS_IDLE) && bank |-> !addr[ADDR_W-1])
+  `TK_ASSERT(UpperHalfTrial_A, (access_q != ACCESS_IDLE) && bank && addr[ADDR_W-1]
+                               |-> (addr[ROW_W-1:1] == '0))
 
   // Every request is answered exactly two clocks after its handshake
   `TK_ASSERT(LoadLatency_A, $past(rst_ni) && $past(rst_ni, 2) |-> load_rsp_valid_o == $past
@@ -255,6 +269,10 @@ module tk_ctx_store
   `TK_COVER(WriteBlocksEval_C, wr_valid_i && eval_req_valid_i)
   `TK_COVER(EvalBlocksLoad_C, eval_req_valid_i && load_req_valid_i && !wr_valid_i)
   `TK_COVER(ModifiedLoad_C, load_req_valid_i && load_req_ready_o && (load_kind == CTX_MOD))
+  `TK_COVER(RawLoad_C, load_req_valid_i && load_req_ready_o && (load_req_kind_i != CTX_MOD))
+  `TK_COVER(TrialWrite_C, wr_valid_i && (wr_kind_i == CTX_TRIAL))
+  `TK_COVER(TrialLoad_C, load_req_valid_i && load_req_ready_o && (load_req_kind_i == CTX_TRIAL))
+  `TK_COVER(TrialEval_C, eval_req_valid_i && eval_req_ready_o && (eval_req_kind_i == CTX_TRIAL))
   `TK_COVER(ErasedRead_C, (read_q == ACCESS_EVAL) && bank_rsp_q && !zero_rsp_q)
   `TK_COVER(ErasedZero_C, eval_req_valid_i && eval_req_ready_o && eval_zero)
 
