@@ -24,6 +24,10 @@ module tk_erasure
   input  syn_word_t                       job_syndromes_i,
   input  col_t      [MAX_PARITY-1:0]      job_columns_i,
 
+  input  logic                            trial_row_valid_i,
+  output logic                            trial_row_ready_o,
+  input  trial_row_t                      trial_row_i,
+
   output logic                            wr_valid_o,
   input  logic                            wr_ready_i,
   output logic      [SLOT_W-1:0]          wr_slot_o,
@@ -32,7 +36,10 @@ module tk_erasure
   output syn_word_t                       wr_word_o,
 
   output logic                            done_valid_o,
-  output logic      [ TAG_W-1:0]          done_tag_o
+  output logic      [ TAG_W-1:0]          done_tag_o,
+
+  output logic                            trial_done_valid_o,
+  output logic      [SLOT_W-1:0]          trial_done_slot_o
 );
 
   // ---------------------------------------------------------------------------
@@ -40,6 +47,7 @@ module tk_erasure
   // ---------------------------------------------------------------------------
   localparam int unsigned JOBS = 8;
   localparam int unsigned JOB_W = $clog2(JOBS);
+  localparam int unsigned RESERVED = 4;
   localparam int unsigned FACTORS = 4;
   localparam int unsigned GROUP_W = 3;
   localparam int unsigned PAIR_W = COL_W + 1;
@@ -69,6 +77,7 @@ module tk_erasure
     logic [LEN_W-1:0]  parity;
     logic [TAG_W-1:0]  tag;
     logic              last;
+    logic              trial;
   } job_meta_t;
 
   typedef struct packed {
@@ -91,11 +100,14 @@ module tk_erasure
   logic       [  JOB_W:0]                waiting_q;
 
   logic                                  push;
+  logic                                  push_job;
+  logic                                  push_trial;
   logic                                  release_job;
 
   // Issue
   logic       [GROUP_W-1:0]              group_q;
   logic       [  LEN_W-1:0]              issue_count;
+  list_t                                 issue_columns;
   logic       [GROUP_W-1:0]              last_group;
   logic                                  issue_fire;
   logic                                  issue_last;
@@ -147,11 +159,19 @@ module tk_erasure
   // ---------------------------------------------------------------------------
   // Job queue
   // ---------------------------------------------------------------------------
-  // An entry stays held until both of its words are written, because the
-  // product stage reads the syndromes and the writer reads the columns in place.
+  // An entry stays held until its words are written, because the product
+  // stage reads the syndromes and the writer reads the columns in place.
   assign job_ready_o = (held_q < (JOB_W + 1)'(JOBS));
-  assign push        = job_valid_i && job_ready_o;
+  assign push_job    = job_valid_i && job_ready_o;
+  assign push        = push_job || push_trial;
   assign release_job = out_finish;
+
+  // A trial row is taken only when it issues in the same clock, with nothing
+  // waiting and no job arriving, so a row of the syndrome unit never waits
+  // behind one. It also leaves RESERVED entries free for the syndrome unit.
+  assign trial_row_ready_o = (held_q < (JOB_W + 1)'(JOBS - RESERVED)) && (waiting_q == '0)
+                             && !job_valid_i && advance;
+  assign push_trial        = trial_row_valid_i && trial_row_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -172,7 +192,19 @@ module tk_erasure
   end
 
   always_ff @(posedge clk_i) begin
-    if (push) begin
+    if (push_trial) begin
+      job_syndromes_q[tail_q] <= trial_row_i.syndromes;
+      job_columns_q[tail_q]   <= trial_row_i.columns;
+      job_meta_q[tail_q]      <= '{
+          slot: trial_row_i.slot,
+          row: trial_row_i.row,
+          count: trial_row_i.count,
+          parity: trial_row_i.parity,
+          tag: '0,
+          last: trial_row_i.last,
+          trial: 1'b1
+      };
+    end else if (push_job) begin
       job_syndromes_q[tail_q] <= job_syndromes_i;
       job_columns_q[tail_q]   <= job_columns_i;
       job_meta_q[tail_q]      <= '{
@@ -181,7 +213,8 @@ module tk_erasure
           count: job_count_i,
           parity: job_parity_i,
           tag: job_tag_i,
-          last: job_last_i
+          last: job_last_i,
+          trial: 1'b0
       };
     end
   end
@@ -189,10 +222,12 @@ module tk_erasure
   // ---------------------------------------------------------------------------
   // Issue: four columns per clock
   // ---------------------------------------------------------------------------
-  assign issue_count = job_meta_q[issue_q].count;
-  assign last_group  = GROUP_W'((issue_count - 1'b1) >> 2);
-  assign issue_fire  = advance && (waiting_q != '0);
-  assign issue_last  = (group_q == last_group);
+  // A trial row issues its first group straight from the port
+  assign issue_count   = push_trial ? trial_row_i.count : job_meta_q[issue_q].count;
+  assign issue_columns = push_trial ? trial_row_i.columns : job_columns_q[issue_q];
+  assign last_group    = GROUP_W'((issue_count - 1'b1) >> 2);
+  assign issue_fire    = (advance && (waiting_q != '0)) || push_trial;
+  assign issue_last    = (group_q == last_group);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -225,7 +260,7 @@ module tk_erasure
     if (issue_fire) begin
       s1_tag_q <= '{first: (group_q == '0), last: issue_last, job: issue_q};
       for (int f = 0; f < FACTORS; f++) begin
-        s1_column_q[f] <= job_columns_q[issue_q][FACTORS*group_q+f];
+        s1_column_q[f] <= issue_columns[FACTORS*group_q+f];
         s1_use_q[f]    <= ((LEN_W + 1)'(FACTORS * group_q + f) < (LEN_W + 1)'(issue_count));
       end
     end
@@ -321,6 +356,8 @@ module tk_erasure
   // ---------------------------------------------------------------------------
   // Writer: modified syndromes, then the erased columns
   // ---------------------------------------------------------------------------
+  // A trial row writes its modified syndromes alone. Its flagged columns are
+  // already in CTX_ERASED, where the evaluator still reads them.
   assign out_load = s3_valid_q && s3_tag_q.last && !stall;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -381,10 +418,13 @@ module tk_erasure
   assign wr_word_o  = out_erased_q ? syn_word_t'(job_columns_q[out_job_q]) : modified;
 
   assign wr_fire    = wr_valid_o && wr_ready_i;
-  assign out_finish = wr_fire && out_erased_q;
+  assign out_finish = wr_fire && (out_erased_q || out_meta_q.trial);
 
-  assign done_valid_o = out_finish && out_meta_q.last;
+  assign done_valid_o = out_finish && out_meta_q.last && !out_meta_q.trial;
   assign done_tag_o   = out_meta_q.tag;
+
+  assign trial_done_valid_o = out_finish && out_meta_q.last && out_meta_q.trial;
+  assign trial_done_slot_o  = out_meta_q.slot;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -394,6 +434,17 @@ module tk_erasure
   `TK_ASSERT(JobHeldInRange_A, held_q <= (JOB_W + 1)'(JOBS))
   `TK_ASSERT(JobWaitingHeld_A, waiting_q <= held_q)
   `TK_ASSERT(IssueWhenWaiting_A, (waiting_q != '0) |-> (held_q != '0))
+  `TK_ASSERT(TrialCountInRange_A, trial_row_valid_i |-> (trial_row_i.count != '0)
+                                  && (trial_row_i.count <= trial_row_i.parity)
+                                  && (trial_row_i.parity <= LEN_W'(MAX_PARITY)))
+  `TK_ASSERT(OnePush_A, !(push_job && push_trial))
+  `TK_ASSERT(TrialLeavesRoom_A, push_trial |-> (held_q + (JOB_W + 1)'(1 + RESERVED)
+                                                <= (JOB_W + 1)'(JOBS)))
+  `TK_ASSERT(TrialIssuesAtOnce_A, push_trial |-> (waiting_q == '0) && (group_q == '0)
+                                                  && (issue_q == tail_q))
+  `TK_ASSERT(TrialWaitsOnlyInRow_A, (waiting_q != '0) && job_meta_q[issue_q].trial
+                                    |-> (group_q != '0))
+  `TK_ASSERT(TrialWritesModOnly_A, wr_valid_o && out_meta_q.trial |-> (wr_kind_o == CTX_MOD))
   `TK_ASSERT(ReleaseInOrder_A, out_finish |-> (out_job_q == free_q))
   `TK_ASSERT(GroupInRange_A, (waiting_q != '0) |-> (group_q <= last_group))
   `TK_ASSERT(WriterHoldsJob_A, out_valid_q |-> (held_q != '0))
@@ -402,9 +453,17 @@ module tk_erasure
   `TK_ASSERT_HANDSHAKE(Write_A, wr_valid_o, wr_ready_i, {wr_slot_o, wr_row_o, wr_kind_o, wr_word_o})
   `TK_ASSERT_KNOWN(WriteValidKnown_A, wr_valid_o)
   `TK_ASSERT_KNOWN(DoneValidKnown_A, done_valid_o)
+  `TK_ASSERT_KNOWN(TrialReadyKnown_A, trial_row_ready_o)
+  `TK_ASSERT_KNOWN(TrialDoneKnown_A, trial_done_valid_o)
+  `TK_ASSERT_HANDSHAKE(TrialRow_A, trial_row_valid_i, trial_row_ready_o, trial_row_i)
 
   `TK_COVER(QueueFull_C, !job_ready_o)
   `TK_COVER(WriterStall_C, stall)
   `TK_COVER(FullRow_C, issue_fire && (issue_count == LEN_W'(MAX_PARITY)) && issue_last)
+  `TK_COVER(TrialBehindJob_C, trial_row_valid_i && (waiting_q != '0))
+  `TK_COVER(TrialAtRoomLimit_C, trial_row_valid_i && (waiting_q == '0)
+                                && (held_q == (JOB_W + 1)'(JOBS - RESERVED)))
+  `TK_COVER(TrialBesideJob_C, trial_row_valid_i && job_valid_i && (waiting_q == '0))
+  `TK_COVER(TrialDone_C, trial_done_valid_o)
 
 endmodule

@@ -131,11 +131,19 @@ module tk_irs_top
   logic                           order_ready;
   syn_desc_t                      order;
 
+  // Trial rows and their writes
+  logic                           trial_row_valid;
+  logic                           trial_row_ready;
+  trial_row_t                     trial_row;
+  logic                           trial_done_valid;
+  logic        [      SLOT_W-1:0] trial_done_slot;
+
   // Engine loads
   logic                           load_req_valid;
   logic                           load_req_ready;
   logic        [      SLOT_W-1:0] load_req_slot;
   logic        [       ROW_W-1:0] load_req_row;
+  ctx_kind_e                      load_req_kind;
   logic                           load_rsp_valid;
   syn_word_t                      load_rsp_word;
 
@@ -344,7 +352,12 @@ module tk_irs_top
     .ctx_wr_word_o (ctx_wr_word),
     .desc_valid_o  (desc_valid),
     .desc_ready_i  (desc_ready),
-    .desc_o        (desc)
+    .desc_o        (desc),
+    .trial_row_valid_i (trial_row_valid),
+    .trial_row_ready_o (trial_row_ready),
+    .trial_row_i       (trial_row),
+    .trial_done_valid_o(trial_done_valid),
+    .trial_done_slot_o (trial_done_slot)
   );
 
   tk_ctx_store #(
@@ -362,6 +375,7 @@ module tk_irs_top
     .load_req_ready_o(load_req_ready),
     .load_req_slot_i (load_req_slot),
     .load_req_row_i  (load_req_row),
+    .load_req_kind_i (load_req_kind),
     .load_rsp_valid_o(load_rsp_valid),
     .load_rsp_word_o (load_rsp_word),
     .eval_req_valid_i(eval_req_valid),
@@ -406,6 +420,14 @@ module tk_irs_top
     .locate_ready_i (locate_ready),
     .locate_o       (locate)
   );
+
+  // Without trial jobs the tracker only loads the engines
+  assign trial_row_valid = 1'b0;
+  assign trial_row       = '0;
+  assign load_req_kind   = CTX_MOD;
+
+  logic unused_trial;
+  assign unused_trial = ^{trial_row_ready, trial_done_valid, trial_done_slot};
 
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : gen_engine
     tk_synth_engine u_synth_engine (
@@ -582,11 +604,15 @@ module tk_irs_top
   // from its descriptor's hand-over to the tracker until its verdict is taken,
   // so neither the ingress nor the syndrome unit may touch that slot meanwhile,
   // and the egress returns the slot to the store with the verdict.
+  // A live slot is written only by its trial rows, from the first row taken
+  // to the write of the last one.
   logic [SLOTS-1:0] slot_live_q;
+  logic [SLOTS-1:0] slot_trial_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      slot_live_q <= '0;
+      slot_live_q  <= '0;
+      slot_trial_q <= '0;
     end else begin
       if (verdict_valid && verdict_ready) begin
         slot_live_q[verdict.sd.desc.slot] <= 1'b0;
@@ -594,15 +620,26 @@ module tk_irs_top
       if (desc_valid && desc_ready) begin
         slot_live_q[desc.desc.slot] <= 1'b1;
       end
+      if (trial_done_valid) begin
+        slot_trial_q[trial_done_slot] <= 1'b0;
+      end
+      if (trial_row_valid && trial_row_ready) begin
+        slot_trial_q[trial_row.slot] <= 1'b1;
+      end
     end
   end
+
+  `TK_ASSERT(TrialRowSlotLive_A, trial_row_valid |-> slot_live_q[trial_row.slot], clk_i, rst_n)
+  `TK_ASSERT(TrialDoneSlot_A, trial_done_valid |-> slot_trial_q[trial_done_slot], clk_i, rst_n)
 
   `TK_ASSERT(LiveSlotNotAllocated_A, alloc_take |-> !slot_live_q[alloc_slot], clk_i, rst_n)
 
   // The ingress admits a start only when the syndrome unit has an accumulator
   // set for it and for every start still on its way
   `TK_ASSERT(StartFindsSet_A, beat_valid && beat_first |-> start_ready, clk_i, rst_n)
-  `TK_ASSERT(LiveSlotNotWritten_A, ctx_wr_valid |-> !slot_live_q[ctx_wr_slot], clk_i, rst_n)
+  `TK_ASSERT(LiveSlotNotWritten_A, ctx_wr_valid && slot_live_q[ctx_wr_slot]
+                                   |-> slot_trial_q[ctx_wr_slot] && (ctx_wr_kind == CTX_MOD),
+             clk_i, rst_n)
   `TK_ASSERT(LiveSlotHandedOnce_A, desc_valid && desc_ready |-> !slot_live_q[desc.desc.slot],
              clk_i, rst_n)
   `TK_ASSERT(VerdictSlotLive_A, verdict_valid |-> slot_live_q[verdict.sd.desc.slot], clk_i, rst_n)

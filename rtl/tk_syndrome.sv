@@ -34,7 +34,13 @@ module tk_syndrome
 
   output logic      desc_valid_o,
   input  logic      desc_ready_i,
-  output syn_desc_t desc_o
+  output syn_desc_t desc_o,
+
+  input  logic                    trial_row_valid_i,
+  output logic                    trial_row_ready_o,
+  input  trial_row_t              trial_row_i,
+  output logic                    trial_done_valid_o,
+  output logic       [SLOT_W-1:0] trial_done_slot_o
 );
 
   // ---------------------------------------------------------------------------
@@ -682,26 +688,31 @@ module tk_syndrome
     tk_erasure #(
       .TAGS(QUEUE_DEPTH)
     ) u_erasure (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .job_valid_i    (job_valid),
-      .job_ready_o    (job_ready),
-      .job_slot_i     (drain.desc.slot),
-      .job_row_i      (drain_row_q),
-      .job_count_i    (row_erased[drain_row_q]),
-      .job_parity_i   (drain.parity[drain_row_q]),
-      .job_tag_i      (drain_q),
-      .job_last_i     (drain_row_q == last_erased_row),
-      .job_syndromes_i(write_word),
-      .job_columns_i  (write_list),
-      .wr_valid_o     (era_wr_valid),
-      .wr_ready_i     (era_wr_ready),
-      .wr_slot_o      (era_wr_slot),
-      .wr_row_o       (era_wr_row),
-      .wr_kind_o      (era_wr_kind),
-      .wr_word_o      (era_wr_word),
-      .done_valid_o   (era_done_valid),
-      .done_tag_o     (era_done_tag)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .job_valid_i        (job_valid),
+      .job_ready_o        (job_ready),
+      .job_slot_i         (drain.desc.slot),
+      .job_row_i          (drain_row_q),
+      .job_count_i        (row_erased[drain_row_q]),
+      .job_parity_i       (drain.parity[drain_row_q]),
+      .job_tag_i          (drain_q),
+      .job_last_i         (drain_row_q == last_erased_row),
+      .job_syndromes_i    (write_word),
+      .job_columns_i      (write_list),
+      .trial_row_valid_i  (trial_row_valid_i),
+      .trial_row_ready_o  (trial_row_ready_o),
+      .trial_row_i        (trial_row_i),
+      .wr_valid_o         (era_wr_valid),
+      .wr_ready_i         (era_wr_ready),
+      .wr_slot_o          (era_wr_slot),
+      .wr_row_o           (era_wr_row),
+      .wr_kind_o          (era_wr_kind),
+      .wr_word_o          (era_wr_word),
+      .done_valid_o       (era_done_valid),
+      .done_tag_o         (era_done_tag),
+      .trial_done_valid_o (trial_done_valid_o),
+      .trial_done_slot_o  (trial_done_slot_o)
     );
 
   end else begin : g_no_erasure
@@ -715,8 +726,13 @@ module tk_syndrome
     assign era_done_valid = 1'b0;
     assign era_done_tag   = '0;
 
+    // No trial runs without erasures
+    assign trial_row_ready_o  = 1'b0;
+    assign trial_done_valid_o = 1'b0;
+    assign trial_done_slot_o  = '0;
+
     logic unused_jobs;
-    assign unused_jobs = ^{job_valid, write_list, era_wr_ready};
+    assign unused_jobs = ^{job_valid, write_list, era_wr_ready, trial_row_valid_i, trial_row_i};
 
     `TK_ASSERT(RawWritesOnly_A, ctx_wr_valid_o |-> (ctx_wr_kind_o == CTX_SYN))
 

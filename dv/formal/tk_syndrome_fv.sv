@@ -26,6 +26,7 @@ module tk_syndrome_fv
   input logic                                  desc_valid_o,
   input logic                                  desc_ready_i,
   input syn_desc_t                             desc_o,
+  input logic                                  trial_row_valid_i,
   // Internal state, for the invariants that close the induction
   input logic                                  open_q,
   input logic        [SLOT_W:0]                inflight_q,
@@ -173,6 +174,10 @@ module tk_syndrome_fv
 
   `TK_FV_RESTRICT(RowsInScope_R, close_valid_i && has_beats && (close_desc_i.verdict == ING_OK),
                   rows_in_scope)
+
+  // Trial rows write slots that the tracker holds, and the erasure unit's own
+  // testbench covers them
+  `TK_FV_RESTRICT(NoTrialRows_R, 1'b1, !trial_row_valid_i)
 
   // ---------------------------------------------------------------------------
   // Ownership and order
@@ -483,7 +488,8 @@ module tk_syndrome_fv
 
   // Read by the proof only
   logic unused_proof;
-  assign unused_proof = ^{ERASURE_EN, row_count, last_erased_row, rows_in_scope};
+  assign unused_proof = ^{ERASURE_EN, row_count, last_erased_row, rows_in_scope,
+                          trial_row_valid_i};
 `else
   logic unused_fire;
   assign unused_fire = write_fire;

@@ -79,6 +79,9 @@ module tk_syndrome_tb
   syn_desc_t               desc;
   syn_word_t               load_rsp_word;
   syn_word_t               eval_rsp_word;
+  logic                    trial_row_ready;
+  logic                    trial_done_valid;
+  logic       [SLOT_W-1:0] trial_done_slot;
 
   // ---------------------------------------------------------------------------
   // Descriptor and lane packing
@@ -130,7 +133,12 @@ module tk_syndrome_tb
     .ctx_wr_word_o (wr_word),
     .desc_valid_o  (desc_valid_o),
     .desc_ready_i  (desc_ready_i),
-    .desc_o        (desc)
+    .desc_o        (desc),
+    .trial_row_valid_i (1'b0),
+    .trial_row_ready_o (trial_row_ready),
+    .trial_row_i       ('0),
+    .trial_done_valid_o(trial_done_valid),
+    .trial_done_slot_o (trial_done_slot)
   );
 
   tk_ctx_store #(
@@ -148,6 +156,7 @@ module tk_syndrome_tb
     .load_req_ready_o(load_req_ready_o),
     .load_req_slot_i (load_req_slot_i),
     .load_req_row_i  (load_req_row_i),
+    .load_req_kind_i (CTX_MOD),
     .load_rsp_valid_o(load_rsp_valid_o),
     .load_rsp_word_o (load_rsp_word),
     .eval_req_valid_i(eval_req_valid_i),
@@ -179,5 +188,10 @@ module tk_syndrome_tb
   assign desc_fast_o     = desc.fast;
   assign desc_overflow_o = desc.overflow;
   assign desc_erasures_o = desc.erasures;
+
+  // Trial rows are the erasure unit's own test, and the taken counts need a
+  // frame with a trial list
+  logic unused_trial;
+  assign unused_trial = ^{trial_row_ready, trial_done_valid, trial_done_slot, desc.taken};
 
 endmodule
