@@ -355,11 +355,13 @@ module tk_syndrome_fv
     slot_t              out_slot;
     slot_t              out_tag;
     logic               out_last;
+    logic               out_trial;
     logic               sort_valid;
     logic               sort_set;
     slot_t [JOBS-1:0]   meta_slot;
     slot_t [JOBS-1:0]   meta_tag;
     logic  [JOBS-1:0]   meta_last;
+    logic  [JOBS-1:0]   meta_trial;
     logic  [JOBS-1:0]   held;
     job_t  [JOBS-1:0]   job_age;
     logic  [SLOTS-1:0]  last_held;
@@ -389,6 +391,7 @@ module tk_syndrome_fv
     assign out_slot       = tk_syndrome.g_erasure.u_erasure.out_meta_q.slot;
     assign out_tag        = tk_syndrome.g_erasure.u_erasure.out_meta_q.tag;
     assign out_last       = tk_syndrome.g_erasure.u_erasure.out_meta_q.last;
+    assign out_trial      = tk_syndrome.g_erasure.u_erasure.out_meta_q.trial;
     assign sort_valid     = tk_syndrome.g_capture.u_capture.sort_valid_q;
     assign sort_set       = tk_syndrome.g_capture.u_capture.sort_set_q;
 
@@ -410,6 +413,7 @@ module tk_syndrome_fv
       assign meta_slot[k] = tk_syndrome.g_erasure.u_erasure.job_meta_q[k].slot;
       assign meta_tag[k]  = tk_syndrome.g_erasure.u_erasure.job_meta_q[k].tag;
       assign meta_last[k] = tk_syndrome.g_erasure.u_erasure.job_meta_q[k].last;
+      assign meta_trial[k] = tk_syndrome.g_erasure.u_erasure.job_meta_q[k].trial;
       assign job_age[k]   = JOB_W'(k) - job_free;
       assign held[k]      = ((JOB_W + 1)'(job_age[k]) < job_held);
     end
@@ -431,7 +435,8 @@ module tk_syndrome_fv
                   job_issue == stage_one_job + JOB_W'(stage_valid[1] && stage_last[1]))
     `TK_FV_ASSERT(WriterAtFree_I, out_valid, (out_job == job_free) && (job_held != '0))
     `TK_FV_ASSERT(WriterMeta_I, out_valid, (out_slot == meta_slot[out_job])
-                  && (out_tag == meta_tag[out_job]) && (out_last == meta_last[out_job]))
+                  && (out_tag == meta_tag[out_job]) && (out_last == meta_last[out_job])
+                  && !out_trial)
     `TK_FV_ASSERT(StageThreeJob_I, stage_valid[3], (stage_job[3] == stage_three_job)
                   && ((JOB_W + 1)'(stage_age[3]) < job_held))
     `TK_FV_ASSERT(StageTwoJob_I, stage_valid[2], (stage_job[2] == stage_two_job)
@@ -449,6 +454,7 @@ module tk_syndrome_fv
       `TK_FV_ASSERT(JobOfFrame_I, held[k], live[meta_tag[k]]
                     && (drained[meta_tag[k]] || (draining && (meta_tag[k] == drain_q))))
       `TK_FV_ASSERT(JobSlot_I, held[k], meta_slot[k] == entry[meta_tag[k]].desc.slot)
+      `TK_FV_ASSERT(JobOfDrain_I, held[k], !meta_trial[k])
       `TK_FV_ASSERT(JobLastFollows_I, held[k] && !meta_last[k],
                     last_held[meta_tag[k]] || (drain_open && (meta_tag[k] == drain_q)))
       `TK_FV_ASSERT(JobAfterFirstRow_I, held[k] && draining && (meta_tag[k] == drain_q),
