@@ -1787,11 +1787,36 @@ evaluator's does. CTX_ERASED is read only for rows with flags, because a
 trial sets the modified flag of every row and the CTX_ERASED word of a row
 without flags can still hold the list of an earlier frame in the slot.
 
-Trial rows take job entries of the erasure unit only while four of its
-eight entries stay free for the syndrome unit, and the multiply issues a
-row of the syndrome unit ahead of a trial row when both wait. The drain of a
-new frame is thus held up by at most four trial rows. The erasure unit
-reports the write of every trial row to the tracker.
+The trial rows reach ``tk_erasure`` through ports of ``tk_syndrome``, which
+are listed in the next table. In a build without erasures
+``trial_row_ready_o`` is low and ``trial_done_valid_o`` never pulses.
+
+======================  ===  ===========  ==========================================
+Port                    Dir  Type         Description
+======================  ===  ===========  ==========================================
+``trial_row_valid_i``   in   logic        a trial row is offered
+``trial_row_ready_o``   out  logic        the row is taken
+``trial_row_i``         in   trial_row_t  slot, row, last flag, count ``f_r + e_k``,
+                                          ``N - K_r``, raw syndromes and columns
+``trial_done_valid_o``  out  logic        the last row of a trial job is written
+``trial_done_slot_o``   out  4 bits       slot of that trial job
+======================  ===  ===========  ==========================================
+
+A trial row is taken only in a clock in which it can start its multiply at
+once: no row of either source waits to issue, the syndrome unit offers no
+job in the same clock, and at most three of the eight job entries are held.
+Four entries therefore stay free for the syndrome unit after every take, and
+a row of the syndrome unit never waits behind a trial row. The drain of a
+new frame is held up by at most the four trial rows in the pipeline. The
+row's first group of columns is issued straight from the port, and the row
+keeps its entry until its CTX_MOD word is written. ``trial_row_ready_o`` is
+formed in the clock it is used, from the job of the drain and the write
+handshake of the context store.
+
+The rows are written in the order they were taken, so the rows of a trial
+job, which the tracker offers in order, are written in order as well. When
+the CTX_MOD write of the row marked ``last`` is accepted, the erasure unit
+pulses ``trial_done_valid_o`` once with the slot of the job.
 
 A frame's passes run strictly one after another (DR-28). Trial ``k + 1``
 starts only once pass ``k``'s outcome has returned, which is after pass
@@ -2030,6 +2055,23 @@ port keeps up.
 ``3l`` to ``6l`` without. It binds only for frames of a few beats. At l = 1,
 N = 32 with one parity symbol per row and no flags, a frame with trials in
 use takes 5 clocks, where the slots alone allow about 3.6.
+
+The tracker's read port names its region with ``load_req_kind``, as the
+evaluator's port does with ``eval_req_kind``. The words that each port
+returns are listed in the next table. The modified flag is set by a CTX_MOD
+write and cleared by a CTX_SYN write, and a CTX_TRIAL write leaves it alone.
+CTX_TRIAL is written and read only at rows 0 and 1 of a slot.
+
+==========  ======================================  ======================================
+Region      Tracker port                            Evaluator port
+==========  ======================================  ======================================
+CTX_SYN     the word                                the word
+CTX_MOD     the word, or CTX_SYN when the row's     the word, or CTX_SYN when the row's
+            modified flag is clear                  modified flag is clear
+CTX_ERASED  the word                                the word, or 0 when the row's modified
+                                                    flag is clear
+CTX_TRIAL   the word                                the word
+==========  ======================================  ======================================
 
 10.9 Corner cases
 -----------------

@@ -150,6 +150,15 @@ test-trial_select      tk_trial_select                  trial lists against ``tk
                                                         close-to-list latency with the output
                                                         ready (15 clocks at N = 255, 8 at
                                                         l = 1, N = 32).
+test-erasure           tk_erasure                       trial rows beside rows of the syndrome
+                                                        unit, CTX_MOD against
+                                                        ``tkm::modified_syndromes``, CTX_ERASED
+                                                        of syndrome unit rows only, write order,
+                                                        four entries kept free, no trial row
+                                                        taken while a row waits or a job is
+                                                        offered, done pulses, write port
+                                                        refusals and stalls, resets. The run
+                                                        must reach each of these cases.
 =====================  ===============================  =========================================
 
 3.2 Top-level tests
