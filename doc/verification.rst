@@ -159,6 +159,12 @@ test-erasure           tk_erasure                       trial rows beside rows o
                                                         offered, done pulses, write port
                                                         refusals and stalls, resets. The run
                                                         must reach each of these cases.
+test-ctx_store         tk_ctx_store                     every region on both read ports with
+                                                        the modified flag clear and set, raw
+                                                        reads on the tracker's port, CTX_TRIAL
+                                                        rows 0 and 1, priority of the write,
+                                                        evaluator and tracker, answers two
+                                                        clocks after the request
 =====================  ===============================  =========================================
 
 3.2 Top-level tests
@@ -1648,6 +1654,10 @@ tk_ctx_store.sv        ErasedRead_C           test-syndrome, consistent
 tk_ctx_store.sv        ErasedZero_C           test-syndrome
 tk_ctx_store.sv        EvalBlocksLoad_C       test-syndrome, backpressure
 tk_ctx_store.sv        ModifiedLoad_C         test-syndrome, consistent
+tk_ctx_store.sv        RawLoad_C              test-ctx_store
+tk_ctx_store.sv        TrialEval_C            test-ctx_store
+tk_ctx_store.sv        TrialLoad_C            test-ctx_store
+tk_ctx_store.sv        TrialWrite_C           test-ctx_store
 tk_ctx_store.sv        WriteBlocksEval_C      test-syndrome, backpressure
 tk_egress.sv           BufferWrap_C           test-egress, above_cap
 tk_egress.sv           HeaderBackToBack_C     enc_header
@@ -1664,6 +1674,10 @@ tk_enc_lookahead.sv    ReadStalled_C          test-encoder-smoke
 tk_enc_lookahead.sv    RowInOneClock_C        test-encoder-smoke, commit_live
 tk_erasure.sv          FullRow_C              test-syndrome, erasures
 tk_erasure.sv          QueueFull_C            test-syndrome, erasures
+tk_erasure.sv          TrialAtRoomLimit_C     test-erasure
+tk_erasure.sv          TrialBehindJob_C       test-erasure
+tk_erasure.sv          TrialBesideJob_C       test-erasure
+tk_erasure.sv          TrialDone_C            test-erasure
 tk_erasure.sv          WriterStall_C          test-syndrome, erasure_overflow
 tk_erasure_capture.sv  FullBeatOneRow_C       test-syndrome
 tk_erasure_capture.sv  Overflow_C             test-syndrome, erasure_overflow

@@ -30,6 +30,7 @@ $(eval $(call UNIT_TEST_RULE,engine,tk_synth_engine,1200,))
 $(eval $(call UNIT_TEST_RULE,eval,tk_error_eval,1200,))
 $(eval $(call UNIT_TEST_RULE,trial_select,tk_trial_select,600,))
 $(eval $(call UNIT_TEST_RULE,erasure,tk_erasure,600,))
+$(eval $(call UNIT_TEST_RULE,ctx_store,tk_ctx_store,600,))
 
 # Header decoder: cases from galois at test time, erasure builds 1 and 0
 .PHONY: test-hdr_decoder
