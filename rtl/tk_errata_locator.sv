@@ -6,7 +6,9 @@
 module tk_errata_locator
   import tk_pkg::*;
   import tk_gf_pkg::*;
-(
+#(
+  parameter int unsigned PLACE_W = $clog2(MAX_PARITY)
+) (
   input logic clk_i,
   input logic rst_ni,
 
@@ -22,10 +24,12 @@ module tk_errata_locator
   input  logic                   ctx_rsp_valid_i,
   input  syn_word_t              ctx_rsp_word_i,
 
-  output logic        row_valid_o,
-  input  logic        row_ready_i,
-  output errata_row_t row_o,
-  output eval_job_t   frame_o
+  output logic                                  row_valid_o,
+  input  logic                                  row_ready_i,
+  output errata_row_t                           row_o,
+  output eval_job_t                             frame_o,
+  output logic [MAX_PARITY-1:0][PLACE_W-1:0] located_place_o,
+  output logic [MAX_PARITY-1:0][PLACE_W-1:0] trial_place_o
 );
 
   // ---------------------------------------------------------------------------
@@ -76,6 +80,12 @@ module tk_errata_locator
     return !decode || (cause != CAUSE_NONE);
   endfunction
 
+  // e_k of the frame's last pass, 0 for pass 0
+  function automatic logic [LEN_W-1:0] trial_erase(
+      input logic [TRIAL_W-1:0] pass, input logic [MAX_TRIALS-1:0][LEN_W-1:0] taken);
+    return (pass == '0) ? '0 : taken[pass-TRIAL_W'(1)];
+  endfunction
+
   // Multiply by four factors, one multiply and a five-input sum per tap
   function automatic poly_t gamma_step(input poly_t gamma, input quad_t quad);
     poly_t result;
@@ -111,6 +121,19 @@ module tk_errata_locator
   // instead of comparing the row's erasure count in its critical path
   logic [FRAMES-1:0][MAX_ROWS-1:0][MAX_PARITY-1:0] erased_mask_q;
 
+  // Trial columns of each frame, and the place of every located and trial
+  // column in the column list. A frame without trial columns keeps the
+  // located columns in their own order.
+  col_t [FRAMES-1:0][MAX_PARITY-1:0]              trial_col_q;
+  logic [FRAMES-1:0][MAX_PARITY-1:0][PLACE_W-1:0] located_place_q;
+  logic [FRAMES-1:0][MAX_PARITY-1:0][PLACE_W-1:0] trial_place_q;
+  logic                                           pack_busy_q;
+  logic                                           pack_frame;
+  col_t [MAX_PARITY-1:0]                          pack_col_d;
+  logic [MAX_PARITY-1:0][PLACE_W-1:0]             located_place_d;
+  logic [MAX_PARITY-1:0][PLACE_W-1:0]             trial_place_d;
+  logic                                           pack_load;
+
   always_ff @(posedge clk_i) begin
     if (accept) begin
       frame_q[accept_ptr_q] <= eval_i;
@@ -118,6 +141,20 @@ module tk_errata_locator
         for (int k = 0; k < MAX_PARITY; k++) begin
           erased_mask_q[accept_ptr_q][r][k] <= (LEN_W'(k) < eval_i.sd.erased[r]);
         end
+      end
+    end
+    if (pack_load) begin
+      trial_col_q[pack_frame] <= pack_col_d;
+    end
+    for (int f = 0; f < FRAMES; f++) begin
+      if (accept && (accept_ptr_q == 1'(f))) begin
+        for (int k = 0; k < MAX_PARITY; k++) begin
+          located_place_q[f][k] <= PLACE_W'(k);
+          trial_place_q[f][k]   <= PLACE_W'(k);
+        end
+      end else if (pack_busy_q && (pack_frame == 1'(f))) begin
+        located_place_q[f] <= located_place_d;
+        trial_place_q[f]   <= trial_place_d;
       end
     end
   end
@@ -139,6 +176,9 @@ module tk_errata_locator
   logic                           request_frame_done;
   logic [   LEN_W-1:0]            request_erasures;
   logic [CREDIT_W-1:0]            pop_count;
+  logic                           request_listed_q;
+  logic                           request_word_q;
+  logic                           request_trial;
 
   assign request_slot = frame_q[request_frame_q].sd.desc.slot;
   assign request_rows = frame_q[request_frame_q].sd.desc.prof.rows;
@@ -146,16 +186,19 @@ module tk_errata_locator
   assign request_skip = frame_skip(frame_q[request_frame_q].decode, frame_q[request_frame_q].cause);
   assign request_active = request_pending_q[request_frame_q];
   assign request_erasures = request_erased[request_row_q[ROW_W-1:0]];
+  assign request_trial = (frame_q[request_frame_q].pass != '0) && !request_listed_q;
 
   // A request is sent only when its response has a FIFO entry, because the
   // store returns words without backpressure.
   assign ctx_req_valid_o = request_active && !request_skip && (inflight_q < CREDIT_W'(CREDITS));
   assign ctx_req_slot_o = request_slot;
-  assign ctx_req_row_o = request_row_q[ROW_W-1:0];
-  assign ctx_req_kind_o = request_erased_q ? CTX_ERASED : CTX_SYN;
+  assign ctx_req_row_o = request_trial ? ROW_W'(request_word_q) : request_row_q[ROW_W-1:0];
+  assign ctx_req_kind_o = request_trial ? CTX_TRIAL : request_erased_q ? CTX_ERASED : CTX_SYN;
   assign request_fire = ctx_req_valid_o && ctx_req_ready_i;
 
-  assign request_row_done = request_fire && (request_erased_q || (request_erasures == '0));
+  // Both trial list words come ahead of the rows of a trial frame
+  assign request_row_done = request_fire && !request_trial
+                         && (request_erased_q || (request_erasures == '0));
   assign request_frame_done = (request_active && request_skip)
                            || (request_row_done
                                && (request_row_q == request_rows - ROWS_W'(1)));
@@ -165,12 +208,19 @@ module tk_errata_locator
       request_frame_q  <= 1'b0;
       request_row_q    <= '0;
       request_erased_q <= 1'b0;
+      request_listed_q <= 1'b0;
+      request_word_q   <= 1'b0;
       inflight_q       <= '0;
     end else begin
       if (request_frame_done) begin
         request_frame_q  <= !request_frame_q;
         request_row_q    <= '0;
         request_erased_q <= 1'b0;
+        request_listed_q <= 1'b0;
+        request_word_q   <= 1'b0;
+      end else if (request_fire && request_trial) begin
+        request_listed_q <= request_word_q;
+        request_word_q   <= !request_word_q;
       end else if (request_row_done) begin
         request_row_q    <= request_row_q + ROWS_W'(1);
         request_erased_q <= 1'b0;
@@ -241,6 +291,10 @@ module tk_errata_locator
   logic      [  CREDIT_W-1:0]            split_words;
   logic                                  split_load;
   logic                                  split_last;
+  logic      [   TRIAL_W-1:0]            split_pass;
+  logic                                  split_trial;
+  logic      [     LEN_W-1:0]            split_trial_count;
+  logic                                  split_rows_ready;
 
   logic                                  split_valid_q;
   row_meta_t                             split_meta_d;
@@ -257,21 +311,136 @@ module tk_errata_locator
   assign split_erased = frame_q[split_frame_q].sd.erased;
   assign split_cols = frame_q[split_frame_q].cols;
   assign split_found = frame_q[split_frame_q].found;
+  assign split_pass = frame_q[split_frame_q].pass;
+  assign split_trial = (split_pass != '0);
+  assign split_trial_count = trial_erase(split_pass, frame_q[split_frame_q].sd.taken);
   assign split_active = split_pending_q[split_frame_q];
   assign split_skip = frame_skip(frame_q[split_frame_q].decode, frame_q[split_frame_q].cause);
   assign split_erasures = split_erased[split_row_q[ROW_W-1:0]];
   assign split_mask = erased_mask_q[split_frame_q][split_row_q[ROW_W-1:0]];
   assign split_words = split_mask[0] ? CREDIT_W'(2) : CREDIT_W'(1);
   assign split_last = split_skip || (split_row_q == split_rows - ROWS_W'(1));
-  assign split_load     = split_active && (split_skip || (fifo_count_q >= split_words))
+  assign split_load     = split_active && split_rows_ready
+                       && (split_skip || (fifo_count_q >= split_words))
                        && (!split_valid_q || split_drain);
-  assign pop_count = (split_load && !split_skip) ? split_words : '0;
+  assign pop_count = pack_load                  ? CREDIT_W'(2)
+                   : (split_load && !split_skip) ? split_words
+                                                 : '0;
 
+  // ---------------------------------------------------------------------------
+  // Trial list of a trial frame, ahead of its rows
+  // ---------------------------------------------------------------------------
+  // The two CTX_TRIAL words reach the head of the FIFO first. The load clock
+  // packs the columns of levels 1 to k, and the next clock compares them with
+  // the located columns for the roots and the places in the column list.
+  logic                         pack_done_q;
+  logic [MAX_PARITY-1:0]        trial_located_q;
+  sym_t [MAX_PARITY-1:0]        trial_root_q;
+  logic [MAX_PARITY-1:0]        trial_located_d;
+  sym_t [MAX_PARITY-1:0]        trial_root_d;
+  col_t [MAX_PARITY-1:0]        pack_col;
+  logic [MAX_PARITY-1:0]        pack_taken;
+
+  assign pack_frame       = split_frame_q;
+  assign pack_col         = trial_col_q[pack_frame];
+  assign split_rows_ready = !split_trial || split_skip || pack_done_q;
+  assign pack_load        = split_active && split_trial && !split_skip && !pack_done_q
+                         && !pack_busy_q && (fifo_count_q >= CREDIT_W'(2));
+
+  always_comb begin
+    col_t [MAX_PARITY-1:0]              list_col;
+    logic [MAX_PARITY-1:0][TRIAL_W-1:0] list_level;
+    logic [LEN_W-1:0]                   placed;
+
+    list_col   = fifo_first;
+    list_level = fifo_second[MAX_PARITY*TRIAL_W/SYM_W-1:0];
+
+    // Prefix count over the levels
+    for (int i = 0; i < MAX_PARITY; i++) begin
+      pack_taken[i] = (list_level[i] != '0) && (list_level[i] <= split_pass);
+    end
+    for (int k = 0; k < MAX_PARITY; k++) begin
+      pack_col_d[k] = '0;
+    end
+    placed = '0;
+    for (int i = 0; i < MAX_PARITY; i++) begin
+      for (int k = 0; k <= i; k++) begin
+        if (pack_taken[i] && (placed == LEN_W'(k)) && (LEN_W'(k) < split_trial_count)) begin
+          pack_col_d[k] = pack_col_d[k] | list_col[i];
+        end
+      end
+      placed = placed + LEN_W'(pack_taken[i]);
+    end
+  end
+
+  // Both lists are in descending order, so a column's place is its index
+  // plus the columns of the other list above it
+  always_comb begin
+    logic [MAX_PARITY-1:0]                 located_valid;
+    logic [MAX_PARITY-1:0]                 trial_valid;
+    logic [MAX_PARITY-1:0][MAX_PARITY-1:0] same;
+    logic [MAX_PARITY-1:0][MAX_PARITY-1:0] trial_above;
+    logic [MAX_PARITY-1:0][MAX_PARITY-1:0] located_above;
+    logic [MAX_PARITY-1:0]                 trial_is_located;
+
+    for (int k = 0; k < MAX_PARITY; k++) begin
+      located_valid[k] = (LEN_W'(k) < split_found);
+      trial_valid[k]   = (LEN_W'(k) < split_trial_count);
+    end
+    for (int j = 0; j < MAX_PARITY; j++) begin
+      for (int i = 0; i < MAX_PARITY; i++) begin
+        same[j][i]          = located_valid[j] && trial_valid[i] && (split_cols[j] == pack_col[i]);
+        trial_above[j][i]   = located_valid[j] && trial_valid[i] && (pack_col[i] > split_cols[j]);
+        located_above[i][j] = located_valid[j] && trial_valid[i] && (split_cols[j] > pack_col[i]);
+      end
+    end
+    for (int i = 0; i < MAX_PARITY; i++) begin
+      trial_is_located[i] = 1'b0;
+      for (int j = 0; j < MAX_PARITY; j++) begin
+        trial_is_located[i] = trial_is_located[i] | same[j][i];
+      end
+    end
+    for (int k = 0; k < MAX_PARITY; k++) begin
+      trial_located_d[k] = |same[k];
+      trial_root_d[k]    = (trial_valid[k] && !trial_is_located[k]) ? ANTILOG[pack_col[k]] : '0;
+      located_place_d[k] = PLACE_W'(k) + PLACE_W'($countones(trial_above[k]));
+      trial_place_d[k]   = PLACE_W'(k) + PLACE_W'($countones(located_above[k]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pack_busy_q <= 1'b0;
+      pack_done_q <= 1'b0;
+    end else begin
+      pack_busy_q <= pack_load;
+      if (split_load && split_last) begin
+        pack_done_q <= 1'b0;
+      end else if (pack_busy_q) begin
+        pack_done_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pack_busy_q) begin
+      trial_located_q <= trial_located_d;
+      trial_root_q    <= trial_root_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Row split
+  // ---------------------------------------------------------------------------
+  // Row r erases its f_r flags and then the trial columns, in positions f_r
+  // and up. Flags and trial columns never share a column.
   always_comb begin
     logic [MAX_PARITY-1:0]                 entry_valid;
     logic [MAX_PARITY-1:0]                 column_valid;
     logic [MAX_PARITY-1:0][MAX_PARITY-1:0] match;
     logic [MAX_PARITY-1:0]                 erased_located;
+    logic [     LEN_W-1:0]                 trial_index;
+    logic                                  trial_entry;
     col_t                                  column;
 
     for (int k = 0; k < MAX_PARITY; k++) begin
@@ -286,7 +455,7 @@ module tk_errata_locator
       end
     end
     for (int j = 0; j < MAX_PARITY; j++) begin
-      split_meta_d.located_erased[j] = |match[j];
+      split_meta_d.located_erased[j] = (|match[j]) || (split_trial && trial_located_q[j]);
     end
     for (int k = 0; k < MAX_PARITY; k++) begin
       erased_located[k] = 1'b0;
@@ -297,15 +466,26 @@ module tk_errata_locator
 
     // Factor roots, 0 for a located or unused entry
     for (int k = 0; k < MAX_PARITY; k++) begin
-      column                 = entry_valid[k] ? fifo_second[k] : '0;
+      trial_index = LEN_W'(k) - split_erasures;
+      trial_entry = split_trial && (LEN_W'(k) >= split_erasures)
+                 && (trial_index < split_trial_count);
+      if (entry_valid[k]) begin
+        column    = fifo_second[k];
+        root_d[k] = erased_located[k] ? '0 : ANTILOG[column];
+      end else if (trial_entry) begin
+        column    = pack_col[trial_index[PLACE_W-1:0]];
+        root_d[k] = trial_root_q[trial_index[PLACE_W-1:0]];
+      end else begin
+        column    = '0;
+        root_d[k] = '0;
+      end
       split_meta_d.erased[k] = column;
-      root_d[k]              = (entry_valid[k] && !erased_located[k]) ? ANTILOG[column] : '0;
     end
 
     split_meta_d.syn    = fifo_first;
     split_meta_d.parity = LEN_W'(split_length
                         - split_dim[split_row_q[ROW_W-1:0]]);
-    split_meta_d.count  = split_skip ? '0 : split_erasures;
+    split_meta_d.count  = split_skip ? '0 : split_erasures + split_trial_count;
     split_meta_d.row    = split_row_q[ROW_W-1:0];
     split_meta_d.skip   = split_skip;
     split_meta_d.last   = split_last;
@@ -315,6 +495,9 @@ module tk_errata_locator
 
   `TK_ASSERT(SplitMaskMatchesCount_A,
              split_active |-> split_mask == MAX_PARITY'((64'(1) << split_erasures) - 1))
+  `TK_ASSERT(TrialFitsRow_A,
+             (split_load && !split_skip)
+             |-> ((COUNT_W'(split_erasures) + COUNT_W'(split_trial_count)) <= COUNT_W'(MAX_PARITY)))
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -657,6 +840,9 @@ module tk_errata_locator
   assign row_o       = item_q;
   assign frame_o     = frame_q[item_q.frame];
 
+  assign located_place_o = located_place_q[item_q.frame];
+  assign trial_place_o   = trial_place_q[item_q.frame];
+
   // ---------------------------------------------------------------------------
   // Frame bookkeeping
   // ---------------------------------------------------------------------------
@@ -713,7 +899,11 @@ module tk_errata_locator
   `TK_ASSERT(
       DecodeNeedsSyndromes_A,
       (accept && eval_i.decode) |-> ((eval_i.sd.desc.verdict == ING_OK) && !eval_i.sd.fast && !eval_i.sd.overflow))
+  `TK_ASSERT(TrialWordsFirst_A, pack_load |-> (split_row_q == '0))
+  `TK_ASSERT(TrialColumnsTaken_A,
+             pack_load |-> ($countones(pack_taken) == 32'(split_trial_count)))
   `TK_COVER(TwoFramesHeld_C, frame_valid_q == '1)
+  `TK_COVER(TrialRowOut_C, row_take && (frame_o.pass != '0) && !row_o.skip)
   `TK_COVER(ErasedRowOut_C, row_take && (row_o.count != '0) && !row_o.skip)
 
 endmodule

@@ -6,14 +6,18 @@
 module tk_errata_values
   import tk_pkg::*;
   import tk_gf_pkg::*;
-(
+#(
+  parameter int unsigned PLACE_W = $clog2(MAX_PARITY)
+) (
   input logic clk_i,
   input logic rst_ni,
 
-  input  logic        row_valid_i,
-  output logic        row_ready_o,
-  input  errata_row_t row_i,
-  input  eval_job_t   frame_i,
+  input  logic                               row_valid_i,
+  output logic                               row_ready_o,
+  input  errata_row_t                        row_i,
+  input  eval_job_t                          frame_i,
+  input  logic [MAX_PARITY-1:0][PLACE_W-1:0] located_place_i,
+  input  logic [MAX_PARITY-1:0][PLACE_W-1:0] trial_place_i,
 
   output logic     verdict_valid_o,
   input  logic     verdict_ready_i,
@@ -31,6 +35,7 @@ module tk_errata_values
 
   typedef logic [PRODUCT_W-1:0] product_t;
   typedef sym_t [SYM_W-1:0] basis_t;
+  typedef logic [PLACE_W-1:0] place_t;
 
   typedef enum logic [2:0] {
     ST_TAKE,
@@ -103,6 +108,10 @@ module tk_errata_values
   cause_e                             frame_cause_q;
   logic                               frame_decode_q;
   syn_desc_t                          frame_sd_q;
+  logic            [     TRIAL_W-1:0] frame_pass_q;
+  logic            [       LEN_W-1:0] frame_trial_q;
+  place_t          [  MAX_PARITY-1:0] located_place_q;
+  place_t          [  MAX_PARITY-1:0] trial_place_q;
   logic                               take;
   logic                               row_inconsistent;
   logic                               row_silent;
@@ -122,6 +131,7 @@ module tk_errata_values
   logic            [     ISSUE_W-1:0] take_located;
   logic            [     ISSUE_W-1:0] take_total;
   logic            [       LEN_W-1:0] count_q;
+  logic            [       LEN_W-1:0] flags_q;
   logic                               issue;
   logic                               issue_last;
 
@@ -141,7 +151,7 @@ module tk_errata_values
 
   // The frame register index and Lambda are used by the errata locator only
   logic                               unused_inputs;
-  assign unused_inputs = row_i.frame ^ (^frame_i.lambda) ^ (^frame_i.pass);
+  assign unused_inputs = row_i.frame ^ (^frame_i.lambda);
 
   assign row_ready_o   = (state_q == ST_TAKE);
   assign take          = row_valid_i && row_ready_o;
@@ -184,6 +194,7 @@ module tk_errata_values
       row_q            <= row_i.row;
       last_q           <= row_i.last;
       count_q          <= row_i.count;
+      flags_q          <= frame_i.sd.erased[row_i.row];
       exponent_q       <= scale_exponent(frame_i.sd.desc.prof.dim[row_i.row]);
       located_groups_q <= take_located;
       total_groups_q   <= take_total;
@@ -194,6 +205,10 @@ module tk_errata_values
         frame_cause_q  <= frame_i.cause;
         frame_decode_q <= frame_i.decode;
         frame_sd_q     <= frame_i.sd;
+        frame_pass_q   <= frame_i.pass;
+        frame_trial_q  <= (frame_i.pass == '0) ? '0 : frame_i.sd.taken[frame_i.pass-TRIAL_W'(1)];
+        located_place_q <= located_place_i;
+        trial_place_q   <= trial_place_i;
       end
     end
   end
@@ -260,17 +275,28 @@ module tk_errata_values
   basis_t [   SPAN-1:0] issue_square_basis_d;
   basis_t [   SPAN-1:0] issue_fourth_basis_d;
   col_t   [   SPAN-1:0] issue_col_d;
+  logic   [   SPAN-1:0] issue_fix_d;
+  place_t [   SPAN-1:0] issue_place_d;
 
+  // A located column and a trial column go to their place in the column
+  // list, and a flagged symbol to its erasure value
   always_comb begin
     logic [LEN_W-1:0] index;
+    place_t           trial_index;
     issue_erased_d = select_erased_q;
     issue_group_d  = select_group_q;
     for (int p = 0; p < SPAN; p++) begin
-      index = LEN_W'({issue_group_d, SPAN_W'(p)});
+      index       = LEN_W'({issue_group_d, SPAN_W'(p)});
+      trial_index = PLACE_W'(index - flags_q);
       if (issue_erased_d) begin
         issue_valid_d[p] = issue && (index < count_q);
+        issue_fix_d[p]   = (index >= flags_q);
+        issue_place_d[p] = issue_fix_d[p] ? trial_place_q[trial_index]
+                                          : index[PLACE_W-1:0];
       end else begin
         issue_valid_d[p] = issue && (index < frame_found_q) && !located_erased_q[index[4:0]];
+        issue_fix_d[p]   = 1'b1;
+        issue_place_d[p] = located_place_q[index[PLACE_W-1:0]];
       end
       issue_col_d[p]          = select_col_q[p];
       issue_y_d[p]            = ANTILOG[COL_W'(MAX_LENGTH)-issue_col_d[p]];
@@ -294,6 +320,8 @@ module tk_errata_values
   basis_t   [   SPAN-1:0]      i_fourth_basis_q;
   sym_t     [   SPAN-1:0]      i_fourth_q;
   col_t     [   SPAN-1:0]      i_col_q;
+  logic     [   SPAN-1:0]      i_fix_q;
+  place_t   [   SPAN-1:0]      i_place_q;
 
   logic     [   SPAN-1:0]      a_valid_q;
   logic                        a_erased_q;
@@ -305,6 +333,9 @@ module tk_errata_values
   sym_t     [   SPAN-1:0][7:0] a_part_q;
   sym_t     [   SPAN-1:0][3:0] a_slope_q;
   product_t [   SPAN-1:0]      a_product_q;
+  col_t     [   SPAN-1:0]      a_col_q;
+  logic     [   SPAN-1:0]      a_fix_q;
+  place_t   [   SPAN-1:0]      a_place_q;
 
   logic     [   SPAN-1:0]      b_valid_q;
   logic                        b_erased_q;
@@ -314,6 +345,9 @@ module tk_errata_values
   sym_t     [   SPAN-1:0][1:0] b_part_q;
   sym_t     [   SPAN-1:0]      b_slope_q;
   sym_t     [   SPAN-1:0]      b_scale_q;
+  col_t     [   SPAN-1:0]      b_col_q;
+  logic     [   SPAN-1:0]      b_fix_q;
+  place_t   [   SPAN-1:0]      b_place_q;
 
   logic     [   SPAN-1:0]      c_valid_q;
   logic                        c_erased_q;
@@ -321,6 +355,9 @@ module tk_errata_values
   logic     [  ROW_W-1:0]      c_row_q;
   sym_t     [   SPAN-1:0]      c_numerator_q;
   sym_t     [   SPAN-1:0]      c_inverse_q;
+  col_t     [   SPAN-1:0]      c_col_q;
+  logic     [   SPAN-1:0]      c_fix_q;
+  place_t   [   SPAN-1:0]      c_place_q;
 
   // Stage A: Omega to eight terms in y^4, Gamma' to four terms in y^8
   sym_t     [   SPAN-1:0][7:0] a_part_d;
@@ -422,6 +459,8 @@ module tk_errata_values
     i_fourth_basis_q <= issue_fourth_basis_d;
     i_fourth_q       <= issue_fourth_d;
     i_col_q          <= issue_col_d;
+    i_fix_q          <= issue_fix_d;
+    i_place_q        <= issue_place_d;
 
     a_erased_q       <= i_erased_q;
     a_group_q        <= i_group_q;
@@ -429,6 +468,9 @@ module tk_errata_values
     a_fourth_q       <= i_fourth_q;
     a_part_q         <= a_part_d;
     a_slope_q        <= a_slope_d;
+    a_col_q          <= i_col_q;
+    a_fix_q          <= i_fix_q;
+    a_place_q        <= i_place_q;
     for (int p = 0; p < SPAN; p++) begin
       a_eighth_q[p]    <= gf_square(i_fourth_q[p]);
       a_sixteenth_q[p] <= gf_square(gf_square(i_fourth_q[p]));
@@ -442,11 +484,17 @@ module tk_errata_values
     b_part_q      <= b_part_d;
     b_slope_q     <= b_slope_d;
     b_scale_q     <= b_scale_d;
+    b_col_q       <= a_col_q;
+    b_fix_q       <= a_fix_q;
+    b_place_q     <= a_place_q;
 
     c_erased_q    <= b_erased_q;
     c_group_q     <= b_group_q;
     c_row_q       <= b_row_q;
     c_numerator_q <= c_numerator_d;
+    c_col_q       <= b_col_q;
+    c_fix_q       <= b_fix_q;
+    c_place_q     <= b_place_q;
     for (int p = 0; p < SPAN; p++) begin
       c_inverse_q[p] <= INVERSE[b_slope_q[p]];
     end
@@ -480,25 +528,23 @@ module tk_errata_values
     if (take && row_i.first) begin
       erasure_values_q <= '0;
       nonzero_q        <= '0;
-      for (int j = 0; j < MAX_PARITY; j++) begin
-        fixes_q[j] <= '0;
-        if (!row_i.skip && (LEN_W'(j) < frame_i.found)) begin
-          fixes_q[j].col <= frame_i.cols[j];
-        end
-      end
+      fixes_q          <= '0;
     end else if ((state_q == ST_FINISH) && (frame_failed || frame_clean)) begin
       fixes_q          <= '0;
       erasure_values_q <= '0;
     end else begin
+      // Every entry of a corrected frame's list is written in some row,
+      // because a located column erased in every row fails the zero check
       for (int p = 0; p < SPAN; p++) begin
-        if (c_valid_q[p] && c_erased_q) begin
-          erasure_values_q[c_row_q][{c_group_q, SPAN_W'(p)}] <= value[p];
+        if (c_valid_q[p] && !c_fix_q[p]) begin
+          erasure_values_q[c_row_q][c_place_q[p]] <= value[p];
         end
-        if (c_valid_q[p] && !c_erased_q) begin
-          fixes_q[{c_group_q, SPAN_W'(p)}].value[c_row_q] <= value[p];
-          if (value_nonzero[p]) begin
-            nonzero_q[{c_group_q, SPAN_W'(p)}] <= 1'b1;
-          end
+        if (c_valid_q[p] && c_fix_q[p]) begin
+          fixes_q[c_place_q[p]].col            <= c_col_q[p];
+          fixes_q[c_place_q[p]].value[c_row_q] <= value[p];
+        end
+        if (c_valid_q[p] && !c_erased_q && value_nonzero[p]) begin
+          nonzero_q[{c_group_q, SPAN_W'(p)}] <= 1'b1;
         end
       end
     end
@@ -578,7 +624,7 @@ module tk_errata_values
           cause_q   <= CAUSE_ZERO;
         end else begin
           outcome_q   <= OUT_CORRECTED;
-          count_out_q <= frame_found_q;
+          count_out_q <= frame_found_q + frame_trial_q;
         end
       end
     end
@@ -646,7 +692,7 @@ module tk_errata_values
   assign verdict_o.cause          = cause_q;
   assign verdict_o.outcome        = outcome_q;
   assign verdict_o.sd             = frame_sd_q;
-  assign verdict_o.pass           = '0;
+  assign verdict_o.pass           = frame_pass_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -661,7 +707,8 @@ module tk_errata_values
   `TK_ASSERT(ErasuresFitList_A, (state_q == ST_ISSUE) |-> (count_q <= LEN_W'(MAX_PARITY)))
   `TK_ASSERT(
       CorrectedCount_A,
-      (verdict_valid_o && (verdict_o.outcome == OUT_CORRECTED)) |-> (verdict_o.count == verdict_o.t))
+      (verdict_valid_o && (verdict_o.outcome == OUT_CORRECTED))
+      |-> (verdict_o.count == verdict_o.t + frame_trial_q))
   `TK_ASSERT(FailedCarriesNoFixes_A,
              (verdict_valid_o && (verdict_o.outcome != OUT_CORRECTED)) |-> (verdict_o.fixes == '0))
   `TK_COVER(ConsistencyFail_C, verdict_valid_o && (verdict_o.cause == CAUSE_CONSISTENCY))

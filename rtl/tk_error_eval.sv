@@ -26,15 +26,21 @@ module tk_error_eval
   output verdict_t verdict_o
 );
 
-  logic        row_valid;
-  logic        row_ready;
-  errata_row_t row;
-  eval_job_t   frame;
+  localparam int unsigned PLACE_W = $clog2(MAX_PARITY);
+
+  logic                               row_valid;
+  logic                               row_ready;
+  errata_row_t                        row;
+  eval_job_t                          frame;
+  logic [MAX_PARITY-1:0][PLACE_W-1:0] located_place;
+  logic [MAX_PARITY-1:0][PLACE_W-1:0] trial_place;
 
   // ---------------------------------------------------------------------------
   // Errata locator and Omega per row
   // ---------------------------------------------------------------------------
-  tk_errata_locator u_locator (
+  tk_errata_locator #(
+      .PLACE_W(PLACE_W)
+  ) u_locator (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .eval_valid_i   (eval_valid_i),
@@ -50,19 +56,25 @@ module tk_error_eval
       .row_valid_o    (row_valid),
       .row_ready_i    (row_ready),
       .row_o          (row),
-      .frame_o        (frame)
+      .frame_o        (frame),
+      .located_place_o(located_place),
+      .trial_place_o  (trial_place)
   );
 
   // ---------------------------------------------------------------------------
   // Values and verdict
   // ---------------------------------------------------------------------------
-  tk_errata_values u_values (
+  tk_errata_values #(
+      .PLACE_W(PLACE_W)
+  ) u_values (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .row_valid_i    (row_valid),
       .row_ready_o    (row_ready),
       .row_i          (row),
       .frame_i        (frame),
+      .located_place_i(located_place),
+      .trial_place_i  (trial_place),
       .verdict_valid_o(verdict_valid_o),
       .verdict_ready_i(verdict_ready_i),
       .verdict_o      (verdict_o)
@@ -71,10 +83,13 @@ module tk_error_eval
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `TK_ASSERT_HANDSHAKE(RowOffer_A, row_valid, row_ready, {row, frame})
+  `TK_ASSERT_HANDSHAKE(RowOffer_A, row_valid, row_ready, {row, frame, located_place, trial_place})
   `TK_ASSERT(SkipRowsAlone_A, (row_valid && row.skip) |-> (row.first && row.last))
   `TK_ASSERT(
       CorrectedHasNoCause_A,
       (verdict_valid_o && (verdict_o.outcome == OUT_CORRECTED)) |-> (verdict_o.cause == CAUSE_NONE))
+  `TK_ASSERT(ColumnListFits_A,
+             (verdict_valid_o && (verdict_o.outcome == OUT_CORRECTED))
+             |-> (verdict_o.count <= LEN_W'(MAX_PARITY)))
 
 endmodule
