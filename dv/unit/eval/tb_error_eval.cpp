@@ -38,6 +38,12 @@ constexpr int kProfErasure = 18;
 constexpr int kProfPolicy  = 19;
 constexpr int kProfDim     = 21;
 
+// trial_cfg_t
+constexpr int kTrialCount = 0;
+constexpr int kTrialErase = 2;
+constexpr int kTrialCap   = kTrialErase + 3 * kLenW;
+constexpr int kTrialW     = kTrialCap + 3 * kLenW;
+
 // frame_desc_t inside syn_desc_t
 constexpr int kDescSlot      = 0;
 constexpr int kDescBase      = kDescSlot + kSlotW;
@@ -46,14 +52,16 @@ constexpr int kDescSeq       = kDescVerdict + 3;
 constexpr int kDescProfileId = kDescSeq + 16;
 constexpr int kDescProf      = kDescProfileId + 4;
 // header flag, hdr_fixed and hdr_cause above the profile, left 0 here
-constexpr int kDescW         = kDescProf + kProfW + 1 + 4 + 4;
+constexpr int kDescTrial     = kDescProf + kProfW + 1 + 4 + 4;
+constexpr int kDescW         = kDescTrial + kTrialW;
 
 // syn_desc_t
 constexpr int kSdFast     = kDescW;
 constexpr int kSdOverflow = kSdFast + 1;
 constexpr int kSdErased   = kSdOverflow + 1;
 constexpr int kSdErasures = kSdErased + 8 * kLenW;
-constexpr int kSdW        = kSdErasures + 9;
+constexpr int kSdTaken    = kSdErasures + 9;
+constexpr int kSdW        = kSdTaken + 3 * kLenW;
 
 // eval_job_t
 constexpr int kJobLambda = kSdW;
@@ -62,7 +70,8 @@ constexpr int kJobDecode = kJobLen + kLenW;
 constexpr int kJobCause  = kJobDecode + 1;
 constexpr int kJobFound  = kJobCause + 4;
 constexpr int kJobCols   = kJobFound + kLenW;
-constexpr int kJobW      = kJobCols + 32 * 8;
+constexpr int kJobPass   = kJobCols + 32 * 8;
+constexpr int kJobW      = kJobPass + 2;
 
 // verdict_t
 constexpr int kFixW         = 72;
@@ -73,12 +82,13 @@ constexpr int kVerCorrected = kVerT + kLenW;
 constexpr int kVerCount     = kVerCorrected + 9;
 constexpr int kVerFixes     = kVerCount + kLenW;
 constexpr int kVerErasure   = kVerFixes + 32 * kFixW;
-constexpr int kVerW         = kVerErasure + 8 * 32 * 8;
+constexpr int kVerPass      = kVerErasure + 8 * 32 * 8;
+constexpr int kVerW         = kVerPass + 2;
 
 enum Ingress { kIngOk = 0, kIngShort = 1, kIngLong = 2, kIngProfile = 3 };
 
 // Context store regions
-enum CtxKind { kCtxSyn = 0, kCtxMod = 1, kCtxErased = 2, kCtxKinds = 3 };
+enum CtxKind { kCtxSyn = 0, kCtxMod = 1, kCtxErased = 2, kCtxTrial = 3, kCtxKinds = 4 };
 
 using Rows = std::vector<std::vector<uint8_t>>;
 using Word = std::array<uint8_t, 32>;
@@ -92,6 +102,9 @@ struct Case {
   std::vector<Word> store;    // CTX_SYN rows of the slot
   std::vector<Word> modified; // CTX_MOD rows
   std::vector<Word> erased;   // CTX_ERASED rows
+  std::vector<Word> trial;    // CTX_TRIAL words 0 and 1
+  std::vector<int> flag_counts;
+  int pass = 0;
   tkm::Erasures erasures;
   // Expected verdict
   int outcome = 0;
@@ -176,7 +189,10 @@ tkm::Profile budget_profile(int rows) {
   return p;
 }
 
-void write_sd(Case& c, int verdict, bool fast, bool overflow, int erasure_en = 0) {
+// A frame decoded on pass 0 may still have a trial list, so its taken
+// counts are drawn at random and must not matter
+void write_sd(Case& c, int verdict, bool fast, bool overflow, int erasure_en = 0,
+              const tkm::TrialList* list = nullptr) {
   uint32_t* w = c.job.data();
   const tkm::Profile& p = c.prof;
   tkm::set_bits(w, kDescSlot, kSlotW, c.slot);
@@ -193,16 +209,26 @@ void write_sd(Case& c, int verdict, bool fast, bool overflow, int erasure_en = 0
   for (int r = 0; r < tkm::kMaxRows; r++) {
     tkm::set_bits(w, prof + kProfDim + 8 * r, 8, r < p.rows ? p.dim[r] : uniform(0, 255));
   }
+  tkm::set_bits(w, kDescTrial + kTrialCount, 2, p.trial.count);
+  for (int k = 0; k < tkm::kMaxTrials; k++) {
+    tkm::set_bits(w, kDescTrial + kTrialErase + kLenW * k, kLenW, p.trial.erase[k]);
+    tkm::set_bits(w, kDescTrial + kTrialCap + kLenW * k, kLenW, p.trial.cap[k]);
+  }
   tkm::set_bits(w, kSdFast, 1, fast);
   tkm::set_bits(w, kSdOverflow, 1, overflow);
+  c.flag_counts.assign(tkm::kMaxRows, 0);
   for (int r = 0; r < tkm::kMaxRows; r++) {
     int taken = 0;
     if (r < static_cast<int>(c.erasures.cols.size())) {
       taken = std::min(static_cast<int>(c.erasures.cols[r].size()), p.length - p.dim[r]);
     }
+    c.flag_counts[r] = taken;
     tkm::set_bits(w, kSdErased + kLenW * r, kLenW, taken);
   }
   tkm::set_bits(w, kSdErasures, 9, c.erasures.count);
+  for (int k = 0; k < tkm::kMaxTrials; k++) {
+    tkm::set_bits(w, kSdTaken + kLenW * k, kLenW, list ? list->taken[k] : uniform(0, 32));
+  }
 }
 
 void write_locator(Case& c, const std::vector<uint8_t>& lambda, int len, int cause,
@@ -456,13 +482,273 @@ void make_erasure_case(Case& c) {
   expect_erasure_decode(c, syn);
 }
 
+// -----------------------------------------------------------------------------
+// Frames whose last pass is a trial
+// -----------------------------------------------------------------------------
+// CTX_TRIAL words of a list: word 0 holds col[i] in bits 8i+7:8i, word 1
+// level[i] in bits 2i+1:2i and taken[j] in bits 6j+69:6j+64
+std::vector<Word> trial_words(const tkm::TrialList& list) {
+  std::vector<Word> words(2, Word{});
+  std::array<uint32_t, 8> high{};
+  for (size_t i = 0; i < list.cols.size() && i < 32; i++) {
+    words[0][i] = static_cast<uint8_t>(list.cols[i]);
+    tkm::set_bits(high.data(), 2 * static_cast<int>(i), 2, list.level[i]);
+  }
+  for (int j = 0; j < tkm::kMaxTrials; j++) {
+    tkm::set_bits(high.data(), 64 + kLenW * j, kLenW, list.taken[j]);
+  }
+  for (int i = 0; i < 32; i++) {
+    words[1][i] = static_cast<uint8_t>(tkm::get_bits(high.data(), 8 * i, 8));
+  }
+  return words;
+}
+
+// A profile of l rows with a trial word that keeps the commit rules
+tkm::Profile trial_profile(int rows, bool hetero) {
+  for (;;) {
+    tkm::Profile p;
+    p.rows = rows;
+    p.length = uniform(40, 255);
+    p.policy = uniform(0, 2);
+    p.erasure_en = 1;
+    const int common = uniform(2, 32);
+    int sum = 0;
+    int min_parity = 32;
+    int max_dim = 0;
+    for (int r = 0; r < rows; r++) {
+      const int parity = hetero ? uniform(2, 32) : common;
+      p.dim[r] = p.length - parity;
+      sum += parity;
+      min_parity = std::min(min_parity, parity);
+      max_dim = std::max(max_dim, p.dim[r]);
+    }
+    p.cap = std::min(sum / (rows + 1), p.length - max_dim);
+    p.trial.count = std::min(uniform(1, 3), min_parity);
+    int erase = 0;
+    for (int k = 0; k < p.trial.count; k++) {
+      const int room = min_parity - erase - (p.trial.count - 1 - k);
+      erase += uniform(1, std::max(1, std::min(room, 12)));
+      p.trial.erase[k] = erase;
+    }
+    for (int k = 0; k < p.trial.count; k++) {
+      p.trial.cap[k] = uniform(std::max(0, tkm::trial_t_max(p, k + 1) - 2),
+                               std::max(0, tkm::trial_t_max(p, k + 1)));
+    }
+    if (tkm::validate(p) == 0) return p;
+  }
+}
+
+// Job and expected verdict of trial k of the frame. A nonempty zero_located
+// replaces the model's locator by the one of these columns, which include a
+// trial column.
+bool finish_trial_case(Case& c, const Rows& rows, const tkm::TrialList& list, int k,
+                       const std::vector<int>& zero_located) {
+  const tkm::Profile& p = c.prof;
+  Rows syn(p.rows);
+  for (int r = 0; r < p.rows; r++) syn[r] = tkm::syndromes(rows[r], p.dim[r]);
+  bool any = false;
+  for (const auto& row : syn) {
+    for (uint8_t v : row) any = any || v;
+  }
+  if (!any) return false;
+
+  tkm::Decision dec;
+  if (zero_located.empty()) {
+    dec = tkm::decide_trial(p, syn, c.erasures, list, k);
+  } else {
+    tkm::Profile applied = p;
+    applied.cap = tkm::trial_frame_radius(p, k, c.erasures);
+    dec.trial = k;
+    dec.trial_cols = tkm::trial_columns(list, k);
+    dec.erased.assign(p.rows, {});
+    for (int r = 0; r < p.rows; r++) {
+      dec.erased[r] = c.erasures.cols[r];
+      dec.erased[r].insert(dec.erased[r].end(), dec.trial_cols.begin(), dec.trial_cols.end());
+    }
+    dec.synth.lambda = locator_of(zero_located);
+    dec.synth.L = static_cast<int>(zero_located.size());
+    dec.t = dec.synth.L;
+    dec.cause = tkm::check_locator(applied, dec.synth, &dec.located, &dec.erased);
+    if (dec.cause != tkm::kCauseNone && dec.cause != tkm::kCauseErrata) return false;
+    if (dec.cause == tkm::kCauseNone) {
+      tkm::evaluate(applied, syn, &dec);
+    } else {
+      dec.outcome = tkm::kOutFailed;
+    }
+    if (dec.outcome == tkm::kOutCorrected) return false;
+  }
+
+  write_sd(c, kIngOk, false, false, 1, &list);
+  const bool evaluated = dec.cause == tkm::kCauseNone || dec.cause == tkm::kCauseErrata ||
+                         dec.cause == tkm::kCauseConsistent || dec.cause == tkm::kCauseZero;
+  const std::vector<int> found = evaluated ? dec.located : std::vector<int>{};
+  write_locator(c, dec.synth.lambda, dec.synth.L, evaluated ? tkm::kCauseNone : dec.cause, found);
+  tkm::set_bits(c.job.data(), kJobPass, 2, k);
+  c.pass = k;
+
+  // Rows without flags keep a stale CTX_ERASED word of an earlier frame
+  const bool filler = chance(50);
+  c.store.assign(tkm::kMaxRows, Word{});
+  c.modified.assign(tkm::kMaxRows, Word{});
+  c.erased.assign(tkm::kMaxRows, Word{});
+  for (int r = 0; r < tkm::kMaxRows; r++) {
+    for (auto& v : c.store[r]) v = filler ? any_symbol() : 0;
+    for (auto& v : c.modified[r]) v = any_symbol();
+    for (auto& v : c.erased[r]) v = static_cast<uint8_t>(uniform(0, 254));
+    if (r >= p.rows) continue;
+    for (size_t i = 0; i < syn[r].size(); i++) c.store[r][i] = syn[r][i];
+    if (c.flag_counts[r] == 0) continue;
+    c.erased[r] = Word{};
+    for (int i = 0; i < c.flag_counts[r]; i++) {
+      c.erased[r][i] = static_cast<uint8_t>(c.erasures.cols[r][i]);
+    }
+  }
+  c.trial = trial_words(list);
+
+  c.t = dec.t;
+  c.outcome = dec.outcome;
+  c.cause = dec.cause;
+  if (dec.outcome != tkm::kOutCorrected) return true;
+  c.corrected = dec.corrected;
+  c.cols = dec.columns;
+  c.values = dec.fixes;
+  c.erasure_values = dec.erasure_values;
+  for (int r = 0; r < p.rows; r++) c.erasure_values[r].resize(c.flag_counts[r]);
+  c.check_fixes = true;
+  return true;
+}
+
+// Kinds: "trial" at random, "trial_only" with errors in the trial columns
+// alone, "trial_flags" with flags in some rows, "trial_located" with located
+// columns beside the trial columns, "trial_zero" with a located column that
+// is also a trial column, "trial_full" with f_r + e_k = N - K_r in one row,
+// "trial_hetero" with K_r drawn per row, "trial_l1" and "trial_l8" at those
+// depths, and "budget8t" at l = 8, e_3 = 24 and L = 7.
+void make_trial_case(Case& c) {
+  const std::string& kind = c.kind;
+  const bool budget = kind == "budget8t";
+  for (int attempt = 0;; attempt++) {
+    const int rows = budget || kind == "trial_l8" ? 8
+                     : kind == "trial_l1"         ? 1
+                                                  : uniform(1, 8);
+    tkm::Profile p;
+    if (budget) {
+      p = budget_profile(8);
+      p.erasure_en = 1;
+      p.trial.count = 3;
+      p.trial.erase[0] = 8;
+      p.trial.erase[1] = 16;
+      p.trial.erase[2] = 24;
+      for (int k = 0; k < 3; k++) p.trial.cap[k] = tkm::trial_t_max(p, k + 1);
+    } else {
+      p = trial_profile(rows, kind == "trial_hetero" || (kind == "trial" && chance(50)));
+    }
+    c.prof = p;
+    const int k = budget ? 3 : uniform(1, p.trial.count);
+    const int erase = p.trial.erase[k - 1];
+
+    // Flags
+    const bool flags_on = kind == "trial_flags" || kind == "trial_full" ||
+                          ((kind == "trial" || kind == "trial_zero" || kind == "trial_hetero" ||
+                            kind == "trial_l1" || kind == "trial_l8") &&
+                           chance(50));
+    std::vector<std::vector<int>> flagged(p.rows);
+    const int full_row = kind == "trial_full" ? uniform(0, p.rows - 1) : -1;
+    for (int r = 0; r < p.rows; r++) {
+      const int room = p.length - p.dim[r] - erase;
+      int f = 0;
+      if (r == full_row) {
+        f = room;
+      } else if (flags_on && chance(60)) {
+        f = uniform(0, std::min(room, 6));
+      }
+      flagged[r] = distinct_columns(f, p.length);
+    }
+    Rows flags(p.rows, std::vector<uint8_t>(p.length, 0));
+    std::vector<bool> candidate(p.length, true);
+    for (int r = 0; r < p.rows; r++) {
+      for (int col : flagged[r]) {
+        flags[r][col] = 1;
+        candidate[col] = false;
+      }
+    }
+    c.erasures = tkm::capture_erasures(p, flags);
+
+    // Reliabilities: the error columns of the budget frame rank lowest
+    Rows rel(p.rows, std::vector<uint8_t>(p.length, 0));
+    std::vector<int> low;
+    if (budget) low = distinct_columns(24, p.length);
+    for (int r = 0; r < p.rows; r++) {
+      for (int col = 0; col < p.length; col++) {
+        rel[r][col] = budget ? (std::find(low.begin(), low.end(), col) != low.end() ? 0 : 7)
+                             : static_cast<uint8_t>(uniform(0, 7));
+      }
+    }
+    const tkm::TrialList list = tkm::select_trials(rel, candidate, p.rows, p.length, p.trial);
+    if (!tkm::trial_fits(p, c.erasures, list, k)) continue;
+    const std::vector<int> trial_cols = tkm::trial_columns(list, k);
+
+    // Located columns off the trial columns
+    const int radius = tkm::trial_frame_radius(p, k, c.erasures);
+    int located = 0;
+    if (budget) {
+      located = 7;
+    } else if (kind == "trial_zero") {
+      located = uniform(0, std::max(0, radius - 1));
+    } else if (kind == "trial_located") {
+      located = uniform(std::min(1, radius), std::max(1, radius));
+    } else if (kind != "trial_only" && kind != "trial_full") {
+      located = uniform(0, radius + (chance(20) ? 2 : 0));
+    }
+    std::vector<int> others;
+    for (int col = 0; col < p.length; col++) {
+      if (std::find(trial_cols.begin(), trial_cols.end(), col) == trial_cols.end()) {
+        others.push_back(col);
+      }
+    }
+    std::shuffle(others.begin(), others.end(), rng);
+    others.resize(std::min<size_t>(others.size(), located));
+    std::sort(others.rbegin(), others.rend());
+
+    Rows data(p.rows, std::vector<uint8_t>(p.length, 0));
+    for (int r = 0; r < p.rows; r++) {
+      for (int col : trial_cols) data[r][col] = chance(80) || budget ? nonzero_symbol() : 0;
+      for (int col : flagged[r]) data[r][col] = chance(80) ? any_symbol() : 0;
+      for (int col : others) data[r][col] = budget || chance(70) ? nonzero_symbol() : 0;
+    }
+    for (int col : others) {
+      bool any = false;
+      for (int r = 0; r < p.rows; r++) any = any || data[r][col];
+      if (!any) data[uniform(0, p.rows - 1)][col] = nonzero_symbol();
+    }
+
+    // The located set takes one trial column in place of an error column
+    std::vector<int> zero_located;
+    if (kind == "trial_zero") {
+      if (trial_cols.empty()) continue;
+      zero_located = others;
+      zero_located.push_back(trial_cols[uniform(0, static_cast<int>(trial_cols.size()) - 1)]);
+      std::sort(zero_located.rbegin(), zero_located.rend());
+    }
+    if (!finish_trial_case(c, data, list, k, zero_located)) continue;
+    if (budget && (c.outcome != tkm::kOutCorrected || c.t != 7) && attempt < 50) continue;
+    return;
+  }
+}
+
 Case make_case(int id, int slot, const std::string& forced = "") {
   Case c;
   c.id = id;
   c.slot = slot;
   c.job.assign((kJobW + 31) / 32, 0);
+  static const std::vector<std::string> kTrialKinds = {
+      "trial",       "trial_only",   "trial_flags", "trial_located", "trial_zero",
+      "trial_full",  "trial_hetero", "trial_l1",    "trial_l8"};
   const int pick = uniform(0, 99);
   std::string kind = forced;
+  if (kind.empty() && g_erasure_kinds && chance(20)) {
+    kind = kTrialKinds[uniform(0, static_cast<int>(kTrialKinds.size()) - 1)];
+  }
   if (kind.empty()) {
     // Without erasure jobs their share goes to plain decode jobs
     kind = pick < 38 || (!g_erasure_kinds && pick < 56) ? "decode"
@@ -479,6 +765,10 @@ Case make_case(int id, int slot, const std::string& forced = "") {
                        : "profile";
   }
   c.kind = kind;
+  if (kind.rfind("trial", 0) == 0 || kind == "budget8t") {
+    make_trial_case(c);
+    return c;
+  }
   c.prof = kind == "budget8" || kind == "budget8e" ? budget_profile(8)
            : kind == "budget1"                     ? budget_profile(1)
                                                                     : random_profile();
@@ -609,6 +899,7 @@ class Bench {
   const std::string& first_error() const { return first_error_; }
   long cycles() const { return cycle_; }
   std::map<std::string, long> worst_latency;
+  std::map<std::string, std::vector<long>> verdict_cycles;
   std::map<std::string, int> checked;
   std::array<long, kCtxKinds> region_reads{};
 
@@ -678,19 +969,25 @@ void Bench::check_verdict(const Case& c, const uint32_t* v) {
   field("cause", cause, c.cause);
   field("t", t, c.t);
   field("corrected", corrected, c.corrected);
+  field("pass", static_cast<int>(tkm::get_bits(v, kVerPass, 2)), c.pass);
   const bool bypass = c.kind == "fast" || c.kind == "overflow" || c.kind == "short" ||
                       c.kind == "long" || c.kind == "profile";
   if (bypass) field("count", count, 0);
   if (!c.check_fixes) return;
 
-  for (int r = 0; r < c.prof.rows && r < static_cast<int>(c.erasure_values.size()); r++) {
-    for (size_t k = 0; k < c.erasure_values[r].size(); k++) {
+  // Trial columns take no erasure values, so every entry past a row's
+  // flags stays 0
+  for (int r = 0; r < tkm::kMaxRows; r++) {
+    const size_t own = r < static_cast<int>(c.erasure_values.size()) ? c.erasure_values[r].size() : 0;
+    for (size_t k = 0; k < tkm::kMaxParity; k++) {
       const int value =
           static_cast<int>(tkm::get_bits(v, kVerErasure + 8 * (tkm::kMaxParity * r + k), 8));
-      if (value != c.erasure_values[r][k]) {
+      const int want = k < own ? c.erasure_values[r][k] : 0;
+      if (value != want) {
         error(tag + ": erasure value " + std::to_string(k) + " (column " +
-              std::to_string(c.erasures.cols[r][k]) + ") row " + std::to_string(r) + " value " +
-              std::to_string(value) + " want " + std::to_string(c.erasure_values[r][k]));
+              std::to_string(k < own ? c.erasures.cols[r][k] : -1) + ") row " +
+              std::to_string(r) + " value " + std::to_string(value) + " want " +
+              std::to_string(want));
         return;
       }
     }
@@ -743,6 +1040,8 @@ void Bench::run(std::deque<Case> cases, bool quiet, bool one_at_a_time) {
         store[c.slot][kCtxSyn][r] = c.store[r];
         store[c.slot][kCtxMod][r] = c.modified[r];
         store[c.slot][kCtxErased][r] = c.erased[r];
+        for (auto& v : store[c.slot][kCtxTrial][r]) v = any_symbol();
+        if (r < static_cast<int>(c.trial.size())) store[c.slot][kCtxTrial][r] = c.trial[r];
       }
       std::copy(c.job.begin(), c.job.end(), dut_->eval_i.data());
     }
@@ -808,6 +1107,7 @@ void Bench::run(std::deque<Case> cases, bool quiet, bool one_at_a_time) {
         const long latency = it->second.first_valid_cycle - it->second.accept_cycle;
         long& worst = worst_latency[it->second.kind + (quiet ? " quiet" : "")];
         worst = std::max(worst, latency);
+        if (quiet) verdict_cycles[it->second.kind].push_back(cycle_);
         in_flight.erase(it);
         done++;
         last_progress = cycle_;
@@ -817,8 +1117,24 @@ void Bench::run(std::deque<Case> cases, bool quiet, bool one_at_a_time) {
       const int slot = dut_->ctx_req_slot_o;
       const int row = dut_->ctx_req_row_o;
       const int region = dut_->ctx_req_kind_o;
-      if (!in_flight.count(slot) && !(job_fire && cases.front().slot == slot)) {
+      const Case* owner = nullptr;
+      if (in_flight.count(slot)) {
+        owner = &in_flight[slot];
+      } else if (job_fire && cases.front().slot == slot) {
+        owner = &cases.front();
+      } else {
         error("context request for slot " + std::to_string(slot) + " without a job");
+      }
+      // A trial sets the modified flag of every row, so the CTX_ERASED word
+      // of a row without flags may be stale and must not be read
+      if (owner && region == kCtxErased &&
+          (row >= static_cast<int>(owner->flag_counts.size()) || owner->flag_counts[row] == 0)) {
+        error("case " + std::to_string(owner->id) + ": CTX_ERASED read of row " +
+              std::to_string(row) + " without flags");
+      }
+      if (owner && region == kCtxTrial && (owner->pass == 0 || row > 1)) {
+        error("case " + std::to_string(owner->id) + ": CTX_TRIAL read of word " +
+              std::to_string(row) + " in pass " + std::to_string(owner->pass));
       }
       const long due = std::max(cycle_ + (quiet ? 1 : uniform(1, 3)), last_due + 1);
       last_due = due;
@@ -882,8 +1198,23 @@ int main(int argc, char** argv) {
   }
   if (opt.erasures) {
     for (int i = 0; i < 4; i++) cases.push_back(make_case(opt.jobs + 8 + i, i, "budget8e"));
+    for (int i = 0; i < 4; i++) cases.push_back(make_case(opt.jobs + 12 + i, i, "budget8t"));
   }
   if (bench.errors() == 0) bench.run(cases, true, true);
+  const long l8t = bench.worst_latency["budget8t quiet"];
+
+  // Trial frames back to back for the frame period of the value unit
+  long period8t = 0;
+  if (opt.erasures && bench.errors() == 0) {
+    cases.clear();
+    bench.verdict_cycles.clear();
+    for (int i = 0; i < 8; i++) cases.push_back(make_case(opt.jobs + 16 + i, i, "budget8t"));
+    bench.run(cases, true, false);
+    const std::vector<long>& at = bench.verdict_cycles["budget8t"];
+    if (at.size() == cases.size()) period8t = (at.back() - at.front()) / (static_cast<long>(at.size()) - 1);
+    std::printf("trial budget, l = 8, e_3 = 24, L = 7: job to verdict %ld clocks, frame period %ld clocks\n",
+                l8t, period8t);
+  }
 
   const double seconds =
       std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
@@ -893,9 +1224,9 @@ int main(int argc, char** argv) {
     std::printf("worst latency %-16s %ld clocks\n", entry.first.c_str(), entry.second);
   }
 
-  std::printf("context reads: CTX_SYN %ld, CTX_MOD %ld, CTX_ERASED %ld\n",
+  std::printf("context reads: CTX_SYN %ld, CTX_MOD %ld, CTX_ERASED %ld, CTX_TRIAL %ld\n",
               bench.region_reads[kCtxSyn], bench.region_reads[kCtxMod],
-              bench.region_reads[kCtxErased]);
+              bench.region_reads[kCtxErased], bench.region_reads[kCtxTrial]);
   for (const auto& entry : bench.checked) {
     std::printf("checked %-28s %d\n", entry.first.c_str(), entry.second);
   }
@@ -915,6 +1246,17 @@ int main(int argc, char** argv) {
   if (l8e > 100 && budget_fail.empty()) {
     budget_fail = "l = 8 with 8 errors and 16 erasures per row took " + std::to_string(l8e) +
                   " clocks, budget 100";
+  }
+  if (opt.erasures && bench.errors() == 0 && (l8t <= 0 || period8t <= 0) && budget_fail.empty()) {
+    budget_fail = "trial budget cases did not run";
+  }
+  if (l8t > 100 && budget_fail.empty()) {
+    budget_fail = "l = 8 in trial 3 with e_3 = 24 and L = 7 took " + std::to_string(l8t) +
+                  " clocks, budget 100";
+  }
+  if (period8t > 100 && budget_fail.empty()) {
+    budget_fail = "l = 8 in trial 3 with e_3 = 24 and L = 7 takes a frame every " +
+                  std::to_string(period8t) + " clocks, budget 100";
   }
   if (bench.errors()) {
     std::printf("TEST eval: FAIL %d errors, first: %s\n", bench.errors(),
