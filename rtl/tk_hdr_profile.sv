@@ -81,9 +81,9 @@ module tk_hdr_profile
   // ---------------------------------------------------------------------------
   // Commit rules
   // ---------------------------------------------------------------------------
-  // The rules see a cap of 0, so only the length, dimension and policy rules
-  // can fail. The applied cap is built beside them and passes the rate and
-  // headroom rules by construction.
+  // The rules see a cap of 0 and no trials, so only the length, dimension and
+  // policy rules can fail. The applied cap is built beside them and passes the
+  // rate and headroom rules by construction.
   logic    rule_valid;
   reason_e rule_reason;
 
@@ -92,6 +92,7 @@ module tk_hdr_profile
     .rst_ni         (rst_ni),
     .check_valid_i  (fixed_valid_i),
     .check_prof_i   (carry.prof),
+    .check_trial_i  ('0),
     .result_valid_o (rule_valid),
     .result_reason_o(rule_reason)
   );

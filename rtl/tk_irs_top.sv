@@ -74,6 +74,8 @@ module tk_irs_top
   profile_t    [NUM_PROFILES-1:0] profiles;
   logic        [NUM_PROFILES-1:0] profile_valid;
   hdr_cfg_t                       hdr_cfg;
+  trial_cfg_t  [NUM_PROFILES-1:0] trials;
+  trial_cfg_t                     hdr_trial;
 
   // Slot and store space allocation, slot and store release
   logic                           alloc_valid;
@@ -221,6 +223,8 @@ module tk_irs_top
     .profiles_o       (profiles),
     .profile_valid_o  (profile_valid),
     .hdr_cfg_o        (hdr_cfg),
+    .trials_o         (trials),
+    .hdr_trial_o      (hdr_trial),
     .event_valid_i    (event_valid),
     .event_i          (event_status),
     .enc_len_err_i    (enc_len_err),
@@ -573,6 +577,10 @@ module tk_irs_top
 
   logic unused_frame_event;
   assign unused_frame_event = frame_event ^ (^dec_in_tuser_i[68:21]) ^ (^enc_out_tuser);
+
+  // The ingress does not take the trial words yet
+  logic unused_trials;
+  assign unused_trials = ^{trials, hdr_trial};
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -9,8 +9,9 @@ module tk_profile_check
   input logic clk_i,
   input logic rst_ni,
 
-  input logic     check_valid_i,
-  input profile_t check_prof_i,
+  input logic       check_valid_i,
+  input profile_t   check_prof_i,
+  input trial_cfg_t check_trial_i,
 
   output logic    result_valid_o,
   output reason_e result_reason_o
@@ -23,6 +24,8 @@ module tk_profile_check
   localparam int unsigned PAIR_W    = COL_W + 1;
   localparam int unsigned SUM_W     = COL_W + 3;
   localparam int unsigned PRODUCT_W = SUM_W;
+  localparam int unsigned DEMAND_W  = SUM_W + 1;
+  localparam int unsigned SPAN_W    = LEN_W + 1;
 
   function automatic logic [COL_W-1:0] min_col(input logic [COL_W-1:0] a,
                                                input logic [COL_W-1:0] b);
@@ -71,6 +74,34 @@ module tk_profile_check
     cap_product = PRODUCT_W'(check_prof_i.cap) * PRODUCT_W'({1'b0, check_prof_i.rows} + 5'd1);
   end
 
+  // ---------------------------------------------------------------------------
+  // Trial rules, first stage
+  // ---------------------------------------------------------------------------
+  // Rule d, c_k (l + 1) <= sum over rows of (N - K_r - e_k), is taken as
+  // c_k (l + 1) + l e_k <= sum over rows of (N - K_r), so no row term can
+  // go negative. Rules c and e compare against the least row redundancy in
+  // the second stage.
+  logic [MAX_TRIALS-1:0]               used;
+  logic [MAX_TRIALS-1:0]               order_bad;
+  logic [MAX_TRIALS-1:0]               width_bad;
+  logic [MAX_TRIALS-1:0][DEMAND_W-1:0] demand;
+  logic [MAX_TRIALS-1:0][  SPAN_W-1:0] span;
+
+  always_comb begin
+    logic [LEN_W-1:0]    below;
+    logic [DEMAND_W-1:0] rows;
+    rows = DEMAND_W'(check_prof_i.rows);
+    for (int k = 0; k < MAX_TRIALS; k++) begin
+      below        = (k == 0) ? '0 : check_trial_i.erase[k-1];
+      used[k]      = TRIAL_W'(k) < check_trial_i.count;
+      order_bad[k] = check_trial_i.erase[k] <= below;
+      width_bad[k] = check_trial_i.erase[k] > LEN_W'(MAX_PARITY);
+      demand[k]    = DEMAND_W'(check_trial_i.cap[k]) * (rows + DEMAND_W'(1)) +
+                     DEMAND_W'(check_trial_i.erase[k]) * rows;
+      span[k]      = SPAN_W'(check_trial_i.cap[k]) + SPAN_W'(check_trial_i.erase[k]);
+    end
+  end
+
   logic                             rows_valid_q;
   logic                             rows_bad_q;
   logic                             length_bad_q;
@@ -81,6 +112,12 @@ module tk_profile_check
   logic [    PAIRS-1:0][ COL_W-1:0] headroom_pair_q;
   logic [PRODUCT_W-1:0]             cap_product_q;
   logic [    LEN_W-1:0]             cap_q;
+
+  logic [MAX_TRIALS-1:0]               used_q;
+  logic [MAX_TRIALS-1:0]               early_bad_q;
+  logic [MAX_TRIALS-1:0][DEMAND_W-1:0] demand_q;
+  logic [MAX_TRIALS-1:0][  SPAN_W-1:0] span_q;
+  logic [MAX_TRIALS-1:0][   LEN_W-1:0] erase_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -101,6 +138,11 @@ module tk_profile_check
       headroom_pair_q <= headroom_pair;
       cap_product_q   <= cap_product;
       cap_q           <= check_prof_i.cap;
+      used_q          <= used;
+      early_bad_q     <= used & (order_bad | width_bad);
+      demand_q        <= demand;
+      span_q          <= span;
+      erase_q         <= check_trial_i.erase;
     end
   end
 
@@ -111,6 +153,7 @@ module tk_profile_check
   logic    [COL_W-1:0] headroom;
   logic                rate_bad;
   logic                headroom_bad;
+  logic                trial_bad;
   reason_e             reason;
 
   always_comb begin
@@ -132,6 +175,17 @@ module tk_profile_check
     headroom_bad = COL_W'(cap_q) > headroom;
   end
 
+  // Trial rules, second stage
+  always_comb begin
+    logic [MAX_TRIALS-1:0] late_bad;
+    for (int k = 0; k < MAX_TRIALS; k++) begin
+      late_bad[k] = (COL_W'(erase_q[k]) > headroom) ||
+                    (demand_q[k] > DEMAND_W'(parity_sum)) ||
+                    (COL_W'(span_q[k]) > headroom);
+    end
+    trial_bad = |early_bad_q || |(used_q & late_bad);
+  end
+
   always_comb begin
     if (rows_bad_q) begin
       reason = REASON_ROWS;
@@ -147,6 +201,8 @@ module tk_profile_check
       reason = REASON_HEADROOM;
     end else if (policy_bad_q) begin
       reason = REASON_POLICY;
+    end else if (trial_bad) begin
+      reason = REASON_TRIAL;
     end else begin
       reason = REASON_NONE;
     end
@@ -183,11 +239,15 @@ module tk_profile_check
   // ---------------------------------------------------------------------------
   `TK_ASSERT(Latency_A, $past(rst_ni) && $past(rst_ni, 2) |->
                         result_valid_o == $past(check_valid_i, PROFILE_CHECK_LATENCY))
-  `TK_ASSERT(ReasonInRange_A, result_valid_o |-> result_reason_o <= REASON_POLICY)
+  `TK_ASSERT(ReasonInRange_A, result_valid_o |-> (result_reason_o <= REASON_POLICY) ||
+                                                 (result_reason_o == REASON_TRIAL))
   `TK_ASSERT_KNOWN(ResultValidKnown_A, result_valid_o)
   `TK_ASSERT(ReasonKnown_A, result_valid_o |-> !$isunknown(result_reason_o))
   `TK_COVER(Accepted_C, result_valid_o && (result_reason_o == REASON_NONE))
   `TK_COVER(RateRefused_C, result_valid_o && (result_reason_o == REASON_RATE))
   `TK_COVER(HeadroomRefused_C, result_valid_o && (result_reason_o == REASON_HEADROOM))
+  `TK_COVER(TrialRefused_C, result_valid_o && (result_reason_o == REASON_TRIAL))
+  `TK_COVER(ThirdTrialRefused_C, rows_valid_q && (&used_q) && !early_bad_q[2] &&
+                                 (demand_q[2] > DEMAND_W'(parity_sum)))
 
 endmodule

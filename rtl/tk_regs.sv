@@ -10,54 +10,61 @@ module tk_regs
   parameter bit          ERASURE_EN  = 1,
   parameter int unsigned NUM_ENGINES = 1
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
-  input  logic                              apb_psel_i,
-  input  logic                              apb_penable_i,
-  input  logic                              apb_pwrite_i,
-  input  logic     [                  11:0] apb_paddr_i,
-  input  logic     [                  31:0] apb_pwdata_i,
-  input  logic     [                   3:0] apb_pstrb_i,
-  input  logic     [                   2:0] apb_pprot_i,
-  output logic                              apb_pready_o,
-  output logic     [                  31:0] apb_prdata_o,
-  output logic                              apb_pslverr_o,
-  output profile_t [      NUM_PROFILES-1:0] profiles_o,
-  output logic     [      NUM_PROFILES-1:0] profile_valid_o,
-  output hdr_cfg_t                          hdr_cfg_o,
-  input  logic                              event_valid_i,
-  input  status_t                           event_i,
-  input  logic                              enc_len_err_i,
-  output logic     [      NUM_PROFILES-1:0] gen_bank_o,
-  input  logic     [NUM_PROFILES-1:0][1:0]  gen_busy_i,
-  output logic                              gen_wr_valid_o,
-  input  logic                              gen_wr_ready_i,
-  output logic                              gen_wr_bank_o,
-  output logic     [        GEN_ADDR_W-1:0] gen_wr_addr_o,
-  output logic     [             GEN_W-1:0] gen_wr_data_o,
-  output logic                              stats_clear_o,
-  output logic                              stats_read_o,
-  output logic     [                  11:0] stats_addr_o,
-  input  logic     [                  31:0] stats_rdata_i,
-  input  logic                              stats_saturated_i,
-  output logic                              irq_o
+  input  logic                               clk_i,
+  input  logic                               rst_ni,
+  input  logic                               apb_psel_i,
+  input  logic                               apb_penable_i,
+  input  logic                               apb_pwrite_i,
+  input  logic                        [11:0] apb_paddr_i,
+  input  logic                        [31:0] apb_pwdata_i,
+  input  logic                         [3:0] apb_pstrb_i,
+  input  logic                         [2:0] apb_pprot_i,
+  output logic                               apb_pready_o,
+  output logic                        [31:0] apb_prdata_o,
+  output logic                               apb_pslverr_o,
+  output profile_t        [NUM_PROFILES-1:0] profiles_o,
+  output logic            [NUM_PROFILES-1:0] profile_valid_o,
+  output hdr_cfg_t                           hdr_cfg_o,
+  output trial_cfg_t      [NUM_PROFILES-1:0] trials_o,
+  output trial_cfg_t                         hdr_trial_o,
+  input  logic                               event_valid_i,
+  input  status_t                            event_i,
+  input  logic                               enc_len_err_i,
+  output logic            [NUM_PROFILES-1:0] gen_bank_o,
+  input  logic       [NUM_PROFILES-1:0][1:0] gen_busy_i,
+  output logic                               gen_wr_valid_o,
+  input  logic                               gen_wr_ready_i,
+  output logic                               gen_wr_bank_o,
+  output logic              [GEN_ADDR_W-1:0] gen_wr_addr_o,
+  output logic                   [GEN_W-1:0] gen_wr_data_o,
+  output logic                               stats_clear_o,
+  output logic                               stats_read_o,
+  output logic                        [11:0] stats_addr_o,
+  input  logic                        [31:0] stats_rdata_i,
+  input  logic                               stats_saturated_i,
+  output logic                               irq_o
 );
 
   // ---------------------------------------------------------------------------
   // Register map
   // ---------------------------------------------------------------------------
-  localparam logic [11:0] ADDR_ID         = 12'h000;
-  localparam logic [11:0] ADDR_BUILD      = 12'h004;
-  localparam logic [11:0] ADDR_CTRL       = 12'h008;
-  localparam logic [11:0] ADDR_STATUS     = 12'h00C;
-  localparam logic [11:0] ADDR_IRQ_STATUS = 12'h010;
-  localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h014;
-  localparam logic [11:0] ADDR_STAGE_CFG  = 12'h020;
-  localparam logic [11:0] ADDR_STAGE_DIM0 = 12'h024;
-  localparam logic [11:0] ADDR_STAGE_DIM1 = 12'h028;
-  localparam logic [11:0] ADDR_COMMIT     = 12'h02C;
-  localparam logic [11:0] ADDR_HDR_CFG    = 12'h030;
-  localparam logic [ 3:0] PROF_PAGE       = 4'h1;
+  localparam logic [11:0] ADDR_ID           = 12'h000;
+  localparam logic [11:0] ADDR_BUILD        = 12'h004;
+  localparam logic [11:0] ADDR_CTRL         = 12'h008;
+  localparam logic [11:0] ADDR_STATUS       = 12'h00C;
+  localparam logic [11:0] ADDR_IRQ_STATUS   = 12'h010;
+  localparam logic [11:0] ADDR_IRQ_ENABLE   = 12'h014;
+  localparam logic [11:0] ADDR_STAGE_TRIAL0 = 12'h018;
+  localparam logic [11:0] ADDR_STAGE_TRIAL1 = 12'h01C;
+  localparam logic [11:0] ADDR_STAGE_CFG    = 12'h020;
+  localparam logic [11:0] ADDR_STAGE_DIM0   = 12'h024;
+  localparam logic [11:0] ADDR_STAGE_DIM1   = 12'h028;
+  localparam logic [11:0] ADDR_COMMIT       = 12'h02C;
+  localparam logic [11:0] ADDR_HDR_CFG      = 12'h030;
+  localparam logic [11:0] ADDR_HDR_TRIAL0   = 12'h034;
+  localparam logic [11:0] ADDR_HDR_TRIAL1   = 12'h038;
+  localparam logic [ 3:0] PROF_PAGE         = 4'h1;
+  localparam logic [ 3:0] TRIAL_PAGE        = 4'h4;
 
   localparam logic [31:0] BLOCK_ID = 32'h5449_5253;
   localparam logic [15:0] VERSION  = 16'h0101;
@@ -104,6 +111,40 @@ module tk_regs
       default: word = '0;
     endcase
     return word;
+  endfunction
+
+  // Trial words, TRIAL0 (TRIALS and e_k) and TRIAL1 (c_k)
+  function automatic logic [31:0] trial_word(input trial_cfg_t trial, input logic index);
+    logic [31:0] word;
+    word = '0;
+    if (!index) begin
+      word[TRIAL_W-1:0] = trial.count;
+      for (int k = 0; k < MAX_TRIALS; k++) begin
+        word[8*(k+1)+:LEN_W] = trial.erase[k];
+      end
+    end else begin
+      for (int k = 0; k < MAX_TRIALS; k++) begin
+        word[8*k+:LEN_W] = trial.cap[k];
+      end
+    end
+    return word;
+  endfunction
+
+  function automatic trial_cfg_t trial_write(input trial_cfg_t trial, input logic index,
+                                             input logic [31:0] word);
+    trial_cfg_t next;
+    next = trial;
+    if (!index) begin
+      next.count = word[TRIAL_W-1:0];
+      for (int k = 0; k < MAX_TRIALS; k++) begin
+        next.erase[k] = word[8*(k+1)+:LEN_W];
+      end
+    end else begin
+      for (int k = 0; k < MAX_TRIALS; k++) begin
+        next.cap[k] = word[8*k+:LEN_W];
+      end
+    end
+    return next;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -200,6 +241,42 @@ module tk_regs
   assign hdr_cfg_o = hdr_cfg_q;
 
   // ---------------------------------------------------------------------------
+  // Trial words
+  // ---------------------------------------------------------------------------
+  // Without erasures the staged and header words stay 0 and ignore writes,
+  // so every commit takes TRIALS as 0.
+  trial_cfg_t stage_trial_d;
+  trial_cfg_t stage_trial_q;
+  trial_cfg_t hdr_trial_d;
+  trial_cfg_t hdr_trial_q;
+
+  always_comb begin
+    stage_trial_d = stage_trial_q;
+    hdr_trial_d   = hdr_trial_q;
+    if (ERASURE_EN && write_fire) begin
+      case (word_addr)
+        ADDR_STAGE_TRIAL0: stage_trial_d = trial_write(stage_trial_q, 1'b0, apb_pwdata_i);
+        ADDR_STAGE_TRIAL1: stage_trial_d = trial_write(stage_trial_q, 1'b1, apb_pwdata_i);
+        ADDR_HDR_TRIAL0:   hdr_trial_d   = trial_write(hdr_trial_q, 1'b0, apb_pwdata_i);
+        ADDR_HDR_TRIAL1:   hdr_trial_d   = trial_write(hdr_trial_q, 1'b1, apb_pwdata_i);
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_trial_q <= '0;
+      hdr_trial_q   <= '0;
+    end else begin
+      stage_trial_q <= stage_trial_d;
+      hdr_trial_q   <= hdr_trial_d;
+    end
+  end
+
+  assign hdr_trial_o = hdr_trial_q;
+
+  // ---------------------------------------------------------------------------
   // Commit pipeline
   // ---------------------------------------------------------------------------
   // The verdict of the profile check is held for HOLD clocks, so a commit is
@@ -226,12 +303,14 @@ module tk_regs
 
   // Capture
   profile_t          check_prof_q;
+  trial_cfg_t        check_trial_q;
   logic [PROF_W-1:0] check_id_q;
 
   always_ff @(posedge clk_i) begin
     if (commit_start) begin
-      check_prof_q <= stage_q;
-      check_id_q   <= apb_pwdata_i[PROF_W-1:0];
+      check_prof_q  <= stage_q;
+      check_trial_q <= stage_trial_q;
+      check_id_q    <= apb_pwdata_i[PROF_W-1:0];
     end
   end
 
@@ -244,6 +323,7 @@ module tk_regs
     .rst_ni         (rst_ni),
     .check_valid_i  (check_valid_q),
     .check_prof_i   (check_prof_q),
+    .check_trial_i  (check_trial_q),
     .result_valid_o (rule_valid),
     .result_reason_o(rule_reason)
   );
@@ -345,10 +425,11 @@ module tk_regs
   // ---------------------------------------------------------------------------
   // Committed profiles and status
   // ---------------------------------------------------------------------------
-  profile_t [NUM_PROFILES-1:0] profiles_q;
-  logic     [NUM_PROFILES-1:0] profile_valid_q;
-  logic                        refused_q;
-  logic     [    REASON_W-1:0] reason_q;
+  profile_t   [NUM_PROFILES-1:0] profiles_q;
+  trial_cfg_t [NUM_PROFILES-1:0] trials_q;
+  logic       [NUM_PROFILES-1:0] profile_valid_q;
+  logic                          refused_q;
+  logic       [    REASON_W-1:0] reason_q;
 
   // STATUS follows the last COMMIT write. Once a write has been refused as a
   // collision, the end of the running commit no longer changes REFUSED and
@@ -361,6 +442,7 @@ module tk_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       profiles_q      <= '0;
+      trials_q        <= '0;
       profile_valid_q <= '0;
       gen_bank_q      <= '0;
       refused_q       <= 1'b0;
@@ -369,6 +451,7 @@ module tk_regs
     end else begin
       if (switch_entry) begin
         profiles_q[check_id_q]      <= check_prof_q;
+        trials_q[check_id_q]        <= check_trial_q;
         profile_valid_q[check_id_q] <= 1'b1;
         if (ENCODER_EN) begin
           gen_bank_q[check_id_q] <= !gen_bank_q[check_id_q];
@@ -392,6 +475,7 @@ module tk_regs
   end
 
   assign profiles_o      = profiles_q;
+  assign trials_o        = trials_q;
   assign profile_valid_o = profile_valid_q;
   assign gen_bank_o      = gen_bank_q;
 
@@ -458,6 +542,10 @@ module tk_regs
     if (word_addr[11:8] == PROF_PAGE) begin
       rdata_d = profile_word(profiles_q[read_profile], profile_valid_q[read_profile],
                              word_addr[3:2]);
+    end else if (word_addr[11:8] == TRIAL_PAGE) begin
+      if (!word_addr[3]) begin
+        rdata_d = trial_word(trials_q[read_profile], word_addr[2]);
+      end
     end else begin
       case (word_addr)
         ADDR_ID:         rdata_d = BLOCK_ID;
@@ -475,6 +563,10 @@ module tk_regs
         ADDR_STAGE_CFG, ADDR_STAGE_DIM0, ADDR_STAGE_DIM1: begin
           rdata_d = profile_word(stage_q, 1'b0, word_addr[3:2]);
         end
+        ADDR_STAGE_TRIAL0: rdata_d = trial_word(stage_trial_q, 1'b0);
+        ADDR_STAGE_TRIAL1: rdata_d = trial_word(stage_trial_q, 1'b1);
+        ADDR_HDR_TRIAL0:   rdata_d = trial_word(hdr_trial_q, 1'b0);
+        ADDR_HDR_TRIAL1:   rdata_d = trial_word(hdr_trial_q, 1'b1);
         default:         rdata_d = '0;
       endcase
     end
@@ -516,13 +608,17 @@ module tk_regs
                                  $past(rst_ni, 4) && $past(rst_ni, 5) |->
                                  decide_valid == $past(commit_start, COMMIT_CLOCKS))
   `TK_ASSERT(NoBusyRule_A, decide_valid |-> reason != REASON_BUSY)
-  `TK_ASSERT(CommitHeld_A, commit_busy_q && !commit_start |=> $stable({check_prof_q, check_id_q}))
+  `TK_ASSERT(CommitHeld_A, commit_busy_q && !commit_start |=>
+                          $stable({check_prof_q, check_trial_q, check_id_q}))
   `TK_ASSERT(CommitEnds_A, switch_entry || refuse |-> commit_busy_q && !commit_start)
   `TK_ASSERT(OneEnding_A, !(switch_entry && refuse))
   `TK_ASSERT(BankSwitch_A,
              switch_entry |=> (gen_bank_q ^ $past(gen_bank_q)) ==
                               (ENCODER_EN ? NUM_PROFILES'(1) << $past(check_id_q) : '0))
   `TK_ASSERT(BankHeld_A, !switch_entry |=> $stable(gen_bank_q))
+  `TK_ASSERT(TrialsHeld_A, !switch_entry |=> $stable(trials_q))
+  `TK_ASSERT(TrialWithEntry_A, switch_entry |=> trials_q[$past(check_id_q)] == $past(check_trial_q))
+  `TK_COVER(TrialRefused_C, refuse && (reason == REASON_TRIAL))
   `TK_COVER(CommitCollide_C, commit_collide)
   `TK_COVER(CollideAtEnd_C, commit_collide && (switch_entry || refuse))
   `TK_ASSERT(ReadyInReset_A, !rst_ni |-> !apb_pready_o, clk_i, 1'b1)
@@ -533,6 +629,7 @@ module tk_regs
   if (!ERASURE_EN) begin : gen_no_erasure
     `TK_ASSERT(ErasureOff_A, !stage_q.erasure_en)
     `TK_ASSERT(HeaderErasureOff_A, !hdr_cfg_q.erasure_en)
+    `TK_ASSERT(TrialsOff_A, (stage_trial_q == '0) && (hdr_trial_q == '0) && (trials_q == '0))
   end
 
 endmodule

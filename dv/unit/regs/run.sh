@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run.sh : build and run the register unit test with and without the encoder
+# run.sh : build and run the register unit test in three builds
 # =============================================================================
 set -u
 
@@ -18,14 +18,16 @@ fail() {
 command -v verilator > /dev/null || fail "verilator not found"
 mkdir -p "$build" || fail "cannot create $build"
 
-for encoder in 1 0; do
-  obj=$build/obj_enc$encoder
+for variant in enc1_era1 enc0_era1 enc1_era0; do
+  encoder=${variant:3:1}
+  erasure=${variant:8:1}
+  obj=$build/obj_$variant
 
   # Build
   if ! verilator --cc --exe --build -j 2 --assert -Wall --x-assign unique --x-initial unique \
-      -O2 --top-module tb_regs -GENCODER_EN=$encoder -Mdir "$obj" \
+      -O2 --top-module tb_regs -GENCODER_EN=$encoder -GERASURE_EN=$erasure -Mdir "$obj" \
       -I"$root/rtl" \
-      -CFLAGS "-std=c++17 -O2 -I$root/sw" \
+      -CFLAGS "-std=c++17 -O2 -I$root/sw -I$root/dv/model" \
       "$root/rtl/lint/verilator.vlt" \
       "$root/rtl/tk_pkg.sv" \
       "$root/rtl/tk_gf_pkg.sv" \
@@ -39,31 +41,32 @@ for encoder in 1 0; do
       "$root/rtl/tk_gen_table.sv" \
       "$here/tb_regs.sv" \
       "$here/tb_regs.cpp" \
-      -o tb_regs > "$build/build_enc$encoder.log" 2>&1; then
-    tail -n 20 "$build/build_enc$encoder.log"
-    fail "build with ENCODER_EN $encoder"
+      "$root/dv/model/tk_model.cpp" \
+      -o tb_regs > "$build/build_$variant.log" 2>&1; then
+    tail -n 20 "$build/build_$variant.log"
+    fail "build $variant"
   fi
 
   # Run
-  log=$build/run_enc$encoder.log
+  log=$build/run_$variant.log
   timeout "$limit" "$obj/tb_regs" +seed="$seed" \
     +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1
   status=$?
   grep -v "^TEST regs_unit:" "$log"
   verdict=$(grep "^TEST regs_unit:" "$log" | tail -n 1)
   if [ "$status" -eq 124 ]; then
-    fail "timeout after ${limit}s with ENCODER_EN $encoder"
+    fail "timeout after ${limit}s in build $variant"
   fi
   case "$verdict" in
     "TEST regs_unit: PASS")
-      [ "$status" -eq 0 ] || fail "exit status $status with ENCODER_EN $encoder"
+      [ "$status" -eq 0 ] || fail "exit status $status in build $variant"
       ;;
     "TEST regs_unit: FAIL"*)
-      echo "$verdict (ENCODER_EN $encoder)"
+      echo "$verdict (build $variant)"
       exit 1
       ;;
     *)
-      fail "no verdict, exit status $status with ENCODER_EN $encoder"
+      fail "no verdict, exit status $status in build $variant"
       ;;
   esac
 done

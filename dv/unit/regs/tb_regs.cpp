@@ -13,6 +13,7 @@
 
 #include "Vtb_regs.h"
 #include "tk_irs_regs.h"
+#include "tk_model.h"
 #include "verilated.h"
 
 namespace {
@@ -20,6 +21,8 @@ namespace {
 constexpr int kProfiles   = 16;
 constexpr int kRows       = 8;
 constexpr int kProfileW   = 85;
+constexpr int kTrialW     = 38;
+constexpr int kTrials     = 3;
 constexpr int kGenWords   = 4;
 constexpr int kCommitWait = 2000;
 
@@ -28,6 +31,16 @@ using GenWord = std::array<uint32_t, kGenWords>;
 // -----------------------------------------------------------------------------
 // Profiles and the software checks
 // -----------------------------------------------------------------------------
+struct Trial {
+  int count = 0;
+  std::array<int, kTrials> erase = {};
+  std::array<int, kTrials> cap = {};
+
+  bool operator==(const Trial &o) const {
+    return count == o.count && erase == o.erase && cap == o.cap;
+  }
+};
+
 struct Profile {
   int rows = 1;
   int length = 32;
@@ -35,12 +48,56 @@ struct Profile {
   int erasure_en = 0;
   int policy = 0;
   std::array<int, kRows> dim = {};
+  Trial trial;
 
   bool operator==(const Profile &o) const {
     return rows == o.rows && length == o.length && cap == o.cap && erasure_en == o.erasure_en &&
-           policy == o.policy && dim == o.dim;
+           policy == o.policy && dim == o.dim && trial == o.trial;
   }
 };
+
+uint32_t trial0_word(const Trial &t) {
+  uint32_t word = uint32_t(t.count) << TK_IRS_TRIAL0_TRIALS_SHIFT & TK_IRS_TRIAL0_TRIALS_MASK;
+  for (int k = 1; k <= kTrials; k++) {
+    word |= uint32_t(t.erase[k - 1]) << TK_IRS_TRIAL0_E_SHIFT(k) & TK_IRS_TRIAL0_E_MASK(k);
+  }
+  return word;
+}
+
+uint32_t trial1_word(const Trial &t) {
+  uint32_t word = 0;
+  for (int k = 1; k <= kTrials; k++) {
+    word |= uint32_t(t.cap[k - 1]) << TK_IRS_TRIAL1_C_SHIFT(k) & TK_IRS_TRIAL1_C_MASK(k);
+  }
+  return word;
+}
+
+Trial trial_from_words(uint32_t word0, uint32_t word1) {
+  Trial t;
+  t.count = int((word0 & TK_IRS_TRIAL0_TRIALS_MASK) >> TK_IRS_TRIAL0_TRIALS_SHIFT);
+  for (int k = 1; k <= kTrials; k++) {
+    t.erase[k - 1] = int((word0 & TK_IRS_TRIAL0_E_MASK(k)) >> TK_IRS_TRIAL0_E_SHIFT(k));
+    t.cap[k - 1] = int((word1 & TK_IRS_TRIAL1_C_MASK(k)) >> TK_IRS_TRIAL1_C_SHIFT(k));
+  }
+  return t;
+}
+
+// The reference model's view of a profile
+tkm::Profile model_profile(const Profile &p) {
+  tkm::Profile m;
+  m.rows = p.rows;
+  m.length = p.length;
+  m.cap = p.cap;
+  m.erasure_en = p.erasure_en;
+  m.policy = p.policy;
+  for (int r = 0; r < kRows; r++) m.dim[r] = p.dim[r];
+  m.trial.count = p.trial.count;
+  for (int k = 0; k < kTrials; k++) {
+    m.trial.erase[k] = p.trial.erase[k];
+    m.trial.cap[k] = p.trial.cap[k];
+  }
+  return m;
+}
 
 uint32_t cfg_word(const Profile &p) {
   return (uint32_t(p.rows) << TK_IRS_CFG_ROWS_SHIFT & TK_IRS_CFG_ROWS_MASK) |
@@ -73,6 +130,17 @@ int validate(const Profile &p) {
   if (p.cap > p.length - max_dim) return TK_IRS_REASON_CAP_MAX;
   if (p.policy == 3) return TK_IRS_REASON_POLICY;
   return TK_IRS_REASON_NONE;
+}
+
+// Reasons 1 to 7 here, and 9 from the reference model, which must agree on
+// the others
+int validate_trial(const Profile &p, bool erasure) {
+  Profile taken = p;
+  if (!erasure) taken.trial = Trial();
+  const int reason = validate(taken);
+  const int model = tkm::validate(model_profile(taken));
+  if (reason != 0 ? model != reason : model != 0 && model != TK_IRS_REASON_TRIAL) return -1;
+  return model;
 }
 
 // -----------------------------------------------------------------------------
@@ -160,6 +228,7 @@ class Bench {
   }
   uint64_t cycles() const { return cycles_; }
   bool encoder() const { return encoder_; }
+  bool erasure() const { return erasure_; }
   const Field &field() const { return field_; }
 
   void reset() {
@@ -178,6 +247,7 @@ class Bench {
     tick();
     const uint32_t build = read(TK_IRS_BUILD);
     encoder_ = (build & TK_IRS_BUILD_ENCODER_EN_MASK) != 0;
+    erasure_ = (build & TK_IRS_BUILD_ERASURE_EN_MASK) != 0;
     const unsigned poly = 0x100u | (build & TK_IRS_BUILD_FIELD_POLY_MASK) >>
                                        TK_IRS_BUILD_FIELD_POLY_SHIFT;
     field_ = Field(poly);
@@ -217,6 +287,18 @@ class Bench {
     write(TK_IRS_STAGE_CFG, cfg_word(p));
     write(TK_IRS_STAGE_DIM0, dim_word(p, 0));
     write(TK_IRS_STAGE_DIM1, dim_word(p, 1));
+    write(TK_IRS_STAGE_TRIAL0, trial0_word(p.trial));
+    write(TK_IRS_STAGE_TRIAL1, trial1_word(p.trial));
+  }
+
+  // The entry a build makes of a staged profile
+  Profile applied(const Profile &p) const {
+    Profile a = p;
+    if (!erasure_) {
+      a.erasure_en = 0;
+      a.trial = Trial();
+    }
+    return a;
   }
 
   // Polls COMMIT_BUSY and returns STATUS once it is clear
@@ -273,6 +355,10 @@ class Bench {
     dut_.stats_saturated_i = 0;
   }
   bool irq() const { return dut_.irq_o; }
+  Trial hdr_trial() const {
+    const uint64_t word = dut_.hdr_trial_o;
+    return decode_trial([&](int lsb, int width) { return int(word >> lsb & ((1u << width) - 1)); });
+  }
   int stats_clears() const { return stats_clears_; }
 
   // ---------------------------------------------------------------------------
@@ -326,7 +412,8 @@ class Bench {
     dut_.gen_rd_addr_i = 0;
   }
 
-  static int bits(const VlWide<43> &wide, int lsb, int width) {
+  template <typename Wide>
+  static int bits(const Wide &wide, int lsb, int width) {
     int value = 0;
     for (int i = 0; i < width; i++) {
       const int b = lsb + i;
@@ -335,9 +422,23 @@ class Bench {
     return value;
   }
 
+  template <typename Bits>
+  static Trial decode_trial(Bits bits) {
+    Trial t;
+    t.count = bits(0, 2);
+    for (int k = 0; k < kTrials; k++) {
+      t.erase[k] = bits(2 + 6 * k, 6);
+      t.cap[k] = bits(2 + 6 * kTrials + 6 * k, 6);
+    }
+    return t;
+  }
+
   Profile decode(int p) const {
     const int base = kProfileW * p;
+    const int trial_base = kTrialW * p;
     Profile prof;
+    prof.trial = decode_trial(
+        [&](int lsb, int width) { return bits(dut_.trials_o, trial_base + lsb, width); });
     prof.rows = bits(dut_.profiles_o, base, 4);
     prof.length = bits(dut_.profiles_o, base + 4, 8);
     prof.cap = bits(dut_.profiles_o, base + 12, 6);
@@ -420,6 +521,7 @@ class Bench {
   std::mt19937 rng_;
   Field field_;
   bool encoder_ = false;
+  bool erasure_ = false;
   bool random_reads_ = false;
   uint64_t cycles_ = 0;
   std::string error_;
@@ -440,6 +542,32 @@ class Bench {
 // -----------------------------------------------------------------------------
 // Helpers
 // -----------------------------------------------------------------------------
+// A trial word that keeps every rule for the code of p, its caps often at
+// the largest radius of their trial
+Trial valid_trial(Bench &b, const Profile &p) {
+  int least = 32;
+  for (int r = 0; r < p.rows; r++) least = std::min(least, p.length - p.dim[r]);
+  Trial t;
+  t.count = std::min(b.pick(0, kTrials), least);
+  std::vector<int> erase;
+  for (int e = 1; e <= least; e++) erase.push_back(e);
+  std::shuffle(erase.begin(), erase.end(), b.rng());
+  erase.resize(t.count);
+  std::sort(erase.begin(), erase.end());
+  tkm::Profile m = model_profile(p);
+  for (int k = 1; k <= t.count; k++) {
+    t.erase[k - 1] = erase[k - 1];
+    m.trial.erase[k - 1] = erase[k - 1];
+    const int most = tkm::trial_t_max(m, k);
+    t.cap[k - 1] = b.chance(0.5) ? most : b.pick(0, most);
+  }
+  for (int k = t.count + 1; k <= kTrials; k++) {
+    t.erase[k - 1] = b.pick(0, 63);
+    t.cap[k - 1] = b.pick(0, 63);
+  }
+  return t;
+}
+
 Profile valid_profile(Bench &b, int rows) {
   Profile p;
   p.rows = rows;
@@ -455,18 +583,22 @@ Profile valid_profile(Bench &b, int rows) {
   p.cap = b.pick(0, std::min(sum / (rows + 1), p.length - max_dim));
   p.erasure_en = b.pick(0, 1);
   p.policy = b.pick(0, 2);
+  p.trial = valid_trial(b, p);
   return p;
 }
 
 // Commits and checks the generator words and the switch of the entry
-void commit_checked(Bench &b, int id, const Profile &p) {
+void commit_checked(Bench &b, int id, const Profile &staged) {
+  const Profile p = b.applied(staged);
   const int idle = b.encoder() ? 1 - b.bank(id) : 0;
   b.clear_writes();
   b.clear_switches();
-  b.stage(p);
+  b.stage(staged);
   b.write(TK_IRS_COMMIT, uint32_t(id));
   const uint32_t status = b.wait_commit();
-  const std::string where = "commit of profile " + std::to_string(id);
+  const std::string where = "commit of profile " + std::to_string(id) + " (" + hex(cfg_word(p)) +
+                            " " + hex(dim_word(p, 0)) + " " + hex(dim_word(p, 1)) + " " +
+                            hex(trial0_word(p.trial)) + " " + hex(trial1_word(p.trial)) + ")";
   b.require(b.status_reason(status) == 0, where + " refused with reason " +
                                               std::to_string(b.status_reason(status)));
   b.require(b.entry(id) == p, where + ": entry differs from the staged profile");
@@ -476,6 +608,8 @@ void commit_checked(Bench &b, int id, const Profile &p) {
   b.expect(TK_IRS_PROF_CFG(id), cfg_word(p) | TK_IRS_CFG_VALID_MASK, where + ": PROF_CFG");
   b.expect(TK_IRS_PROF_DIM0(id), dim_word(p, 0), where + ": PROF_DIM0");
   b.expect(TK_IRS_PROF_DIM1(id), dim_word(p, 1), where + ": PROF_DIM1");
+  b.expect(TK_IRS_PROF_TRIAL0(id), trial0_word(p.trial), where + ": PROF_TRIAL0");
+  b.expect(TK_IRS_PROF_TRIAL1(id), trial1_word(p.trial), where + ": PROF_TRIAL1");
 
   if (!b.encoder()) {
     b.require(b.writes().empty(), where + ": generator written without the encoder");
@@ -515,11 +649,17 @@ void test_reset(Bench &b) {
   const uint32_t build = b.read(TK_IRS_BUILD);
   b.require((build >> TK_IRS_BUILD_VERSION_SHIFT) == TK_IRS_VERSION_VALUE, "BUILD.VERSION");
   for (uint32_t addr : {TK_IRS_CTRL, TK_IRS_STATUS, TK_IRS_IRQ_STATUS, TK_IRS_IRQ_ENABLE,
-                        TK_IRS_STAGE_CFG, TK_IRS_STAGE_DIM0, TK_IRS_STAGE_DIM1, TK_IRS_COMMIT}) {
+                        TK_IRS_STAGE_CFG, TK_IRS_STAGE_DIM0, TK_IRS_STAGE_DIM1, TK_IRS_COMMIT,
+                        TK_IRS_STAGE_TRIAL0, TK_IRS_STAGE_TRIAL1, TK_IRS_HDR_TRIAL0,
+                        TK_IRS_HDR_TRIAL1}) {
     b.expect(addr, 0, "reset value of " + hex(addr));
   }
+  b.require(b.hdr_trial() == Trial(), "hdr_trial_o after reset");
   for (int p = 0; p < kProfiles; p++) {
     b.expect(TK_IRS_PROF_CFG(p), 0, "PROF_CFG after reset");
+    b.expect(TK_IRS_PROF_TRIAL0(p), 0, "PROF_TRIAL0 after reset");
+    b.expect(TK_IRS_PROF_TRIAL1(p), 0, "PROF_TRIAL1 after reset");
+    b.require(b.entry(p).trial == Trial(), "trials_o after reset");
     b.require(!b.valid(p) && b.bank(p) == 0, "profile valid or bank set after reset");
   }
 }
@@ -587,13 +727,13 @@ void test_refusals(Bench &b) {
     add(p, validate(p));
   }
 
-  Profile committed = base;
+  Profile committed = b.applied(base);
   int refused = 0;
   for (const auto &item : cases) {
     if (b.failed()) break;
     if (item.second == 0) {
       commit_checked(b, id, item.first);
-      committed = item.first;
+      committed = b.applied(item.first);
       continue;
     }
     refused++;
@@ -632,7 +772,8 @@ void test_busy(Bench &b) {
   const uint32_t status = b.wait_commit();
   b.require(b.status_reason(status) == TK_IRS_REASON_BUSY,
             "collision: reason " + std::to_string(b.status_reason(status)) + ", expected 8");
-  b.require(b.entry(7) == a && b.valid(7), "collision: the running commit did not land");
+  b.require(b.entry(7) == b.applied(a) && b.valid(7),
+            "collision: the running commit did not land");
   b.require(!b.valid(8) && !b.valid(9), "collision: a refused commit landed");
   b.require(b.switches().size() == 1, "collision: switches");
   b.write(TK_IRS_IRQ_STATUS, TK_IRS_IRQ_REFUSED_MASK);
@@ -652,12 +793,17 @@ void test_staging_copy(Bench &b) {
     b.write(TK_IRS_COMMIT, id);
     b.stage(c);
     b.wait_commit();
-    b.require(b.entry(id) == a, "staging copy: entry is not the profile staged at COMMIT");
-    b.expect(TK_IRS_PROF_CFG(id), cfg_word(a) | TK_IRS_CFG_VALID_MASK, "staging copy: PROF_CFG");
-    b.expect(TK_IRS_STAGE_CFG, cfg_word(c), "staging copy: STAGE_CFG");
+    b.require(b.entry(id) == b.applied(a),
+              "staging copy: entry is not the profile staged at COMMIT");
+    b.expect(TK_IRS_PROF_CFG(id), cfg_word(b.applied(a)) | TK_IRS_CFG_VALID_MASK,
+             "staging copy: PROF_CFG");
+    b.expect(TK_IRS_PROF_TRIAL0(id), trial0_word(b.applied(a).trial),
+             "staging copy: PROF_TRIAL0");
+    b.expect(TK_IRS_STAGE_CFG, cfg_word(b.applied(c)), "staging copy: STAGE_CFG");
+    b.expect(TK_IRS_STAGE_TRIAL1, trial1_word(b.applied(c).trial), "staging copy: STAGE_TRIAL1");
     b.write(TK_IRS_COMMIT, (id + 1) % kProfiles);
     b.wait_commit();
-    b.require(b.entry((id + 1) % kProfiles) == c, "staging copy: second entry");
+    b.require(b.entry((id + 1) % kProfiles) == b.applied(c), "staging copy: second entry");
   }
 }
 
@@ -671,6 +817,7 @@ void test_generators(Bench &b, int rounds) {
         p.length = 255;
         for (int r = 0; r < rows; r++) p.dim[r] = r % 2 ? 223 : 254;
         p.cap = 0;
+        p.trial = valid_trial(b, p);
       }
       commit_checked(b, b.pick(0, 15), p);
     }
@@ -704,7 +851,7 @@ void test_bank_wait(Bench &b) {
     b.set_busy(id, idle, false);
     b.wait_commit();
     b.clear_busy();
-    b.require(b.switches().size() == 1 && b.entry(id) == p && b.bank(id) == idle,
+    b.require(b.switches().size() == 1 && b.entry(id) == b.applied(p) && b.bank(id) == idle,
               "bank wait: no single switch after the bank was free");
     b.require(int(b.writes().size()) == 2 * p.rows, "bank wait: writes");
   }
@@ -718,7 +865,269 @@ void test_bank_wait(Bench &b) {
   b.write(TK_IRS_COMMIT, id);
   b.wait_commit();
   b.clear_busy();
-  b.require(b.entry(id) == p, "a busy active bank held the commit");
+  b.require(b.entry(id) == b.applied(p), "a busy active bank held the commit");
+}
+
+// -----------------------------------------------------------------------------
+// Trial words
+// -----------------------------------------------------------------------------
+// Commits p and checks the reason, the entry and the interrupt
+void commit_expect(Bench &b, int id, const Profile &p, int expected, const std::string &what) {
+  if (b.failed()) return;
+  if (expected == 0) {
+    commit_checked(b, id, p);
+    if (b.failed()) b.fail(what + ": " + b.error());
+    return;
+  }
+  const Profile before = b.entry(id);
+  const bool was_valid = b.valid(id);
+  b.write(TK_IRS_IRQ_STATUS, TK_IRS_IRQ_REFUSED_MASK);
+  b.clear_switches();
+  b.clear_writes();
+  b.stage(p);
+  b.write(TK_IRS_COMMIT, uint32_t(id));
+  const int reason = b.status_reason(b.wait_commit());
+  b.require(reason == expected, what + ": reason " + std::to_string(reason) + ", expected " +
+                                    std::to_string(expected));
+  b.require(b.read(TK_IRS_IRQ_STATUS) & TK_IRS_IRQ_REFUSED_MASK, what + ": IRQ_STATUS.REFUSED");
+  b.write(TK_IRS_IRQ_STATUS, TK_IRS_IRQ_REFUSED_MASK);
+  b.require(b.switches().empty() && b.writes().empty() && b.entry(id) == before &&
+                b.valid(id) == was_valid,
+            what + ": refused commit changed the entry");
+  if (was_valid) {
+    b.expect(TK_IRS_PROF_TRIAL0(id), trial0_word(before.trial), what + ": PROF_TRIAL0 kept");
+    b.expect(TK_IRS_PROF_TRIAL1(id), trial1_word(before.trial), what + ": PROF_TRIAL1 kept");
+  }
+}
+
+Trial make_trial(int count, std::array<int, kTrials> erase, std::array<int, kTrials> cap) {
+  Trial t;
+  t.count = count;
+  t.erase = erase;
+  t.cap = cap;
+  return t;
+}
+
+// Rule 9 at the edge of each of its rules, on rows of different K
+void test_trial_rules(Bench &b) {
+  const int id = 11;
+  const int trial = b.erasure() ? TK_IRS_REASON_TRIAL : 0;
+
+  // l = 3, N = 100, N - K of 20, 10 and 30: sum 60, least 10. t_max_k is 8,
+  // 6 and 4 for e of 2, 4 and 6. Rows 3 to 7 have N - K = 1 and are not
+  // checked.
+  Profile p;
+  p.rows = 3;
+  p.length = 100;
+  p.dim = {80, 90, 70, 99, 99, 99, 99, 99};
+  p.cap = 10;
+  p.trial = make_trial(3, {2, 4, 6}, {8, 6, 4});
+  std::vector<std::pair<Profile, int>> cases;
+  auto add = [&](const Profile &q, int reason) { cases.push_back({q, reason}); };
+  add(p, 0);
+
+  // a: e_1 above 0, each e_k above the one before
+  Profile q = p;
+  q.trial.erase = {0, 4, 6};
+  add(q, trial);
+  q.trial.erase = {2, 2, 6};
+  add(q, trial);
+  q.trial.erase = {2, 4, 3};
+  q.trial.cap = {8, 6, 0};
+  add(q, trial);
+  q = p;
+  q.trial.count = 1;
+  q.trial.erase = {0, 0, 0};
+  q.trial.cap = {0, 0, 0};
+  add(q, trial);
+
+  // b: e_k at most 32, with every row's N - K at 32
+  Profile wide;
+  wide.rows = 2;
+  wide.length = 255;
+  wide.dim = {223, 223, 1, 1, 1, 1, 1, 1};
+  wide.cap = 21;
+  wide.trial = make_trial(1, {32, 0, 0}, {0, 0, 0});
+  add(wide, 0);
+  wide.trial = make_trial(2, {31, 32, 0}, {0, 0, 0});
+  add(wide, 0);
+  wide.trial = make_trial(2, {31, 33, 0}, {0, 0, 0});
+  add(wide, trial);
+  wide.trial = make_trial(1, {63, 0, 0}, {0, 0, 0});
+  add(wide, trial);
+
+  // c: e_k at most N - K of every row, the least being row 1
+  q = p;
+  q.trial.erase = {2, 4, 10};
+  q.trial.cap = {8, 6, 0};
+  add(q, 0);
+  q.trial.erase = {2, 4, 11};
+  add(q, trial);
+  q.trial.erase = {11, 12, 13};
+  q.trial.cap = {0, 0, 0};
+  add(q, trial);
+
+  // d: c_k (l + 1) at most the sum of N - K_r - e_k, with N - K of 20 in
+  // every row: e = 2 gives floor(54 / 4) = 13 against 18 for rule e
+  Profile even = p;
+  even.dim = {80, 80, 80, 99, 99, 99, 99, 99};
+  even.trial = make_trial(1, {2, 0, 0}, {13, 0, 0});
+  add(even, 0);
+  even.trial.cap[0] = 14;
+  add(even, trial);
+  even.trial = make_trial(3, {1, 2, 3}, {14, 13, 12});
+  add(even, 0);
+  even.trial.cap = {14, 13, 13};
+  add(even, trial);
+  even.trial.cap = {15, 13, 12};
+  add(even, trial);
+
+  // e: c_k at most N - K_r - e_k, with N - K of 30, 30 and 4: e = 2 gives 2
+  // against 14 for rule d
+  Profile uneven = p;
+  uneven.dim = {70, 70, 96, 99, 99, 99, 99, 99};
+  uneven.cap = 4;
+  uneven.trial = make_trial(2, {1, 2, 0}, {3, 2, 0});
+  add(uneven, 0);
+  uneven.trial.cap = {3, 3, 0};
+  add(uneven, trial);
+  uneven.trial.cap = {4, 2, 0};
+  add(uneven, trial);
+
+  // Trials past TRIALS are stored as written, unchecked
+  q = p;
+  q.trial = make_trial(1, {2, 0, 63}, {8, 63, 63});
+  add(q, 0);
+  q.trial = make_trial(0, {0, 63, 1}, {63, 0, 63});
+  add(q, 0);
+  q.trial = make_trial(2, {2, 4, 1}, {8, 6, 63});
+  add(q, 0);
+  q.trial = make_trial(2, {2, 4, 1}, {8, 7, 63});
+  add(q, trial);
+
+  // Reasons 1 to 7 come first
+  q = p;
+  q.trial.erase = {0, 0, 0};
+  q.cap = 16;
+  add(q, TK_IRS_REASON_CAP_SUM);
+  q.cap = 11;
+  add(q, TK_IRS_REASON_CAP_MAX);
+  q.cap = 0;
+  q.policy = 3;
+  add(q, TK_IRS_REASON_POLICY);
+  q.policy = 0;
+  q.rows = 0;
+  add(q, TK_IRS_REASON_ROWS);
+
+  for (const auto &item : cases) {
+    if (b.failed()) break;
+    const int model = validate_trial(item.first, b.erasure());
+    if (model != item.second) {
+      b.fail("trial case " + hex(trial0_word(item.first.trial)) + " " +
+             hex(trial1_word(item.first.trial)) + ": model gives " + std::to_string(model) +
+             ", table " + std::to_string(item.second));
+      break;
+    }
+    commit_expect(b, id, item.first, item.second,
+                  "trial case " + hex(trial0_word(item.first.trial)) + " " +
+                      hex(trial1_word(item.first.trial)));
+  }
+  std::printf("regs_unit: %zu directed trial words\n", cases.size());
+}
+
+// Random trial words near the edges of their rules, checked against the model
+void test_trial_random(Bench &b, int rounds) {
+  int refused = 0;
+  for (int i = 0; i < rounds && !b.failed(); i++) {
+    Profile p = valid_profile(b, b.pick(1, 8));
+    if (b.chance(0.05)) p.cap = b.pick(0, 63);
+    Trial &t = p.trial;
+    switch (b.pick(0, 5)) {
+      case 0:
+        t.cap[b.pick(0, kTrials - 1)] += b.pick(1, 2);
+        break;
+      case 1:
+        t.erase[b.pick(0, kTrials - 1)] += b.pick(-2, 2);
+        break;
+      case 2: {
+        const int r = b.pick(0, p.rows - 1);
+        p.dim[r] = std::min(p.length - 1, p.dim[r] + b.pick(1, 3));
+        break;
+      }
+      case 3:
+        t.count = b.pick(0, kTrials);
+        break;
+      case 4:
+        for (int k = 0; k < kTrials; k++) {
+          t.erase[k] = b.pick(0, 40);
+          t.cap[k] = b.pick(0, 20);
+        }
+        t.count = kTrials;
+        break;
+      default:
+        break;
+    }
+    for (int k = 0; k < kTrials; k++) {
+      t.erase[k] = std::clamp(t.erase[k], 0, 63);
+      t.cap[k] = std::min(t.cap[k], 63);
+    }
+    const int expected = validate_trial(p, b.erasure());
+    if (expected < 0) {
+      b.fail("model and bench disagree on reasons 1 to 7");
+      break;
+    }
+    if (expected != 0) refused++;
+    commit_expect(b, b.pick(0, kProfiles - 1), p, expected,
+                  "random trial word " + hex(trial0_word(t)) + " " + hex(trial1_word(t)) +
+                      " on " + hex(cfg_word(p)) + " " + hex(dim_word(p, 0)) + " " +
+                      hex(dim_word(p, 1)));
+  }
+  std::printf("regs_unit: %d random trial words, %d refused\n", rounds, refused);
+}
+
+// Trial registers read back their fields, reserved bits 0, and 0 in a build
+// without erasures; the committed page decodes on its own
+void test_trial_registers(Bench &b) {
+  for (int i = 0; i < 40 && !b.failed(); i++) {
+    const uint32_t w0 = uint32_t(b.pick(0, 0x7FFFFFFF)) << 1 | uint32_t(b.pick(0, 1));
+    const uint32_t w1 = uint32_t(b.pick(0, 0x7FFFFFFF)) << 1 | uint32_t(b.pick(0, 1));
+    const uint32_t m0 = TK_IRS_TRIAL0_TRIALS_MASK | TK_IRS_TRIAL0_E_MASK(1) |
+                        TK_IRS_TRIAL0_E_MASK(2) | TK_IRS_TRIAL0_E_MASK(3);
+    const uint32_t m1 = TK_IRS_TRIAL1_C_MASK(1) | TK_IRS_TRIAL1_C_MASK(2) |
+                        TK_IRS_TRIAL1_C_MASK(3);
+    const uint32_t keep0 = b.erasure() ? w0 & m0 : 0;
+    const uint32_t keep1 = b.erasure() ? w1 & m1 : 0;
+    b.write(TK_IRS_HDR_TRIAL0, w0);
+    b.write(TK_IRS_HDR_TRIAL1, w1);
+    b.write(TK_IRS_STAGE_TRIAL0, w1);
+    b.write(TK_IRS_STAGE_TRIAL1, w0);
+    b.expect(TK_IRS_HDR_TRIAL0, keep0, "HDR_TRIAL0");
+    b.expect(TK_IRS_HDR_TRIAL1, keep1, "HDR_TRIAL1");
+    b.expect(TK_IRS_STAGE_TRIAL0, b.erasure() ? w1 & m0 : 0, "STAGE_TRIAL0");
+    b.expect(TK_IRS_STAGE_TRIAL1, b.erasure() ? w0 & m1 : 0, "STAGE_TRIAL1");
+    b.require(b.hdr_trial() == trial_from_words(keep0, keep1), "hdr_trial_o");
+  }
+  b.write(TK_IRS_HDR_TRIAL0, 0);
+  b.write(TK_IRS_HDR_TRIAL1, 0);
+
+  // Free words of both profile pages, and writes to the read-only page
+  for (int p = 0; p < kProfiles && !b.failed(); p++) {
+    const uint32_t word0 = trial0_word(b.entry(p).trial);
+    const uint32_t word1 = trial1_word(b.entry(p).trial);
+    b.write(TK_IRS_PROF_TRIAL0(p), 0xFFFFFFFFu);
+    b.write(TK_IRS_PROF_TRIAL1(p), 0xFFFFFFFFu);
+    b.expect(TK_IRS_PROF_TRIAL0(p), word0, "PROF_TRIAL0 after a write");
+    b.expect(TK_IRS_PROF_TRIAL1(p), word1, "PROF_TRIAL1 after a write");
+    b.expect(TK_IRS_PROF_TRIAL0(p) + 0x8u, 0, "free word 0x408 + 16p");
+    b.expect(TK_IRS_PROF_TRIAL0(p) + 0xCu, 0, "free word 0x40C + 16p");
+    b.expect(TK_IRS_PROF_CFG(p) + 0xCu, 0, "free word 0x10C + 16p");
+    b.expect(TK_IRS_PROF_TRIAL0(p) + 0x2u, word0, "PROF_TRIAL0, byte address bits ignored");
+  }
+  for (uint32_t addr : {0x03Cu, 0x0FCu, 0x3FCu, 0x500u, 0x504u, 0x800u, 0xC00u, 0xFFCu}) {
+    b.expect(addr, 0, "unmapped " + hex(addr));
+  }
+  b.require(!b.irq() && !(b.read(TK_IRS_IRQ_STATUS) & TK_IRS_IRQ_REFUSED_MASK),
+            "trial register writes raised an interrupt");
 }
 
 // IRQ status, enable, W1C and the output
@@ -773,13 +1182,17 @@ int main(int argc, char **argv) {
   if (!bench.failed()) test_generators(bench, 12);
   if (!bench.failed()) test_bank_wait(bench);
   if (!bench.failed()) test_irq(bench);
+  if (!bench.failed()) test_trial_rules(bench);
+  if (!bench.failed()) test_trial_random(bench, 600);
+  if (!bench.failed()) test_trial_registers(bench);
   if (!bench.failed()) {
     bench.reset();
     test_reset(bench);
   }
 
-  std::printf("regs_unit: seed %u, encoder %d, %llu cycles, %llu accesses, %llu write stalls\n",
-              seed, int(bench.encoder()), (unsigned long long)bench.cycles(),
+  std::printf("regs_unit: seed %u, encoder %d, erasure %d, %llu cycles, %llu accesses, "
+              "%llu write stalls\n",
+              seed, int(bench.encoder()), int(bench.erasure()), (unsigned long long)bench.cycles(),
               (unsigned long long)bench.accesses_, (unsigned long long)bench.write_stalls_);
   if (bench.failed()) {
     std::printf("TEST regs_unit: FAIL %s\n", bench.error().c_str());

@@ -4,51 +4,56 @@
 module tb_regs
   import tk_pkg::*;
 #(
-  parameter bit ENCODER_EN = 1
+  parameter bit ENCODER_EN = 1,
+  parameter bit ERASURE_EN = 1
 ) (
-  input  logic                                  clk_i,
-  input  logic                                  rst_ni,
-  input  logic                                  apb_psel_i,
-  input  logic                                  apb_penable_i,
-  input  logic                                  apb_pwrite_i,
-  input  logic [                          11:0] apb_paddr_i,
-  input  logic [                          31:0] apb_pwdata_i,
-  output logic                                  apb_pready_o,
-  output logic [                          31:0] apb_prdata_o,
-  output logic                                  apb_pslverr_o,
-  output logic [NUM_PROFILES*$bits(profile_t)-1:0] profiles_o,
-  output logic [$bits(hdr_cfg_t)-1:0]             hdr_cfg_o,
-  output logic [                NUM_PROFILES-1:0] profile_valid_o,
-  output logic [                NUM_PROFILES-1:0] gen_bank_o,
-  input  logic [              2*NUM_PROFILES-1:0] gen_busy_i,
-  input  logic                                  event_valid_i,
-  input  logic [                          63:0] event_i,
-  input  logic                                  enc_len_err_i,
-  input  logic                                  stats_saturated_i,
-  output logic                                  stats_clear_o,
-  output logic                                  irq_o,
-  output logic                                  gen_wr_valid_o,
-  output logic                                  gen_wr_ready_o,
-  output logic                                  gen_wr_bank_o,
-  output logic [                GEN_ADDR_W-1:0] gen_wr_addr_o,
-  output logic [                     GEN_W-1:0] gen_wr_data_o,
-  input  logic                                  gen_rd_valid_i,
-  input  logic                                  gen_rd_bank_i,
-  input  logic [                GEN_ADDR_W-1:0] gen_rd_addr_i,
-  output logic                                  gen_rsp_valid_o,
-  output logic [                     GEN_W-1:0] gen_rsp_data_o
+  input  logic                                       clk_i,
+  input  logic                                       rst_ni,
+  input  logic                                       apb_psel_i,
+  input  logic                                       apb_penable_i,
+  input  logic                                       apb_pwrite_i,
+  input  logic [                               11:0] apb_paddr_i,
+  input  logic [                               31:0] apb_pwdata_i,
+  output logic                                       apb_pready_o,
+  output logic [                               31:0] apb_prdata_o,
+  output logic                                       apb_pslverr_o,
+  output logic [  NUM_PROFILES*$bits(profile_t)-1:0] profiles_o,
+  output logic [               $bits(hdr_cfg_t)-1:0] hdr_cfg_o,
+  output logic [NUM_PROFILES*$bits(trial_cfg_t)-1:0] trials_o,
+  output logic [             $bits(trial_cfg_t)-1:0] hdr_trial_o,
+  output logic [                   NUM_PROFILES-1:0] profile_valid_o,
+  output logic [                   NUM_PROFILES-1:0] gen_bank_o,
+  input  logic [                 2*NUM_PROFILES-1:0] gen_busy_i,
+  input  logic                                       event_valid_i,
+  input  logic [                               63:0] event_i,
+  input  logic                                       enc_len_err_i,
+  input  logic                                       stats_saturated_i,
+  output logic                                       stats_clear_o,
+  output logic                                       irq_o,
+  output logic                                       gen_wr_valid_o,
+  output logic                                       gen_wr_ready_o,
+  output logic                                       gen_wr_bank_o,
+  output logic [                     GEN_ADDR_W-1:0] gen_wr_addr_o,
+  output logic [                          GEN_W-1:0] gen_wr_data_o,
+  input  logic                                       gen_rd_valid_i,
+  input  logic                                       gen_rd_bank_i,
+  input  logic [                     GEN_ADDR_W-1:0] gen_rd_addr_i,
+  output logic                                       gen_rsp_valid_o,
+  output logic [                          GEN_W-1:0] gen_rsp_data_o
 );
 
-  profile_t [NUM_PROFILES-1:0] profiles;
-  logic                        stats_read;
-  logic     [            11:0] stats_addr;
-  logic                        gen_rd_ready;
-  logic     [   2*GEN_W-1:0]   gen_row;
-  logic                        gen_half_q;
+  profile_t   [NUM_PROFILES-1:0] profiles;
+  trial_cfg_t [NUM_PROFILES-1:0] trials;
+  trial_cfg_t                    hdr_trial;
+  logic                          stats_read;
+  logic       [            11:0] stats_addr;
+  logic                          gen_rd_ready;
+  logic       [   2*GEN_W-1:0]   gen_row;
+  logic                          gen_half_q;
 
   tk_regs #(
     .ENCODER_EN (ENCODER_EN),
-    .ERASURE_EN (1'b1),
+    .ERASURE_EN (ERASURE_EN),
     .NUM_ENGINES(3)
   ) u_regs (
     .clk_i            (clk_i),
@@ -66,6 +71,8 @@ module tb_regs
     .profiles_o       (profiles),
     .profile_valid_o  (profile_valid_o),
     .hdr_cfg_o        (hdr_cfg_o),
+    .trials_o         (trials),
+    .hdr_trial_o      (hdr_trial),
     .event_valid_i    (event_valid_i),
     .event_i          (status_t'(event_i)),
     .enc_len_err_i    (enc_len_err_i),
@@ -109,7 +116,9 @@ module tb_regs
 
   assign gen_rsp_data_o = gen_half_q ? gen_row[GEN_W+:GEN_W] : gen_row[GEN_W-1:0];
 
-  assign profiles_o = profiles;
+  assign profiles_o  = profiles;
+  assign trials_o    = trials;
+  assign hdr_trial_o = hdr_trial;
 
   logic unused_bench;
   assign unused_bench = ^{stats_read, stats_addr, gen_rd_ready};
