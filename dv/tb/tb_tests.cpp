@@ -168,7 +168,10 @@ void test_regs_reset(Env& env, const Options&) {
   for (uint32_t addr = TK_IRS_STATS_BASE; addr <= TK_IRS_STATS_END; addr += 4) {
     expect_read(env, addr, 0, "statistics " + hex32(addr));
   }
-  const uint32_t unmapped[] = {0x018, 0x01C, 0x034, 0x0FC, 0x400, 0x800, 0xFFC};
+  const uint32_t trial_regs[] = {TK_IRS_STAGE_TRIAL0, TK_IRS_STAGE_TRIAL1, TK_IRS_HDR_TRIAL0,
+                                 TK_IRS_HDR_TRIAL1, TK_IRS_PROF_TRIAL0(0), TK_IRS_PROF_TRIAL1(15)};
+  for (uint32_t addr : trial_regs) expect_read(env, addr, 0, "trial register " + hex32(addr));
+  const uint32_t unmapped[] = {0x03C, 0x0FC, 0x408, 0x4FC, 0x800, 0xFFC};
   for (uint32_t addr : unmapped) expect_read(env, addr, 0, "unmapped " + hex32(addr));
   require(env, !env.pins_out().irq, "irq_o high after reset");
 
@@ -178,13 +181,15 @@ void test_regs_reset(Env& env, const Options&) {
   env.write(TK_IRS_STATUS, 0xFFFFFFFFu);
   env.write(TK_IRS_PROF_CFG(2), 0x80001F01u);
   env.write(TK_IRS_FRAMES_CLEAN, 5);
-  env.write(0x034, 0xFFFFFFFFu);
+  env.write(0x03C, 0xFFFFFFFFu);
+  env.write(TK_IRS_PROF_TRIAL0(2), 0xFFFFFFFFu);
   expect_read(env, TK_IRS_ID, TK_IRS_ID_VALUE, "ID after write");
   expect_read(env, TK_IRS_BUILD, build, "BUILD after write");
   expect_read(env, TK_IRS_STATUS, 0, "STATUS after write");
   expect_read(env, TK_IRS_PROF_CFG(2), 0, "PROF_CFG after write");
   expect_read(env, TK_IRS_FRAMES_CLEAN, 0, "FRAMES_CLEAN after write");
-  expect_read(env, 0x034, 0, "unmapped after write");
+  expect_read(env, 0x03C, 0, "unmapped after write");
+  expect_read(env, TK_IRS_PROF_TRIAL0(2), 0, "PROF_TRIAL0 after write");
 }
 
 void test_regs_rw(Env& env, const Options&) {

@@ -1365,6 +1365,15 @@ std::vector<RegSpec> register_map(const Env& env, const EncOptions& options) {
   uint32_t hdr_mask = TK_IRS_HDR_ENABLE_MASK | TK_IRS_HDR_CAP_MASK |
                       TK_IRS_HDR_POLICY_MASK;
   if (options.erasure_expected()) hdr_mask |= TK_IRS_HDR_ERASURE_EN_MASK;
+  uint32_t trial0_mask = 0;
+  uint32_t trial1_mask = 0;
+  if (options.erasure_expected()) {
+    trial0_mask = TK_IRS_TRIAL0_TRIALS_MASK;
+    for (unsigned k = 1; k <= 3; ++k) {
+      trial0_mask |= TK_IRS_TRIAL0_E_MASK(k);
+      trial1_mask |= TK_IRS_TRIAL1_C_MASK(k);
+    }
+  }
   std::vector<RegSpec> map = {
       {TK_IRS_ID, "ID", Access::kRo, TK_IRS_ID_VALUE, 0},
       {TK_IRS_BUILD, "BUILD", Access::kRo, expected_build(env, options), 0},
@@ -1377,12 +1386,18 @@ std::vector<RegSpec> register_map(const Env& env, const EncOptions& options) {
       {TK_IRS_STAGE_DIM1, "STAGE_DIM1", Access::kRw, 0, 0xFFFFFFFFu},
       {TK_IRS_COMMIT, "COMMIT", Access::kWo, 0, 0},
       {TK_IRS_HDR_CFG, "HDR_CFG", Access::kRw, 0, hdr_mask},
+      {TK_IRS_STAGE_TRIAL0, "STAGE_TRIAL0", Access::kRw, 0, trial0_mask},
+      {TK_IRS_STAGE_TRIAL1, "STAGE_TRIAL1", Access::kRw, 0, trial1_mask},
+      {TK_IRS_HDR_TRIAL0, "HDR_TRIAL0", Access::kRw, 0, trial0_mask},
+      {TK_IRS_HDR_TRIAL1, "HDR_TRIAL1", Access::kRw, 0, trial1_mask},
   };
   for (unsigned p = 0; p < TK_IRS_PROFILES; ++p) {
     const std::string index = "(" + std::to_string(p) + ")";
     map.push_back({TK_IRS_PROF_CFG(p), "PROF_CFG" + index, Access::kRo, 0, 0});
     map.push_back({TK_IRS_PROF_DIM0(p), "PROF_DIM0" + index, Access::kRo, 0, 0});
     map.push_back({TK_IRS_PROF_DIM1(p), "PROF_DIM1" + index, Access::kRo, 0, 0});
+    map.push_back({TK_IRS_PROF_TRIAL0(p), "PROF_TRIAL0" + index, Access::kRo, 0, 0});
+    map.push_back({TK_IRS_PROF_TRIAL1(p), "PROF_TRIAL1" + index, Access::kRo, 0, 0});
   }
   for (uint32_t addr = TK_IRS_STATS_BASE; addr <= TK_IRS_STATS_END; addr += 4) {
     map.push_back({addr, "statistics " + hex32(addr), Access::kRo, 0, 0});
@@ -1391,10 +1406,14 @@ std::vector<RegSpec> register_map(const Env& env, const EncOptions& options) {
 }
 
 std::vector<uint32_t> unmapped_words() {
-  std::vector<uint32_t> list = {0x018, 0x01C};
-  for (uint32_t addr = 0x034; addr < TK_IRS_PROF_BASE; addr += 4) list.push_back(addr);
-  for (unsigned p = 0; p < TK_IRS_PROFILES; ++p) list.push_back(TK_IRS_PROF_CFG(p) + 0xC);
-  for (uint32_t addr = 0x400; addr < 0x1000; addr += 0x44) list.push_back(addr & ~3u);
+  std::vector<uint32_t> list;
+  for (uint32_t addr = 0x03C; addr < TK_IRS_PROF_BASE; addr += 4) list.push_back(addr);
+  for (unsigned p = 0; p < TK_IRS_PROFILES; ++p) {
+    list.push_back(TK_IRS_PROF_CFG(p) + 0xC);
+    list.push_back(TK_IRS_PROF_TRIAL0(p) + 0x8);
+    list.push_back(TK_IRS_PROF_TRIAL0(p) + 0xC);
+  }
+  for (uint32_t addr = 0x500; addr < 0x1000; addr += 0x44) list.push_back(addr & ~3u);
   list.push_back(0xFFC);
   return list;
 }
