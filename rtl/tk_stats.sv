@@ -37,7 +37,9 @@ module tk_stats
   localparam int unsigned CNT_ENC_FRAME = 8;
   localparam int unsigned CNT_ENC_LEN   = 9;
   localparam int unsigned CNT_HEADER    = 10;
-  localparam int unsigned CNT_CAUSE     = 11;
+  localparam int unsigned CNT_TRIAL     = 11;
+  localparam int unsigned CNT_TRIALS    = 12;
+  localparam int unsigned CNT_CAUSE     = 13;
   localparam int unsigned CNT_HIST      = CNT_CAUSE + CAUSES;
   localparam int unsigned NUM_COUNTS    = CNT_HIST + T_BINS;
 
@@ -59,6 +61,7 @@ module tk_stats
   logic    [NUM_COUNTS-1:0] bump_q;
   addend_t                  corrected_q;
   addend_t                  erasures_q;
+  logic    [   TRIAL_W-1:0] trial_q;
 
   always_comb begin
     bump = '0;
@@ -72,6 +75,8 @@ module tk_stats
       bump[CNT_HEADER]    = event_i.outcome == OUT_HEADER;
       bump[CNT_SYMBOLS]   = 1'b1;
       bump[CNT_ERASURES]  = 1'b1;
+      bump[CNT_TRIAL]     = (event_i.outcome == OUT_CORRECTED) && (event_i.trial != '0);
+      bump[CNT_TRIALS]    = event_i.trial != '0;
       for (int c = 1; c <= CAUSES; c++) begin
         bump[CNT_CAUSE+c-1] = (event_i.outcome == OUT_FAILED) && (event_i.cause == cause_e'(c));
       end
@@ -97,6 +102,7 @@ module tk_stats
     if (event_valid_i) begin
       corrected_q <= event_i.corrected;
       erasures_q  <= event_i.erasures;
+      trial_q     <= event_i.trial;
     end
   end
 
@@ -117,6 +123,8 @@ module tk_stats
       assign addend = corrected_q;
     end else if (i == CNT_ERASURES) begin : gen_erasures
       assign addend = erasures_q;
+    end else if (i == CNT_TRIALS) begin : gen_trials
+      assign addend = addend_t'(trial_q);
     end else begin : gen_one
       assign addend = addend_t'(1);
     end
@@ -204,6 +212,8 @@ module tk_stats
                                == (event_i.cause != CAUSE_NONE)))
   `TK_ASSERT(EventCauseRange_A,
              event_valid_i && (event_i.outcome != OUT_HEADER) |-> event_i.cause <= CAUSE_CONSISTENCY)
+  `TK_ASSERT(EventTrial_A, event_valid_i && (event_i.trial != '0) |->
+                          (event_i.outcome == OUT_CORRECTED) || (event_i.outcome == OUT_FAILED))
   `TK_ASSERT(
       EventCorrectedT_A,
       event_valid_i && (event_i.outcome == OUT_CORRECTED) |-> event_i.t <= LEN_W'(MAX_PARITY))
@@ -213,6 +223,7 @@ module tk_stats
   `TK_ASSERT(OneHistCount_A, $onehot0(bump_q[CNT_HIST+T_BINS-1:CNT_HIST]))
   `TK_ASSERT(CauseWhenFailed_A, |bump_q[CNT_HIST-1:CNT_CAUSE] |-> bump_q[CNT_FAILED])
   `TK_ASSERT(HistWhenCorrected_A, |bump_q[CNT_HIST+T_BINS-1:CNT_HIST] |-> bump_q[CNT_CORRECTED])
+  `TK_ASSERT(TrialWhenCorrected_A, bump_q[CNT_TRIAL] |-> bump_q[CNT_CORRECTED] && bump_q[CNT_TRIALS])
 
   for (genvar i = 0; i < NUM_COUNTS; i++) begin : gen_count_checks
     `TK_ASSERT(NoWrap_A, !clear_i |=> count_q[i] >= $past(count_q[i]))

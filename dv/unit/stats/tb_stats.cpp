@@ -23,11 +23,14 @@ constexpr uint32_t kErasures   = 0x21C;
 constexpr uint32_t kEncFrames  = 0x220;
 constexpr uint32_t kEncLenErr  = 0x224;
 constexpr uint32_t kHeader     = 0x228;
+constexpr uint32_t kTrialFrames = 0x22C;
+constexpr uint32_t kTrialsRun  = 0x230;
 constexpr uint32_t kFailCause  = 0x240;
 constexpr uint32_t kHistT      = 0x280;
 constexpr uint32_t kCountMax   = 0xFFFFFFFFu;
 constexpr int      kCauses     = 11;
-constexpr int      kNumCounts  = 11 + kCauses + 33;
+constexpr int      kFrameWords = 13;
+constexpr int      kNumCounts  = kFrameWords + kCauses + 33;
 
 constexpr int kOutCorrected = 1;
 constexpr int kOutFailed    = 2;
@@ -36,9 +39,9 @@ constexpr int kOutHeader    = 6;
 
 // Counter offset of the design's counter index, used only to preset counters
 uint32_t counter_offset(int index) {
-  if (index < 11) return kPageBase + 4u * index;
-  if (index < 11 + kCauses) return kFailCause + 4u * (index - 10);
-  return kHistT + 4u * (index - 11 - kCauses);
+  if (index < kFrameWords) return kPageBase + 4u * index;
+  if (index < kFrameWords + kCauses) return kFailCause + 4u * (index - kFrameWords + 1);
+  return kHistT + 4u * (index - kFrameWords - kCauses);
 }
 
 struct Event {
@@ -50,6 +53,7 @@ struct Event {
   int corrected = 0;
   int seq = 0;
   int profile = 0;
+  int trial = 0;
   bool enc_frame = false;
   bool enc_len_err = false;
 };
@@ -63,6 +67,7 @@ uint64_t pack(const Event &e) {
   word |= uint64_t(e.t & 0x3F) << 28;
   word |= uint64_t(e.erasures & 0x1FF) << 36;
   word |= uint64_t(e.corrected & 0x1FF) << 48;
+  word |= uint64_t(e.trial & 0x3) << 61;
   return word;
 }
 
@@ -93,6 +98,8 @@ struct Model {
         add(kFailCause + 4u * e.cause, 1);
       }
       if (e.outcome == kOutCorrected && e.t <= 32) add(kHistT + 4u * e.t, 1);
+      if (e.outcome == kOutCorrected && e.trial > 0) add(kTrialFrames, 1);
+      if (e.trial > 0) add(kTrialsRun, uint32_t(e.trial));
     }
     if (e.enc_frame) add(kEncFrames, 1);
     if (e.enc_len_err) add(kEncLenErr, 1);
@@ -209,6 +216,7 @@ class Bench {
     } else if (e.outcome == kOutCorrected) {
       e.t = pick(0, 32);
     }
+    if (e.outcome == kOutCorrected || e.outcome == kOutFailed) e.trial = pick(0, 3);
     e.corrected = pick(0, 511);
     e.erasures = pick(0, 511);
     e.seq = pick(0, 0xFFFF);
@@ -227,6 +235,7 @@ class Bench {
   }
 
   int saturated_pulses() const { return saturated_pulses_; }
+  uint32_t counter(uint32_t offset) const { return model_.read(offset); }
 
  private:
   // Inputs settle in the time step before the edge, so assertions sample them
@@ -281,6 +290,32 @@ void test_random(Bench &bench, int clocks) {
   bench.sweep();
 }
 
+// Trial counters against fixed totals: every TRIAL of corrected and failed
+// frames, back to back
+void test_trials(Bench &bench) {
+  bench.step(Event(), true, false, 0);
+  bench.wait(2);
+  for (int outcome : {kOutCorrected, kOutFailed}) {
+    for (int trial = 0; trial <= 3; trial++) {
+      Event e;
+      e.valid = true;
+      e.outcome = outcome;
+      e.cause = outcome == kOutFailed ? 2 : 0;
+      e.t = 3;
+      e.trial = trial;
+      bench.step(e, false, false, 0);
+    }
+  }
+  bench.wait(2);
+  bench.step(Event(), false, true, kTrialFrames);
+  bench.step(Event(), false, true, kTrialsRun);
+  if (bench.counter(kTrialFrames) != 3 || bench.counter(kTrialsRun) != 12) {
+    bench.fail("trial counters " + std::to_string(bench.counter(kTrialFrames)) + " and " +
+               std::to_string(bench.counter(kTrialsRun)) + ", expected 3 and 12");
+  }
+  bench.sweep();
+}
+
 // A clear in the clock of an event, or while it is staged, leaves 0
 void test_clear(Bench &bench) {
   for (int lag = 0; lag < 3 && !bench.failed(); lag++) {
@@ -322,6 +357,7 @@ int main(int argc, char **argv) {
   bench.reset();
   bench.sweep();
   test_random(bench, 20000);
+  if (!bench.failed()) test_trials(bench);
   if (!bench.failed()) test_clear(bench);
   if (!bench.failed()) test_saturate(bench);
   if (!bench.failed()) test_random(bench, 5000);
