@@ -81,6 +81,8 @@ struct LocateProbe {
   bool     capacity  = false;
   int      len      = 0;
   uint16_t seq      = 0;
+  int      pass     = 0;                        // 0, or trial k
+  int      erase    = 0;                        // e_k of the pass
   std::array<uint8_t, kProbeTaps> lambda{};
   std::array<uint8_t, kProbeRows> erased{};
 };

@@ -81,6 +81,8 @@ struct LocateLayout {
   Field lambda{"lambda[0]", 0, 0, 8};
   Field seq{"sd.desc.seq", 0, 0, 16};
   Field erased{"sd.erased[0]", 0, 0, 6};
+  Field pass{"pass", 0, 0, 2};
+  Field erase{"erase", 0, 0, 6};
   int   lambda_stride = 0;
   int   erased_stride = 0;
 };
@@ -105,6 +107,10 @@ LocateLayout read_layout(int bus_words) {
   layout.seq.width = int(Layout::LocateSeqW);
   layout.erased.lsb = int(Layout::LocateErasedLsb);
   layout.erased.width = int(Layout::LocateErasedW);
+  layout.pass.lsb = int(Layout::LocatePassLsb);
+  layout.pass.width = int(Layout::LocatePassW);
+  layout.erase.lsb = int(Layout::LocateEraseLsb);
+  layout.erase.width = int(Layout::LocateEraseW);
   layout.lambda_stride = int(Layout::LocateLambdaStride);
   layout.erased_stride = int(Layout::LocateErasedStride);
 
@@ -121,7 +127,8 @@ LocateLayout read_layout(int bus_words) {
   expect("lambda stride", layout.lambda_stride, layout.lambda.want_width);
   expect("erased stride", layout.erased_stride, layout.erased.want_width);
   const Field* fields[] = {&layout.decode, &layout.ambiguous, &layout.capacity, &layout.len,
-                           &layout.lambda, &layout.seq, &layout.erased};
+                           &layout.lambda, &layout.seq, &layout.erased, &layout.pass,
+                           &layout.erase};
   for (const Field* field : fields) {
     expect(std::string(field->name) + " width", field->width, field->want_width);
     if (field->lsb + field->width > width) {
@@ -261,6 +268,8 @@ class VerilatorDut : public Dut {
     probe->capacity = field(bus, words, layout_.capacity) != 0;
     probe->len = int(field(bus, words, layout_.len));
     probe->seq = uint16_t(field(bus, words, layout_.seq));
+    probe->pass = int(field(bus, words, layout_.pass));
+    probe->erase = int(field(bus, words, layout_.erase));
     for (int i = 0; i < kProbeTaps; ++i) {
       probe->lambda[i] = uint8_t(field(bus, words, layout_.lambda.lsb + i * layout_.lambda_stride,
                                        layout_.lambda.width));

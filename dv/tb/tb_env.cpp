@@ -32,9 +32,9 @@ std::string status_text(uint64_t record) {
   char text[200];
   std::snprintf(text, sizeof text,
                 "seq %d profile %d outcome %d cause %d t %d erasures %d corrected %d header %d "
-                "hdr_fixed %d (0x%016llx)",
+                "hdr_fixed %d trial %d (0x%016llx)",
                 st.seq, st.profile, st.outcome, st.cause, st.t, st.erasures, st.corrected,
-                st.header, st.hdr_fixed, static_cast<unsigned long long>(record));
+                st.header, st.hdr_fixed, st.trial, static_cast<unsigned long long>(record));
   return text;
 }
 
@@ -79,6 +79,10 @@ Env::Env(int argc, char** argv, uint64_t seed)
   encoder_built = (build & TK_IRS_BUILD_ENCODER_EN_MASK) != 0;
   erasure_built = (build & TK_IRS_BUILD_ERASURE_EN_MASK) != 0;
   model_ = tkm::Model(field_poly, tkm::Build{erasure_built, encoder_built});
+  for (int i = 1; i < argc; ++i) {
+    if (std::string(argv[i]) == "--model-only") model_only = true;
+  }
+  if (model_only) std::printf("model-only run: frames checked against the model, not the RTL\n");
 }
 
 Env::~Env() {
@@ -197,6 +201,9 @@ void Env::flush() {
   tb_seq_ = 0;
   sts_ever_low_ = false;
   hdr_cfg_due_ = false;
+  hdr_trial_due_ = false;
+  hdr_trial_[0] = hdr_trial_[1] = 0;
+  staged_trial_[0] = staged_trial_[1] = 0;
   for (bool& flag : committed_) flag = false;
   model_ = tkm::Model(field_poly, tkm::Build{erasure_built, encoder_built});
   tally = Tally{};
@@ -238,6 +245,11 @@ void Env::drive_inputs() {
                          ((uint32_t(beat.profile) << TK_IRS_DEC_IN_PROFILE_SHIFT) &
                           TK_IRS_DEC_IN_PROFILE_MASK) |
                          (beat.header ? TK_IRS_DEC_IN_HEADER_MASK : 0u);
+      uint64_t rel = 0;
+      for (int k = 0; k < tkm::kLanes; ++k) {
+        rel |= uint64_t(beat.rel[size_t(k)] & tkm::kRelMax) << (TK_IRS_DEC_IN_REL_W * unsigned(k));
+      }
+      in_.dec_in_rel = rel;
       in_.dec_in_tlast = beat.last;
     }
   }
@@ -245,7 +257,8 @@ void Env::drive_inputs() {
 
   // Egress and status backpressure
   in_.dec_out_tready = dec_out_ready.next(rng);
-  if (data_after_status && (data_order_.empty() || !data_order_.front()->status_seen)) {
+  if (data_after_status && !model_only &&
+      (data_order_.empty() || !data_order_.front()->status_seen)) {
     in_.dec_out_tready = false;
   }
   in_.sts_tready = sts_ready.next(rng);
@@ -331,6 +344,12 @@ void Env::observe() {
         hdr_cfg_due_ = true;
         hdr_cfg_next_ = op.data;
       }
+      if (op.write && (op.addr == TK_IRS_HDR_TRIAL0 || op.addr == TK_IRS_HDR_TRIAL1)) {
+        hdr_trial_due_ = true;
+        hdr_trial_[op.addr == TK_IRS_HDR_TRIAL1 ? 1 : 0] = op.data;
+      }
+      if (op.write && op.addr == TK_IRS_STAGE_TRIAL0) staged_trial_[0] = op.data;
+      if (op.write && op.addr == TK_IRS_STAGE_TRIAL1) staged_trial_[1] = op.data;
       apb_ops_.pop_front();
       apb_phase_ = 0;
       ++apb_done_count_;
@@ -348,7 +367,7 @@ void Env::observe() {
   if (!in_.sts_tready) sts_ever_low_ = true;
   if (out_.sts_tvalid && in_.sts_tready) {
     last_progress_ = cycles;
-    status_seen(out_.sts_tdata);
+    if (!model_only) status_seen(out_.sts_tdata);
   }
   if (out_.dec_out_tvalid && in_.dec_out_tready) {
     last_progress_ = cycles;
@@ -362,7 +381,7 @@ void Env::observe() {
         ~(TK_IRS_DEC_OUT_ERASE_MASK | TK_IRS_DEC_OUT_MARK_MASK | TK_IRS_DEC_OUT_HEADER_MASK)) {
       fail("dec_out_tuser_o has bits above HEADER");
     }
-    data_seen(beat);
+    if (!model_only) data_seen(beat);
   }
 
   // Decoder ingress
@@ -383,6 +402,7 @@ void Env::observe() {
     if (last) {
       pending_.back()->last_in_cycle = cycles;
       pending_.back()->in_done = true;
+      if (model_only) pending_.back()->last_out_cycle = cycles;
       in_frame_open_ = false;
       in_frames_.pop_front();
       in_beat_ = 0;
@@ -391,12 +411,20 @@ void Env::observe() {
     }
   }
 
-  check_locate();
+  if (model_only) {
+    try_complete();
+  } else {
+    check_locate();
+  }
 
   // A frame whose first beat goes in with the HDR_CFG write keeps the old value
   if (hdr_cfg_due_) {
     model_.set_hdr_cfg(tkm::hdr_cfg_of(hdr_cfg_next_));
     hdr_cfg_due_ = false;
+  }
+  if (hdr_trial_due_) {
+    model_.set_hdr_trial(trial_cfg(hdr_trial_[0], hdr_trial_[1]));
+    hdr_trial_due_ = false;
   }
 
   // Encoder streams
@@ -406,6 +434,11 @@ void Env::observe() {
   }
   if (out_.enc_out_tvalid && in_.enc_out_tready) {
     last_progress_ = cycles;
+    if (out_.enc_out_rel != 0xFFFFFFFFFFFFull) {
+      char text[40];
+      std::snprintf(text, sizeof text, "0x%012llx", static_cast<unsigned long long>(out_.enc_out_rel));
+      fail(std::string("enc_out REL ") + text + " on an encoder beat, every lane must be 7");
+    }
     enc_out.push_back(EncBeat{out_.enc_out_tdata, out_.enc_out_tuser, out_.enc_out_tlast});
   }
 }
@@ -451,6 +484,13 @@ void Env::frame_started(Frame& frame) {
                 status_text(pending->expected.status).c_str());
   }
   pending_.push_back(pending);
+  if (model_only) {
+    pending->status_seen = true;
+    pending->status = pending->expected.status;
+    pending->status_cycle = cycles;
+    pending->beats = pending->expected.beats;
+    return;
+  }
   status_order_.push_back(pending);
   if (!pending->expected.beats.empty()) data_order_.push_back(pending);
 }
@@ -497,6 +537,7 @@ void Env::try_complete() {
   while (!pending_.empty()) {
     Pending& head = *pending_.front();
     if (!head.status_seen || head.beats.size() != head.expected.beats.size()) break;
+    if (model_only && !head.in_done) break;
     complete(head);
     pending_.pop_front();
   }
@@ -516,6 +557,9 @@ void Env::complete(Pending& pending) {
   if (st.outcome == tkm::kOutCorrected && st.t <= 32) ++tally.hist_t[st.t];
   tally.symbols_corrected += uint64_t(st.corrected);
   tally.erasures += uint64_t(st.erasures);
+  tally.trials_run += uint64_t(st.trial);
+  ++tally.by_trial[st.trial & 3];
+  if (st.outcome == tkm::kOutCorrected && st.trial > 0) ++tally.frames_trial;
   if (!pending.beats.empty()) tally.latency.push_back(pending.last_out_cycle - pending.last_in_cycle);
 
   // Checks that do not lean on the model
@@ -581,11 +625,19 @@ void Env::complete(Pending& pending) {
   const bool erasures_on = prof.erasure_en != 0;
   const Errata errata = errata_of(frame, prof, erasures_on);
 
-  // ERASURES counts the flags taken, overflow frames included
-  if (st.erasures != errata.flags_taken) {
+  // ERASURES counts the flags taken, overflow frames included, and every row
+  // of the last trial's columns
+  const int trial = st.trial;
+  const int trial_erase = trial > 0 ? prof.trial.erase[trial - 1] : 0;
+  const int want_erasures = errata.flags_taken + prof.rows * trial_erase;
+  if (st.erasures != want_erasures) {
     fail("ERASURES " + std::to_string(st.erasures) + " for " + std::to_string(errata.flags_taken) +
-         " flags taken, " + where + ": " + status_text(pending.status));
+         " flags taken and trial " + std::to_string(trial) + ", " + where + ": " +
+         status_text(pending.status));
   }
+  check_trial(pending, st, where);
+  std::vector<int> trial_cols;
+  if (trial > 0) trial_cols = ranked_trial_columns(frame, prof, erasures_on, trial);
   if (errata.overflow && (st.outcome != tkm::kOutFailed || st.cause != tkm::kCauseOverflow)) {
     fail("erasure overflow not failed with cause 9, " + where + ": " + status_text(pending.status));
   }
@@ -596,28 +648,35 @@ void Env::complete(Pending& pending) {
       if (beat.flags || beat.mark) fail("flags or MARK on a decoded frame, " + where);
     }
 
-    // Re-encoded output against the received frame
+    // Re-encoded output against the received frame, within the radius of
+    // the deciding pass outside the flags and the trial's columns
     Rows words(prof.rows);
     for (int r = 0; r < prof.rows; ++r) words[r] = tkm::encode(info[r], prof.length, prof.dim[r]);
+    std::vector<bool> trial_column(size_t(prof.length), false);
+    for (int c : trial_cols) trial_column[size_t(c)] = true;
     int columns = 0;
     for (int c = 0; c < prof.length; ++c) {
       bool differs = false;
       for (int r = 0; r < prof.rows; ++r) {
         const Row& word = words[r];
-        const bool erased = erasures_on && frame.flags[r][c];
+        const bool erased = (erasures_on && frame.flags[r][c]) || trial_column[size_t(c)];
         if (!erased && word[c] != frame.rx[r][c]) differs = true;
       }
       if (differs) ++columns;
     }
-    if (columns > prof.cap) {
+    const int radius = trial > 0 ? trial_radius_of(prof, errata, trial) : prof.cap;
+    if (columns > radius) {
       fail("declared success differs from the received frame in " + std::to_string(columns) +
-           " columns, cap " + std::to_string(prof.cap) + ", " + where);
+           " columns outside its erasures, radius " + std::to_string(radius) + " of pass " +
+           std::to_string(trial) + ", " + where);
     }
+    if (trial > 0) ++tally.trial_checks;
 
     if (frame.truth) {
       ++tally.with_truth;
       if (info == frame.info) {
         ++tally.decoded;
+        ++tally.decoded_by_trial[trial & 3];
       } else {
         ++tally.miscorrected;
       }
@@ -676,10 +735,11 @@ void Env::complete(Pending& pending) {
            where + ": " + status_text(pending.status));
     }
     const int want = errata.changed == 0 ? tkm::kOutClean : tkm::kOutCorrected;
-    if (st.outcome != want || st.t != errata.columns || st.corrected != errata.changed) {
+    if (st.outcome != want || st.t != errata.columns || st.corrected != errata.changed ||
+        st.trial != 0) {
       fail("status of a frame inside the radius is wrong, " + where + ": " +
            status_text(pending.status) + ", expected T " + std::to_string(errata.columns) +
-           " CORRECTED " + std::to_string(errata.changed));
+           " CORRECTED " + std::to_string(errata.changed) + " TRIAL 0");
     }
   }
   if (frame.must_fail && st.outcome != tkm::kOutFailed) fail("frame declared success, " + where);
@@ -692,6 +752,77 @@ void Env::complete(Pending& pending) {
   }
 
   if (on_frame_done) on_frame_done(pending);
+}
+
+// -----------------------------------------------------------------------------
+// Trials
+// -----------------------------------------------------------------------------
+// TRIAL against the rules of the decode flow, the generator's ranking against
+// the harness's own, and the reedsolo schedule of a tdec block
+void Env::check_trial(const Pending& pending, const tkm::Status& st, const std::string& where) {
+  const Frame& frame = pending.frame;
+  const tkm::Profile& prof = pending.prof;
+  const bool erasures_on = prof.erasure_en != 0;
+  const Errata errata = errata_of(frame, prof, erasures_on);
+  const std::string seen = ", " + where + ": " + status_text(pending.status);
+  const bool success = st.outcome == tkm::kOutClean || st.outcome == tkm::kOutCorrected;
+
+  bool any_flag = false;
+  for (const Row& row : frame.flags) {
+    for (uint8_t flag : row) any_flag = any_flag || flag != 0;
+  }
+  if (erasures_on || !any_flag) {
+    for (size_t j = 0; j < frame.gen_trial_cols.size() && int(j) < prof.trial.count; ++j) {
+      const std::vector<int>& sent = frame.gen_trial_cols[j];
+      if (int(sent.size()) != prof.trial.erase[j]) continue;
+      if (ranked_trial_columns(frame, prof, erasures_on, int(j) + 1) != sent) {
+        fail("trial " + std::to_string(j + 1) + " columns of the generator differ from the "
+             "harness's ranking, " + where);
+      }
+    }
+  }
+
+  const int k = st.trial;
+  if (k > 0) {
+    if (!erasure_built) fail("TRIAL " + std::to_string(k) + " in a build without erasures" + seen);
+    if (k > prof.trial.count) fail("TRIAL above the frame's TRIALS" + seen);
+    if (errata.overflow) fail("trial run on a frame with an erasure overflow" + seen);
+    for (int r = 0; r < prof.rows; ++r) {
+      if (errata.erased[r] + prof.trial.erase[k - 1] > prof.length - prof.dim[r]) {
+        fail("trial " + std::to_string(k) + " run although it does not fit row " +
+             std::to_string(r) + seen);
+      }
+    }
+    if (ranked_trial_columns(frame, prof, erasures_on, k).empty()) {
+      fail("trial " + std::to_string(k) + " run with fewer candidates than e_k" + seen);
+    }
+    if (success && st.t > trial_radius_of(prof, errata, k)) {
+      fail("T above the radius of trial " + std::to_string(k) + seen);
+    }
+  }
+
+  // l = 1 blocks carry the result of the decoder's schedule run with reedsolo
+  if (frame.gen_trial < 0 || !frame.galois || prof.rows != 1) return;
+  if (!erasures_on && any_flag) return;
+  std::vector<tkm::OutBeat> data = pending.beats;
+  if (frame.header && !data.empty()) data.erase(data.begin());
+  if (frame.galois_ok[0]) {
+    Row expect;
+    for (int c = prof.length - 1; c >= prof.length - prof.dim[0]; --c) {
+      expect.push_back(frame.galois_cw[0][c]);
+    }
+    if (!success || unpack_info(prof, data)[0] != expect || k != frame.gen_trial) {
+      fail("reedsolo decodes in trial " + std::to_string(frame.gen_trial) +
+           ", the block does not give that result" + seen);
+    }
+    return;
+  }
+  const bool evaluator = st.cause == tkm::kCauseErrata || st.cause == tkm::kCauseZero ||
+                         st.cause == tkm::kCauseConsistent;
+  if (success || (evaluator ? k > frame.gen_trial : k != frame.gen_trial)) {
+    fail("reedsolo fails after trial " + std::to_string(frame.gen_trial) +
+         ", the block does not" + seen);
+  }
 }
 
 // -----------------------------------------------------------------------------
@@ -731,7 +862,17 @@ void Env::check_locate() {
   const bool earlier_cause = model_cause == tkm::kCauseCapacity ||
                              model_cause == tkm::kCauseRadius ||
                              model_cause == tkm::kCauseEquation;
-  if (!earlier_cause && model.L == job.len && model.ambiguous != job.ambiguous) {
+  if (job.pass > prof.trial.count) {
+    fail(where + " is pass " + std::to_string(job.pass) + " of a frame with TRIALS " +
+         std::to_string(prof.trial.count));
+  }
+  const int trial_erase = job.pass > 0 ? prof.trial.erase[job.pass - 1] : 0;
+  if (job.erase != trial_erase) {
+    fail(where + " of pass " + std::to_string(job.pass) + " erases " + std::to_string(job.erase) +
+         " columns, e_k is " + std::to_string(trial_erase));
+  }
+  if (!earlier_cause && job.pass == model.trial && model.L == job.len &&
+      model.ambiguous != job.ambiguous) {
     fail(where + " has ambiguous " + std::to_string(job.ambiguous) + ", the model says " +
          std::to_string(model.ambiguous));
   }
@@ -743,7 +884,16 @@ void Env::check_locate() {
     }
     any_erased = any_erased || job.erased[r] != 0;
   }
-  if (any_erased && !errata.within) {
+  // A trial pass erases its columns in every row as well, and is checked
+  // inside the trial's own radius
+  std::vector<int> trial_cols;
+  bool within = errata.within;
+  if (job.pass > 0) {
+    trial_cols = ranked_trial_columns(pending->frame, prof, erasures_on, job.pass);
+    within = trial_errata_of(pending->frame, prof, erasures_on, trial_cols, job.pass).within;
+    any_erased = true;
+  }
+  if (any_erased && !within) {
     ++lambda_skipped;
     return;
   }
@@ -762,6 +912,7 @@ void Env::check_locate() {
   tkm::from_beats(beats, prof.rows, prof.length, &rows, &flags);
   for (int r = 0; r < prof.rows; ++r) {
     if (!erasures_on) flags[r].assign(prof.length, 0);
+    for (int c : trial_cols) flags[r][size_t(c)] = 1;
     const Rows sequence = {modified_syndromes(rows[r], prof.dim[r], flags[r])};
     if (!tkm::generates(lambda, job.len, sequence)) {
       fail(where + " (L " + std::to_string(job.len) + ") does not generate row " +
@@ -772,6 +923,7 @@ void Env::check_locate() {
 }
 
 void Env::check_lambda_coverage() {
+  if (model_only) return;
   if (!dut_->has_probes()) {
     std::printf("locator checks off, the binding has no internal probes\n");
     return;
@@ -788,6 +940,12 @@ int Env::commit(int id, const tkm::Profile& prof) {
   write(TK_IRS_STAGE_CFG, cfg_word(prof));
   write(TK_IRS_STAGE_DIM0, dim_word(prof, 0));
   write(TK_IRS_STAGE_DIM1, dim_word(prof, 1));
+  for (int word = 0; word < 2; ++word) {
+    const uint32_t value = trial_word(prof.trial, word);
+    if (value != staged_trial_[word]) {
+      write(word == 0 ? TK_IRS_STAGE_TRIAL0 : TK_IRS_STAGE_TRIAL1, value);
+    }
+  }
   write(TK_IRS_COMMIT, uint32_t(id));
 
   uint32_t status = 0;
@@ -800,8 +958,10 @@ int Env::commit(int id, const tkm::Profile& prof) {
   const int reason =
       refused ? int((status & TK_IRS_STATUS_REASON_MASK) >> TK_IRS_STATUS_REASON_SHIFT) : 0;
 
+  // Without erasures the trial words read 0 and a commit takes TRIALS as 0
   tkm::Profile taken = prof;
   if (!erasure_built) taken.erasure_en = 0;
+  if (!erasure_built) taken.trial = tkm::TrialCfg{};
   const int model_reason = tkm::validate(taken);
   if (model_reason != reason) {
     fail("commit of profile " + std::to_string(id) + " gave reason " + std::to_string(reason) +
@@ -817,6 +977,16 @@ int Env::commit(int id, const tkm::Profile& prof) {
     fail("PROF(" + std::to_string(id) + ") reads " + hex32(cfg) + " " + hex32(dim0) + " " +
          hex32(dim1) + " after commit of " + hex32(cfg_word(taken)));
   }
+  if (staged_trial_[0] != 0 || staged_trial_[1] != 0) {
+    const uint32_t trial0 = read(TK_IRS_PROF_TRIAL0(id));
+    const uint32_t trial1 = read(TK_IRS_PROF_TRIAL1(id));
+    const uint32_t want0 = trial_word(taken.trial, 0);
+    const uint32_t want1 = trial_word(taken.trial, 1);
+    if (trial0 != want0 || trial1 != want1) {
+      fail("PROF_TRIAL(" + std::to_string(id) + ") reads " + hex32(trial0) + " " + hex32(trial1) +
+           " after commit of " + hex32(want0) + " " + hex32(want1));
+    }
+  }
   model_.commit(id, taken);
   committed_[id] = true;
   return 0;
@@ -826,14 +996,24 @@ void Env::write_hdr_cfg(const tkm::HdrCfg& cfg) {
   write(TK_IRS_HDR_CFG, tkm::hdr_cfg_word(cfg));
 }
 
+void Env::write_hdr_trial(const tkm::TrialCfg& cfg) {
+  write(TK_IRS_HDR_TRIAL0, trial_word(cfg, 0));
+  write(TK_IRS_HDR_TRIAL1, trial_word(cfg, 1));
+}
+
 void Env::model_commit(int id, const tkm::Profile& prof) {
   tkm::Profile taken = prof;
   if (!erasure_built) taken.erasure_en = 0;
+  if (!erasure_built) taken.trial = tkm::TrialCfg{};
   model_.commit(id, taken);
   committed_[id] = true;
 }
 
 void Env::check_stats() {
+  if (model_only) {
+    std::printf("statistics counters not checked in a model-only run\n");
+    return;
+  }
   struct Counter {
     uint32_t    addr;
     uint64_t    want;
@@ -849,6 +1029,8 @@ void Env::check_stats() {
       {TK_IRS_FRAMES_HEADER, tally.outcome[6], "FRAMES_HEADER"},
       {TK_IRS_SYMBOLS_CORRECTED, tally.symbols_corrected, "SYMBOLS_CORRECTED"},
       {TK_IRS_ERASURES, tally.erasures, "ERASURES"},
+      {TK_IRS_FRAMES_TRIAL, tally.frames_trial, "FRAMES_TRIAL"},
+      {TK_IRS_TRIALS_RUN, tally.trials_run, "TRIALS_RUN"},
   };
   for (unsigned c = TK_IRS_FAIL_CAUSE_FIRST; c <= TK_IRS_FAIL_CAUSE_LAST; ++c) {
     counters.push_back({TK_IRS_FAIL_CAUSE(c), tally.cause[c], "FAIL_CAUSE(" + std::to_string(c) + ")"});

@@ -82,6 +82,11 @@ struct Tally {
   uint64_t decoded = 0;
   uint64_t miscorrected = 0;
   uint64_t declared_failed = 0;
+  uint64_t frames_trial = 0;                  // corrected with TRIAL above 0
+  uint64_t trials_run = 0;                    // sum of TRIAL
+  uint64_t by_trial[4] = {};                  // frames by TRIAL, every outcome
+  uint64_t decoded_by_trial[4] = {};          // decoded to the sent information
+  uint64_t trial_checks = 0;                  // successes checked against their trial columns
   std::vector<uint64_t> latency;
 };
 
@@ -109,6 +114,14 @@ class Env {
 
   // Sink that takes no data of a frame before its status record
   bool       data_after_status = false;
+
+  // --model-only: every frame is checked with the model's status record and
+  // beats in place of the block's, as soon as its last beat is in. The block
+  // still takes the beats and its outputs are drained unchecked, so the
+  // frame checks, the tallies and the test's own verdicts can be tried on
+  // stimulus that the RTL does not yet decode. Statistics and locator checks
+  // are left out, and a run in this mode never stands for the RTL.
+  bool       model_only = false;
 
   // Build options read after power-on
   uint32_t build = 0;
@@ -144,10 +157,21 @@ class Env {
   uint32_t last_read() const { return apb_last_read_; }
   int      last_waits() const { return apb_wait_; }
   uint64_t apb_wait_cycles = 0;
+  // Stages and commits prof, trial word included. STAGE_TRIAL0/1 are written
+  // only when prof.trial differs from the staged words, which the monitor
+  // follows on every APB write, so a profile without trials writes nothing
+  // new. PROF_TRIAL0/1 are read back whenever the staged words are not 0.
   int      commit(int id, const tkm::Profile& prof);
   // HDR_CFG write, taken by the model for frames that start after its access
   void     write_hdr_cfg(const tkm::HdrCfg& cfg);
   const tkm::HdrCfg& hdr_cfg() const { return model_.hdr_cfg(); }
+  // HDR_TRIAL0 then HDR_TRIAL1. Like HDR_CFG, the model takes each word for
+  // frames whose first beat goes in after the clock of its access phase, so
+  // a frame may start between the two writes with half the new word.
+  void     write_hdr_trial(const tkm::TrialCfg& cfg);
+  const tkm::TrialCfg& hdr_trial() const { return model_.hdr_trial(); }
+  // STAGE_TRIAL0/1 as the monitor last saw them written
+  tkm::TrialCfg staged_trial() const { return trial_cfg(staged_trial_[0], staged_trial_[1]); }
   // Entry given to the model alone, for a test that drives COMMIT itself and
   // knows the clock of the switch
   void     model_commit(int id, const tkm::Profile& prof);
@@ -219,12 +243,16 @@ class Env {
   bool              commit_may_wait_ = false;
   bool              hdr_cfg_due_ = false;
   uint32_t          hdr_cfg_next_ = 0;
+  bool              hdr_trial_due_ = false;
+  uint32_t          hdr_trial_[2] = {0, 0};
+  uint32_t          staged_trial_[2] = {0, 0};
 
   void drive_inputs();
   void observe();
   void check_quiet();
   void check_holds();
   void check_locate();
+  void check_trial(const Pending& pending, const tkm::Status& st, const std::string& where);
   void frame_started(Frame& frame);
   void status_seen(uint64_t record);
   void data_seen(const tkm::OutBeat& beat);

@@ -34,6 +34,41 @@ uint32_t dim_word(const tkm::Profile& prof, int half) {
   return word;
 }
 
+uint32_t trial_word(const tkm::TrialCfg& cfg, int word) {
+  uint32_t value = 0;
+  if (word == 0) {
+    value |= (uint32_t(cfg.count) << TK_IRS_TRIAL0_TRIALS_SHIFT) & TK_IRS_TRIAL0_TRIALS_MASK;
+    for (int k = 1; k <= tkm::kMaxTrials; ++k) {
+      value |= (uint32_t(cfg.erase[k - 1]) << TK_IRS_TRIAL0_E_SHIFT(k)) & TK_IRS_TRIAL0_E_MASK(k);
+    }
+  } else {
+    for (int k = 1; k <= tkm::kMaxTrials; ++k) {
+      value |= (uint32_t(cfg.cap[k - 1]) << TK_IRS_TRIAL1_C_SHIFT(k)) & TK_IRS_TRIAL1_C_MASK(k);
+    }
+  }
+  return value;
+}
+
+tkm::TrialCfg trial_cfg(uint32_t word0, uint32_t word1) {
+  tkm::TrialCfg cfg;
+  cfg.count = int((word0 & TK_IRS_TRIAL0_TRIALS_MASK) >> TK_IRS_TRIAL0_TRIALS_SHIFT);
+  for (int k = 1; k <= tkm::kMaxTrials; ++k) {
+    cfg.erase[k - 1] = int((word0 & TK_IRS_TRIAL0_E_MASK(k)) >> TK_IRS_TRIAL0_E_SHIFT(k));
+    cfg.cap[k - 1] = int((word1 & TK_IRS_TRIAL1_C_MASK(k)) >> TK_IRS_TRIAL1_C_SHIFT(k));
+  }
+  return cfg;
+}
+
+tkm::TrialCfg make_trials(const std::vector<std::pair<int, int>>& erase_cap) {
+  tkm::TrialCfg cfg;
+  cfg.count = std::min<int>(int(erase_cap.size()), tkm::kMaxTrials);
+  for (int k = 0; k < cfg.count; ++k) {
+    cfg.erase[k] = erase_cap[size_t(k)].first;
+    cfg.cap[k] = erase_cap[size_t(k)].second;
+  }
+  return cfg;
+}
+
 tkm::Profile make_profile(int rows, int length, const std::vector<int>& dims, int cap,
                           int policy) {
   tkm::Profile prof;
@@ -164,6 +199,48 @@ void add_row_erasures(Rng& rng, Frame& frame, int row, int count, double corrupt
   }
 }
 
+void set_reliability(Rng& rng, Frame& frame, Reliability kind) {
+  const int rows = frame.prof.rows;
+  const int length = frame.prof.length;
+  frame.rel.assign(rows, Row(length, 0));
+  for (int r = 0; r < rows; ++r) {
+    for (int c = 0; c < length; ++c) {
+      const bool error = !frame.cw.empty() && frame.rx[r][c] != frame.cw[r][c];
+      int value = uniform(rng, 0, tkm::kRelMax);
+      if (kind == Reliability::kIdeal) value = error ? uniform(rng, 0, 1) : uniform(rng, 2, 7);
+      frame.rel[r][c] = uint8_t(value);
+    }
+  }
+}
+
+std::vector<int> ranked_trial_columns(const Frame& frame, const tkm::Profile& prof,
+                                      bool erasures_on, int k) {
+  if (k < 1 || k > tkm::kMaxTrials) return {};
+  struct Candidate {
+    int score;
+    int column;
+  };
+  std::vector<Candidate> ranking;
+  for (int c = 0; c < prof.length; ++c) {
+    bool flagged = false;
+    int score = 0;
+    for (int r = 0; r < prof.rows; ++r) {
+      flagged = flagged || (erasures_on && frame.flags[r][c]);
+      score += frame.rel.empty() ? tkm::kRelMax : frame.rel[r][c];
+    }
+    if (!flagged) ranking.push_back({score, c});
+  }
+  std::sort(ranking.begin(), ranking.end(), [](const Candidate& a, const Candidate& b) {
+    return a.score != b.score ? a.score < b.score : a.column > b.column;
+  });
+  const int erase = prof.trial.erase[k - 1];
+  if (erase <= 0 || int(ranking.size()) < erase) return {};
+  std::vector<int> columns;
+  for (int i = 0; i < erase; ++i) columns.push_back(ranking[size_t(i)].column);
+  std::sort(columns.rbegin(), columns.rend());
+  return columns;
+}
+
 Errata errata_of(const Frame& frame, const tkm::Profile& prof, bool erasures_on) {
   Errata errata;
   errata.erased.assign(prof.rows, 0);
@@ -191,6 +268,44 @@ Errata errata_of(const Frame& frame, const tkm::Profile& prof, bool erasures_on)
     if (2 * errata.columns + errata.erased[r] > parity) errata.within = false;
   }
   return errata;
+}
+
+int trial_radius_of(const tkm::Profile& prof, const Errata& errata, int k) {
+  const int erase = prof.trial.erase[k - 1];
+  int sum = 0;
+  int smallest = 64;
+  for (int r = 0; r < prof.rows; ++r) {
+    const int left = prof.length - prof.dim[r] - errata.erased[r] - erase;
+    sum += left;
+    smallest = std::min(smallest, left);
+  }
+  if (smallest < 0) return -1;
+  return std::min(prof.trial.cap[k - 1], std::min(sum / (prof.rows + 1), smallest));
+}
+
+TrialErrata trial_errata_of(const Frame& frame, const tkm::Profile& prof, bool erasures_on,
+                            const std::vector<int>& trial_cols, int k) {
+  TrialErrata result;
+  const Errata errata = errata_of(frame, prof, erasures_on);
+  if (!frame.truth || errata.overflow) return result;
+  std::vector<bool> erased(size_t(prof.length), false);
+  for (int c : trial_cols) erased[size_t(c)] = true;
+  for (int c = 0; c < prof.length; ++c) {
+    bool error = false;
+    for (int r = 0; r < prof.rows; ++r) {
+      const bool flagged = erasures_on && frame.flags[r][c];
+      if (frame.rx[r][c] != frame.cw[r][c] && !flagged && !erased[size_t(c)]) error = true;
+    }
+    result.columns += error ? 1 : 0;
+  }
+  const int radius = trial_radius_of(prof, errata, k);
+  result.within = radius >= 0 && result.columns <= radius;
+  for (int r = 0; r < prof.rows; ++r) {
+    const int parity = prof.length - prof.dim[r];
+    const int count = errata.erased[r] + int(trial_cols.size());
+    if (2 * result.columns + count > parity) result.within = false;
+  }
+  return result;
 }
 
 std::vector<uint8_t> modified_syndromes(const Row& row, int dim, const Row& flags) {
@@ -242,6 +357,19 @@ void build_beats(Rng& rng, Frame& frame) {
   }
   frame.beats.front().profile = uint8_t(frame.profile);
   frame.beats.back().last = true;
+
+  // REL in padding lanes is random, drawn only for frames that carry REL
+  if (!frame.rel.empty()) {
+    for (auto& beat : frame.beats) {
+      for (auto& lane : beat.rel) lane = uint8_t(uniform(rng, 0, tkm::kRelMax));
+    }
+    for (int c = length - 1; c >= 0; --c) {
+      for (int r = 0; r < rows; ++r) {
+        const int s = (length - 1 - c) * rows + r;
+        frame.beats[s / 16].rel[s % 16] = uint8_t(frame.rel[r][c] & tkm::kRelMax);
+      }
+    }
+  }
   if (!frame.header) return;
 
   // Header beats ahead, HEADER sampled on the first beat only
@@ -251,6 +379,11 @@ void build_beats(Rng& rng, Frame& frame) {
     beat.profile = uint8_t(uniform(rng, 0, 15));
   }
   for (int s = 0; s < tkm::kHdrLength; ++s) head[s / 16].data[s % 16] = frame.hdr_rx[s];
+  if (!frame.rel.empty()) {
+    for (auto& beat : head) {
+      for (auto& lane : beat.rel) lane = uint8_t(uniform(rng, 0, tkm::kRelMax));
+    }
+  }
   head[0].profile = uint8_t(frame.profile);
   head[0].header = true;
   for (auto& beat : frame.beats) beat.header = chance(rng, 0.5);
@@ -438,6 +571,54 @@ std::vector<Frame> read_generator_file(const std::string& path, std::string* err
         words >> hex;
         if (!parse_hex(hex, frame.prof.length, &frame.galois_cw[r])) return bad("bad decode");
         frame.galois_ok[r] = true;
+      }
+    } else if (key == "rel") {
+      int r = -1;
+      std::string digits;
+      words >> r >> digits;
+      if (r < 0 || r >= frame.prof.rows || int(digits.size()) != frame.prof.length) {
+        return bad("bad rel line");
+      }
+      if (frame.rel.empty()) frame.rel.assign(frame.prof.rows, Row(frame.prof.length, 7));
+      for (int c = 0; c < frame.prof.length; ++c) {
+        const int value = digits[size_t(c)] - '0';
+        if (value < 0 || value > tkm::kRelMax) return bad("bad REL digit");
+        frame.rel[r][c] = uint8_t(value);
+      }
+    } else if (key == "trials") {
+      std::string label;
+      int cap = -1;
+      words >> label >> cap;
+      std::vector<std::pair<int, int>> pairs;
+      int erase = 0;
+      int radius = 0;
+      while (words >> erase >> radius) pairs.emplace_back(erase, radius);
+      if (label != "cap" || cap < 0 || pairs.empty() || pairs.size() > size_t(tkm::kMaxTrials)) {
+        return bad("bad trials line");
+      }
+      frame.prof.cap = cap;
+      frame.prof.trial = make_trials(pairs);
+      frame.gen_trial_cols.assign(pairs.size(), {});
+    } else if (key == "tcol") {
+      int k = 0;
+      std::string list;
+      words >> k >> list;
+      if (k < 1 || k > int(frame.gen_trial_cols.size()) || list.empty()) return bad("bad tcol line");
+      auto& columns = frame.gen_trial_cols[size_t(k - 1)];
+      columns.clear();
+      if (list != "-") {
+        std::stringstream items(list);
+        std::string item;
+        while (std::getline(items, item, ',')) {
+          const int c = std::atoi(item.c_str());
+          if (item.empty() || c < 0 || c >= frame.prof.length) return bad("bad trial column");
+          columns.push_back(c);
+        }
+      }
+    } else if (key == "tdec") {
+      words >> frame.gen_trial;
+      if (!words || frame.gen_trial < 0 || frame.gen_trial > tkm::kMaxTrials) {
+        return bad("bad tdec line");
       }
     } else if (key == "hdr") {
       std::string hex;

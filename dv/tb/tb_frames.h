@@ -7,6 +7,7 @@
 #include <cstdint>
 #include <random>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "tk_model.h"
@@ -21,6 +22,12 @@ using Rows = std::vector<Row>;
 // -----------------------------------------------------------------------------
 uint32_t cfg_word(const tkm::Profile& prof);
 uint32_t dim_word(const tkm::Profile& prof, int half);
+
+// Trial word in the TRIAL0 (TRIALS and e_k) and TRIAL1 (c_k) layouts, shared by
+// STAGE_TRIAL, PROF_TRIAL and HDR_TRIAL. trial_cfg reads the pair back.
+uint32_t trial_word(const tkm::TrialCfg& cfg, int word);
+tkm::TrialCfg trial_cfg(uint32_t word0, uint32_t word1);
+tkm::TrialCfg make_trials(const std::vector<std::pair<int, int>>& erase_cap);
 tkm::Profile make_profile(int rows, int length, const std::vector<int>& dims, int cap, int policy);
 
 // Half the minimum distance of the weakest row
@@ -60,6 +67,16 @@ struct Frame {
   std::string  name;
   std::vector<tkm::InBeat> beats;
 
+  // REL of every symbol, rel[r][c] from 0 to 7. Empty means 7 everywhere, and
+  // build_beats then leaves every lane at 7 without drawing from the stream.
+  Rows         rel;
+
+  // Generator trial lines: tcol gives gen_trial_cols[k - 1], descending, and
+  // tdec the trial that decided or ran last (-1 without a tdec line). The
+  // dec line of a tdec block is the result of that schedule.
+  std::vector<std::vector<int>> gen_trial_cols;
+  int          gen_trial = -1;
+
   // Header frame: the received header, its symbol errors, and frame.prof is
   // the profile the header describes
   bool            header = false;
@@ -92,6 +109,23 @@ void flag_columns(Rng& rng, Frame& frame, int row, const std::vector<int>& colum
 // Adds a nonzero error to one symbol
 void corrupt_symbol(Rng& rng, Frame& frame, int row, int column);
 
+// REL of every symbol against frame.cw: ideal gives symbols in error 0 or 1
+// and the others 2 to 7, uninformative 0 to 7 everywhere. Call after the
+// errors and flags are in and before build_beats.
+enum class Reliability {
+  kIdeal,
+  kUninformative
+};
+void set_reliability(Rng& rng, Frame& frame, Reliability kind);
+
+// The decoder's candidate ranking, written apart from the model: a column
+// with a flag taken in any row is no candidate, the others rank by the sum
+// of REL over the rows, lowest first, ties to the higher column. Gives the
+// columns of trial k (1 to 3), descending, and an empty list when the frame
+// has fewer than e_k candidates.
+std::vector<int> ranked_trial_columns(const Frame& frame, const tkm::Profile& prof,
+                                      bool erasures_on, int k);
+
 // -----------------------------------------------------------------------------
 // Errata
 // -----------------------------------------------------------------------------
@@ -107,6 +141,19 @@ struct Errata {
 };
 
 Errata errata_of(const Frame& frame, const tkm::Profile& prof, bool erasures_on);
+
+// Radius of trial k on a frame with these flags: min(c_k, t_f), t_f taken
+// with f_r + e_k erased in row r
+int trial_radius_of(const tkm::Profile& prof, const Errata& errata, int k);
+
+// Error columns of a frame with truth outside its flags and the given
+// columns, and whether it lies inside the radius of trial k
+struct TrialErrata {
+  int  columns = 0;
+  bool within = false;
+};
+TrialErrata trial_errata_of(const Frame& frame, const tkm::Profile& prof, bool erasures_on,
+                            const std::vector<int>& trial_cols, int k);
 
 // Flags of the information symbols in egress stream order
 Rows unpack_info_flags(const tkm::Profile& prof, const std::vector<tkm::OutBeat>& beats);

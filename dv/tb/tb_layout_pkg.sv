@@ -24,7 +24,9 @@ package tb_layout_pkg;
     FieldLambda1,
     FieldSeq,
     FieldErased0,
-    FieldErased1
+    FieldErased1,
+    FieldPass,
+    FieldErase
   } field_e;
 
   function automatic locate_bits_t field_mask(field_e field);
@@ -40,6 +42,8 @@ package tb_layout_pkg;
       FieldSeq:       job.sd.desc.seq = '1;
       FieldErased0:   job.sd.erased[0] = '1;
       FieldErased1:   job.sd.erased[1] = '1;
+      FieldPass:      job.pass = '1;
+      FieldErase:     job.erase = '1;
       default:        job = '0;
     endcase
     return locate_bits_t'(job);
@@ -86,5 +90,9 @@ package tb_layout_pkg;
   localparam int unsigned LocateErasedStride   = field_lsb(FieldErased1) - field_lsb(FieldErased0);
   localparam int unsigned LocateErasedW        = field_width(FieldErased0);
   localparam int unsigned LocateErasedRows     = MAX_ROWS;
+  localparam int unsigned LocatePassLsb        = field_lsb(FieldPass);
+  localparam int unsigned LocatePassW          = field_width(FieldPass);
+  localparam int unsigned LocateEraseLsb       = field_lsb(FieldErase);
+  localparam int unsigned LocateEraseW         = field_width(FieldErase);
 
 endpackage
