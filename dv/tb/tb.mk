@@ -22,6 +22,7 @@ TB_CXX_SRCS  := $(TB_ROOT)/dv/tb/tb_tests.cpp \
                 $(TB_ROOT)/dv/tb/tb_tests_enc.cpp \
                 $(TB_ROOT)/dv/tb/tb_tests_hdr.cpp \
                 $(TB_ROOT)/dv/tb/tb_tests_hdr2.cpp \
+                $(TB_ROOT)/dv/tb/tb_tests_trial.cpp \
                 $(TB_ROOT)/dv/tb/tb_env.cpp \
                 $(TB_ROOT)/dv/tb/tb_frames.cpp \
                 $(TB_ROOT)/dv/tb/tb_dut_verilator.cpp \
@@ -92,6 +93,9 @@ TB_HDR_TESTS := hdr_random hdr_correct hdr_rules hdr_short hdr_bad_then_good hdr
                 hdr_header_flags hdr_egress_gapless hdr_ingress_b2b hdr_ring_full hdr_reset_wait \
                 hdr_irq hdr_enc_corner enc_hdr_wait
 
+# Trial erasures (architecture specification, Section 10)
+TB_TRIAL_TESTS := trial_galois trial_random
+
 TB_TESTS     := regs_reset regs_rw regs_commit irq clean below_tg galois galois_hetero \
                 galois_erasures beyond_root beyond_tg reorder contention above_cap proportional \
                 ambiguous consistent bad_frames bad_back_to_back policy backpressure \
@@ -101,7 +105,7 @@ TB_TESTS     := regs_reset regs_rw regs_commit irq clean below_tg galois galois_
                 enc_codeword enc_loopback enc_rate enc_backpressure enc_length enc_reset enc_reuse \
                 regs_fields regs_refuse regs_staging commit_live stats_model stats_clear \
                 irq_all build_options enc_selfcheck commit_at_end commit_at_start parity_one \
-                $(TB_HDR_TESTS)
+                $(TB_HDR_TESTS) $(TB_TRIAL_TESTS)
 
 # Frame sets from the generator, kept in dv/tests/cases because the generator
 # takes about half a minute per set. tb-cases-refresh writes them again.
@@ -114,17 +118,20 @@ TB_COMMA     := ,
 TB_HETERO    := h1 h2 h3 h4 h5 h6
 TB_ERASED    := e1 e2 e3 e4
 TB_HEADER    := hg1 hg2 hg3 hg4
+TB_TRIAL     := t1 t2 t3 t4 t5 t6
 TB_GALOIS_FILES := $(foreach set,$(TB_GALOIS),$(TB_CASE_DIR)/tb_galois_$(set).txt)
 TB_BEYOND_FILES := $(foreach set,$(TB_BEYOND),$(TB_CASE_DIR)/tb_beyond_$(set).txt)
 TB_HETERO_FILES := $(foreach set,$(TB_HETERO),$(TB_CASE_DIR)/tb_hetero_$(set).txt)
 TB_ERASED_FILES := $(foreach set,$(TB_ERASED),$(TB_CASE_DIR)/tb_erased_$(set).txt)
 TB_HEADER_FILES := $(foreach set,$(TB_HEADER),$(TB_CASE_DIR)/tb_header_$(set).txt)
+TB_TRIAL_FILES  := $(foreach set,$(TB_TRIAL),$(TB_CASE_DIR)/tb_trial_$(set).txt)
 TB_GEN_LIST      = --gen $(subst $(TB_SPACE),$(TB_COMMA),$(strip $(1)))
 TB_GALOIS_ARG    = $(call TB_GEN_LIST,$(TB_GALOIS_FILES))
 TB_BEYOND_ARG    = $(call TB_GEN_LIST,$(TB_BEYOND_FILES))
 TB_HETERO_ARG    = $(call TB_GEN_LIST,$(TB_HETERO_FILES))
 TB_ERASED_ARG    = $(call TB_GEN_LIST,$(TB_ERASED_FILES))
 TB_HEADER_ARG    = $(call TB_GEN_LIST,$(TB_HEADER_FILES))
+TB_TRIAL_ARG     = $(call TB_GEN_LIST,$(TB_TRIAL_FILES))
 
 # Errors at most t_g in the galois sets, B columns beyond N in the others
 TB_GEN_g1 := --seed 21 --count 8 --rows 1 --length 255 --dims 223 --errors 16
@@ -168,12 +175,28 @@ TB_GEN_hg3 := --seed 63 --count 8 --rows 1 --length 32 --dims 16 --errors 8 --he
 TB_GEN_hg4 := --seed 64 --count 8 --rows 5 --length 181 --dims 149 150 160 155 170 --errors 1 \
               --header --header-errors 6
 
+# Trial erasures with REL per symbol. The l = 1 sets carry the result of
+# the decoder's schedule run with reedsolo (tdec and dec lines): t1 decodes
+# in trial 2 or 3, t2 has uninformative REL, t3 adds 8 flags per frame. The
+# deeper sets carry the trial columns alone.
+TB_TRIAL_L1  := --rows 1 --length 255 --dims 223 --trials 8 8 16 4 24 0 --cap 16
+TB_GEN_t1 := --seed 71 --count 12 $(TB_TRIAL_L1) --errors 20 --reliability ideal
+TB_GEN_t2 := --seed 72 --count 12 $(TB_TRIAL_L1) --errors 24 --reliability uninformative
+TB_GEN_t3 := --seed 73 --count 12 $(TB_TRIAL_L1) --errors 18 --erasures 8 --reliability ideal
+TB_GEN_t4 := --seed 74 --count 8 --rows 4 --length 255 --dims 223 --cap 25 --errors 28 \
+             --trials 8 19 16 12 24 6 --reliability ideal
+TB_GEN_t5 := --seed 75 --count 6 --rows 8 --length 255 --dims 223 --errors 31 \
+             --trials 8 21 16 14 24 7 --reliability ideal
+TB_GEN_t6 := --seed 76 --count 8 --rows 2 --length 200 --dims 168 176 --errors 22 \
+             --trials 8 13 16 8 24 0 --reliability ideal
+
 .PHONY: test-top tb-build tb-cases-refresh measure-latency measure-rate measure-decode \
         measure-decode-full tb-clean TB_FORCE
 
 tb-build: $(TB_BIN)
 
-$(TB_OBJ)/Vtk_irs_top.mk: $(TB_RTL) $(TB_VLT) $(TB_LAYOUT) $(TB_FILELIST)
+# The Verilated makefile lists the harness objects, so it follows tb.mk too
+$(TB_OBJ)/Vtk_irs_top.mk: $(TB_RTL) $(TB_VLT) $(TB_LAYOUT) $(TB_FILELIST) $(TB_DIR)/tb.mk
 	$(call TB_VERILATE,$(TB_VFLAGS),$(TB_OBJ))
 
 $(TB_BIN): $(TB_OBJ)/Vtk_irs_top.mk $(TB_SHARED_OBJS) $(TB_CXX_SRCS) $(TB_CXX_HDRS)
@@ -194,11 +217,14 @@ $(TB_CASE_DIR)/tb_erased_%.txt:
 $(TB_CASE_DIR)/tb_header_%.txt:
 	$(TB_PYTHON) $(TB_ROOT)/dv/gen/tk_gen.py $(TB_GEN_$*) --decode --out $@
 
+$(TB_CASE_DIR)/tb_trial_%.txt:
+	$(TB_PYTHON) $(TB_ROOT)/dv/gen/tk_gen.py $(TB_GEN_$*) --decode --out $@
+
 tb-cases-refresh:
 	rm -f $(TB_GALOIS_FILES) $(TB_BEYOND_FILES) $(TB_HETERO_FILES) $(TB_ERASED_FILES) \
-	  $(TB_HEADER_FILES)
+	  $(TB_HEADER_FILES) $(TB_TRIAL_FILES)
 	$(MAKE) -f $(TB_ROOT)/dv/tb/tb.mk $(TB_GALOIS_FILES) $(TB_BEYOND_FILES) $(TB_HETERO_FILES) \
-	  $(TB_ERASED_FILES) $(TB_HEADER_FILES)
+	  $(TB_ERASED_FILES) $(TB_HEADER_FILES) $(TB_TRIAL_FILES)
 
 TB_FORCE:
 
@@ -264,7 +290,8 @@ TB_OPTION_BIN      = $(TB_BUILD)/obj_$(1)/tb_top
 TB_OPTION_VFLAGS   = $(subst --Mdir $(TB_OBJ),--Mdir $(TB_BUILD)/obj_$(1),$(subst \
                      -f $(TB_FILELIST),-f $(TB_ROOT)/rtl/tk_irs_$(1).f,$(TB_VFLAGS)))
 
-$(TB_BUILD)/obj_%/Vtk_irs_top.mk: $(TB_RTL) $(TB_VLT) $(TB_LAYOUT) $(TB_ROOT)/rtl/tk_irs_%.f
+$(TB_BUILD)/obj_%/Vtk_irs_top.mk: $(TB_RTL) $(TB_VLT) $(TB_LAYOUT) $(TB_ROOT)/rtl/tk_irs_%.f \
+                                  $(TB_DIR)/tb.mk
 	$(call TB_VERILATE,$(call TB_OPTION_VFLAGS,$*),$(@D))
 
 # Keep the verilated makefiles, which make would take for intermediate files
@@ -439,3 +466,107 @@ measure-hdr-loss: $(TB_BIN)
 	@$(TB_RUN) measure_hdr_loss $(TB_TIMEOUT) $(TB_LOGS)/measure_hdr_loss.log $(TB_BIN) \
 	  --test hdr_loss --name measure_hdr_loss --count $(TB_HDR_LOSS_COUNT) --seed 1 \
 	  $(call TB_PLUSARGS,1)
+
+# -----------------------------------------------------------------------------
+# Trial erasure tests and measurements
+# -----------------------------------------------------------------------------
+# RS(255,223) with the trial words of doc/architecture.rst (section 10.7):
+# (8, 21), (16, 14), (24, 7) at l = 8, (8, 8), (16, 4), (24, 0) at l = 1 and
+# (8, 19), (16, 12), (24, 6) at l = 4 with cap 25. Ideal REL puts the error
+# symbols at 0 or 1 and the others at 2 to 7, uninformative REL is drawn
+# from 0 to 7 for every symbol.
+TB_ARGS_trial_galois = $(TB_TRIAL_ARG)
+
+# The rate runs send 2,000 frames each without a stall allowed (about a
+# minute at l = 8). The period runs send one frame in 32 that needs every
+# trial and check the ingress rate, the period of section 10.7 and, at l = 8,
+# the latency of that frame: 640 frames at l = 8 and 1,280 at l = 1, about
+# 100,000 and 25,000 clocks.
+TB_TRIAL_RATE_l8   := --rows 8 --t 28 --count 2000 --latency-max 1000
+TB_TRIAL_RATE_l1   := --rows 1 --t-min 1 --t 16 --count 2000 --latency-max 1000
+TB_TRIAL_PERIOD_l8 := --rows 8 --t 28 --every 32 --t-deep 31 --count 640 --formula \
+                      --rate-min 0.75 --deep-latency-max 2000
+TB_TRIAL_PERIOD_l1 := --rows 1 --t-min 1 --t 16 --every 32 --t-deep 24 --count 1280 --formula \
+                      --rate-min 0.75
+TB_TRIAL_RATES     := l8 l1
+
+# Decode rate with ideal REL, one shard of 1,000 frames per t: t 17 to 24 at
+# l = 1 (about 20,000 clocks a shard) and t 26 to 30 at l = 4 (about
+# 70,000). Miscorrections with uninformative REL, 8 x 2,500 = 20,000 frames
+# per t, at l = 4 for t 26 to 32 and at l = 1 for t 25 to 32, outside CI.
+TB_TRIAL_DECODE_T_l1 := 17 18 19 20 21 22 23 24
+TB_TRIAL_DECODE_T_l4 := 26 27 28 29 30
+TB_TRIAL_MISS_T_l1   := 25 26 27 28 29 30 31 32
+TB_TRIAL_MISS_T_l4   := 26 27 28 29 30 31 32
+TB_TRIAL_MISS_SEEDS  := 1 2 3 4 5 6 7 8
+TB_TRIAL_MISS_COUNT  := 2500
+TB_TRIAL_DECODE_DIR  := $(TB_BUILD)/trial_decode
+TB_TRIAL_MISS_DIR    := $(TB_BUILD)/trial_miscorrect
+TB_TRIAL_SUMMARY     := sh $(TB_ROOT)/dv/tb/trial_summary.sh
+
+TB_TRIAL_SHARDS_l1 := $(foreach t,$(TB_TRIAL_DECODE_T_l1),$(TB_TRIAL_DECODE_DIR)/l1_t$(t).log)
+TB_TRIAL_SHARDS_l4 := $(foreach t,$(TB_TRIAL_DECODE_T_l4),$(TB_TRIAL_DECODE_DIR)/l4_t$(t).log)
+TB_TRIAL_MISS_SHARDS := \
+  $(foreach t,$(TB_TRIAL_MISS_T_l1),$(foreach s,$(TB_TRIAL_MISS_SEEDS),$(TB_TRIAL_MISS_DIR)/l1_t$(t)_s$(s).log)) \
+  $(foreach t,$(TB_TRIAL_MISS_T_l4),$(foreach s,$(TB_TRIAL_MISS_SEEDS),$(TB_TRIAL_MISS_DIR)/l4_t$(t)_s$(s).log))
+
+# Shard names l<rows>_t<t> or l<rows>_t<t>_s<seed>
+TB_TRIAL_WORDS = $(subst _, ,$(1))
+TB_TRIAL_ROWS  = $(patsubst l%,%,$(word 1,$(call TB_TRIAL_WORDS,$(1))))
+TB_TRIAL_T     = $(patsubst t%,%,$(word 2,$(call TB_TRIAL_WORDS,$(1))))
+TB_TRIAL_SEED  = $(or $(patsubst s%,%,$(word 3,$(call TB_TRIAL_WORDS,$(1)))),1)
+
+$(TB_TRIAL_DECODE_DIR)/%.log: $(TB_BIN)
+	-@$(TB_RUN) measure_trial_decode_$* 86400 $@ $(TB_BIN) --test measure_trial_decode \
+	  --name measure_trial_decode_$* --rows $(call TB_TRIAL_ROWS,$*) --t $(call TB_TRIAL_T,$*) \
+	  --reliability ideal --count 1000 --seed 1 $(call TB_PLUSARGS,1)
+
+$(TB_TRIAL_MISS_DIR)/%.log: $(TB_BIN)
+	-@$(TB_RUN) measure_trial_decode_$* 86400 $@ $(TB_BIN) --test measure_trial_decode \
+	  --name measure_trial_decode_$* --rows $(call TB_TRIAL_ROWS,$*) --t $(call TB_TRIAL_T,$*) \
+	  --reliability uninformative --count $(TB_TRIAL_MISS_COUNT) --seed $(call TB_TRIAL_SEED,$*) \
+	  $(call TB_PLUSARGS,$(call TB_TRIAL_SEED,$*))
+
+.PHONY: measure-trial-rate measure-trial-period measure-trial-decode-l1 measure-trial-decode-l4 \
+        measure-trial-miscorrect
+
+measure-trial-rate: $(TB_BIN)
+	@$(foreach r,$(TB_TRIAL_RATES),$(TB_RUN) measure_trial_rate_$(r) $(TB_TIMEOUT) \
+	  $(TB_LOGS)/measure_trial_rate_$(r).log $(TB_BIN) --test measure_trial_rate \
+	  --name measure_trial_rate_$(r) $(TB_TRIAL_RATE_$(r)) --seed 1 $(call TB_PLUSARGS,1) &&) true
+
+measure-trial-period: $(TB_BIN)
+	@$(foreach r,$(TB_TRIAL_RATES),$(TB_RUN) measure_trial_period_$(r) $(TB_TIMEOUT) \
+	  $(TB_LOGS)/measure_trial_period_$(r).log $(TB_BIN) --test measure_trial_rate \
+	  --name measure_trial_period_$(r) $(TB_TRIAL_PERIOD_$(r)) --seed 1 $(call TB_PLUSARGS,1) &&) true
+
+measure-trial-decode-l1: $(TB_TRIAL_SHARDS_l1)
+	@$(TB_TRIAL_SUMMARY) decode $^
+
+measure-trial-decode-l4: $(TB_TRIAL_SHARDS_l4)
+	@$(TB_TRIAL_SUMMARY) decode $^
+
+measure-trial-miscorrect: $(TB_TRIAL_MISS_SHARDS)
+	@$(TB_TRIAL_SUMMARY) miscorrect $^
+
+TB_TRIAL_MEASURES := $(foreach r,$(TB_TRIAL_RATES),test-measure-trial-rate-$(r)) \
+                     $(foreach r,$(TB_TRIAL_RATES),test-measure-trial-period-$(r)) \
+                     test-measure-trial-decode-l1 test-measure-trial-decode-l4
+TEST_TARGETS += $(TB_TRIAL_MEASURES)
+.PHONY: $(TB_TRIAL_MEASURES)
+
+$(foreach r,$(TB_TRIAL_RATES),test-measure-trial-rate-$(r)): test-measure-trial-rate-%: $(TB_BIN)
+	@$(RUN_TEST) $@ $(TB_TIMEOUT) $(TB_BIN) --test measure_trial_rate --name $@ \
+	  $(TB_TRIAL_RATE_$*) --seed 1 $(call TB_PLUSARGS,1)
+
+$(foreach r,$(TB_TRIAL_RATES),test-measure-trial-period-$(r)): test-measure-trial-period-%: $(TB_BIN)
+	@$(RUN_TEST) $@ $(TB_TIMEOUT) $(TB_BIN) --test measure_trial_rate --name $@ \
+	  $(TB_TRIAL_PERIOD_$*) --seed 1 $(call TB_PLUSARGS,1)
+
+test-measure-trial-decode-l1: $(TB_TRIAL_SHARDS_l1)
+	@$(RUN_TEST) $@ 60 sh -c '$(TB_TRIAL_SUMMARY) decode $^ \
+	  && echo "TEST $@: PASS" || echo "TEST $@: FAIL decode target missed or shards failed"'
+
+test-measure-trial-decode-l4: $(TB_TRIAL_SHARDS_l4)
+	@$(RUN_TEST) $@ 60 sh -c '$(TB_TRIAL_SUMMARY) decode $^ \
+	  && echo "TEST $@: PASS" || echo "TEST $@: FAIL decode target missed or shards failed"'

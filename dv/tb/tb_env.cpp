@@ -977,7 +977,7 @@ int Env::commit(int id, const tkm::Profile& prof) {
     fail("PROF(" + std::to_string(id) + ") reads " + hex32(cfg) + " " + hex32(dim0) + " " +
          hex32(dim1) + " after commit of " + hex32(cfg_word(taken)));
   }
-  if (staged_trial_[0] != 0 || staged_trial_[1] != 0) {
+  if (!model_only && (staged_trial_[0] != 0 || staged_trial_[1] != 0)) {
     const uint32_t trial0 = read(TK_IRS_PROF_TRIAL0(id));
     const uint32_t trial1 = read(TK_IRS_PROF_TRIAL1(id));
     const uint32_t want0 = trial_word(taken.trial, 0);

@@ -120,7 +120,8 @@ class Env {
   // still takes the beats and its outputs are drained unchecked, so the
   // frame checks, the tallies and the test's own verdicts can be tried on
   // stimulus that the RTL does not yet decode. Statistics and locator checks
-  // are left out, and a run in this mode never stands for the RTL.
+  // are left out, as is the read-back of PROF_TRIAL, and a run in this mode
+  // never stands for the RTL.
   bool       model_only = false;
 
   // Build options read after power-on
