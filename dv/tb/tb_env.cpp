@@ -722,6 +722,11 @@ void Env::complete(Pending& pending) {
       if (erasures_on && unpack_info_flags(prof, data) != flags) {
         fail("ERASE bits of a forwarded failed frame differ from the received flags, " + where);
       }
+      if (!erasures_on && st.trial > 0) {
+        for (const auto& beat : data) {
+          if (beat.flags) fail("ERASE set on a failed trial frame without erasures, " + where);
+        }
+      }
     }
   } else {
     fail("outcome " + std::to_string(st.outcome) + " on a good frame, " + where);
@@ -890,6 +895,7 @@ void Env::check_locate() {
   bool within = errata.within;
   if (job.pass > 0) {
     trial_cols = ranked_trial_columns(pending->frame, prof, erasures_on, job.pass);
+    if (trial_cols.empty()) fail(where + " is a trial with fewer candidates than e_k");
     within = trial_errata_of(pending->frame, prof, erasures_on, trial_cols, job.pass).within;
     any_erased = true;
   }
