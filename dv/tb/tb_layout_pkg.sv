@@ -20,12 +20,13 @@ package tb_layout_pkg;
     FieldAmbiguous,
     FieldCapacity,
     FieldLen,
-    FieldPass,
     FieldLambda0,
     FieldLambda1,
     FieldSeq,
     FieldErased0,
-    FieldErased1
+    FieldErased1,
+    FieldPass,
+    FieldErase
   } field_e;
 
   function automatic locate_bits_t field_mask(field_e field);
@@ -36,12 +37,13 @@ package tb_layout_pkg;
       FieldAmbiguous: job.ambiguous = '1;
       FieldCapacity:  job.capacity = '1;
       FieldLen:       job.len = '1;
-      FieldPass:      job.pass = '1;
       FieldLambda0:   job.lambda[0] = '1;
       FieldLambda1:   job.lambda[1] = '1;
       FieldSeq:       job.sd.desc.seq = '1;
       FieldErased0:   job.sd.erased[0] = '1;
       FieldErased1:   job.sd.erased[1] = '1;
+      FieldPass:      job.pass = '1;
+      FieldErase:     job.erase = '1;
       default:        job = '0;
     endcase
     return locate_bits_t'(job);
@@ -78,8 +80,6 @@ package tb_layout_pkg;
   localparam int unsigned LocateCapacityW      = field_width(FieldCapacity);
   localparam int unsigned LocateLenLsb         = field_lsb(FieldLen);
   localparam int unsigned LocateLenW           = field_width(FieldLen);
-  localparam int unsigned LocatePassLsb        = field_lsb(FieldPass);
-  localparam int unsigned LocatePassW          = field_width(FieldPass);
   localparam int unsigned LocateLambdaLsb      = field_lsb(FieldLambda0);
   localparam int unsigned LocateLambdaStride   = field_lsb(FieldLambda1) - field_lsb(FieldLambda0);
   localparam int unsigned LocateLambdaSymW     = field_width(FieldLambda0);
@@ -90,5 +90,9 @@ package tb_layout_pkg;
   localparam int unsigned LocateErasedStride   = field_lsb(FieldErased1) - field_lsb(FieldErased0);
   localparam int unsigned LocateErasedW        = field_width(FieldErased0);
   localparam int unsigned LocateErasedRows     = MAX_ROWS;
+  localparam int unsigned LocatePassLsb        = field_lsb(FieldPass);
+  localparam int unsigned LocatePassW          = field_width(FieldPass);
+  localparam int unsigned LocateEraseLsb       = field_lsb(FieldErase);
+  localparam int unsigned LocateEraseW         = field_width(FieldErase);
 
 endpackage
