@@ -22,6 +22,7 @@ TB_CXX_SRCS  := $(TB_ROOT)/dv/tb/tb_tests.cpp \
                 $(TB_ROOT)/dv/tb/tb_tests_enc.cpp \
                 $(TB_ROOT)/dv/tb/tb_tests_hdr.cpp \
                 $(TB_ROOT)/dv/tb/tb_tests_hdr2.cpp \
+                $(TB_ROOT)/dv/tb/tb_tests_trial2.cpp \
                 $(TB_ROOT)/dv/tb/tb_env.cpp \
                 $(TB_ROOT)/dv/tb/tb_frames.cpp \
                 $(TB_ROOT)/dv/tb/tb_dut_verilator.cpp \
@@ -92,6 +93,12 @@ TB_HDR_TESTS := hdr_random hdr_correct hdr_rules hdr_short hdr_bad_then_good hdr
                 hdr_header_flags hdr_egress_gapless hdr_ingress_b2b hdr_ring_full hdr_reset_wait \
                 hdr_irq hdr_enc_corner enc_hdr_wait
 
+# Trial erasure corner cases (architecture Section 10.9)
+TB_TRIAL_TESTS := trial_ties trial_equal_rel trial_few_candidates trial_no_fit trial_hetero \
+                  trial_full_row trial_dr27 trial_causes trial_ambiguous trial_located \
+                  trial_flag_radius trial_never trial_queue trial_busy trial_empty_lists \
+                  trial_commit_live trial_header trial_erasures_off trial_reset trial_options
+
 TB_TESTS     := regs_reset regs_rw regs_commit irq clean below_tg galois galois_hetero \
                 galois_erasures beyond_root beyond_tg reorder contention above_cap proportional \
                 ambiguous consistent bad_frames bad_back_to_back policy backpressure \
@@ -101,7 +108,7 @@ TB_TESTS     := regs_reset regs_rw regs_commit irq clean below_tg galois galois_
                 enc_codeword enc_loopback enc_rate enc_backpressure enc_length enc_reset enc_reuse \
                 regs_fields regs_refuse regs_staging commit_live stats_model stats_clear \
                 irq_all build_options enc_selfcheck commit_at_end commit_at_start parity_one \
-                $(TB_HDR_TESTS)
+                $(TB_HDR_TESTS) $(TB_TRIAL_TESTS)
 
 # Frame sets from the generator, kept in dv/tests/cases because the generator
 # takes about half a minute per set. tb-cases-refresh writes them again.
@@ -257,7 +264,7 @@ TB_OPTION_HDR_TESTS := hdr_random hdr_correct hdr_rules hdr_short hdr_bad_then_g
                        hdr_disabled hdr_cap hdr_switch hdr_slots hdr_reset hdr_rows_past \
                        hdr_cfg_fields hdr_cfg_mid hdr_priority hdr_header_flags hdr_reset_wait \
                        hdr_egress_gapless hdr_ingress_b2b hdr_ring_full hdr_irq
-TB_OPTION_TESTS   := build_options commit_live random store_wrap $(TB_OPTION_HDR_TESTS)
+TB_OPTION_TESTS   := build_options commit_live random store_wrap trial_options $(TB_OPTION_HDR_TESTS)
 TB_OPTION_TESTS_enc1_era0 := enc_loopback enc_length enc_header enc_reuse hdr_enc_corner \
                              enc_hdr_wait
 TB_OPTION_BIN      = $(TB_BUILD)/obj_$(1)/tb_top

@@ -18,6 +18,7 @@
 #include "tb_tests_enc.h"
 #include "tb_tests_hdr.h"
 #include "tb_tests_hdr2.h"
+#include "tb_tests_trial2.h"
 #include "tb_regs.h"
 
 namespace tb {
@@ -2599,6 +2600,7 @@ int main(int argc, char** argv) {
   if (tb::encoder_test_known(options.test)) return tb::run_encoder_test(argc, argv);
   if (tb::header_test_known(options.test)) return tb::run_header_test(argc, argv);
   if (tb::header_corner_test_known(options.test)) return tb::run_header_corner_test(argc, argv);
+  if (tb::trial_corner_test_known(options.test)) return tb::run_trial_corner_test(argc, argv);
   const auto& tests = tb::registry();
   const auto found = tests.find(options.test);
   if (found == tests.end()) {
