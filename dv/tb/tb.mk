@@ -23,6 +23,7 @@ TB_CXX_SRCS  := $(TB_ROOT)/dv/tb/tb_tests.cpp \
                 $(TB_ROOT)/dv/tb/tb_tests_hdr.cpp \
                 $(TB_ROOT)/dv/tb/tb_tests_hdr2.cpp \
                 $(TB_ROOT)/dv/tb/tb_tests_trial.cpp \
+                $(TB_ROOT)/dv/tb/tb_tests_trial2.cpp \
                 $(TB_ROOT)/dv/tb/tb_env.cpp \
                 $(TB_ROOT)/dv/tb/tb_frames.cpp \
                 $(TB_ROOT)/dv/tb/tb_dut_verilator.cpp \
@@ -94,7 +95,11 @@ TB_HDR_TESTS := hdr_random hdr_correct hdr_rules hdr_short hdr_bad_then_good hdr
                 hdr_irq hdr_enc_corner enc_hdr_wait
 
 # Trial erasures (architecture specification, Section 10)
-TB_TRIAL_TESTS := trial_galois trial_random
+TB_TRIAL_TESTS := trial_galois trial_random \
+                  trial_ties trial_equal_rel trial_few_candidates trial_no_fit trial_hetero \
+                  trial_full_row trial_dr27 trial_causes trial_ambiguous trial_located \
+                  trial_flag_radius trial_never trial_queue trial_busy trial_empty_lists \
+                  trial_commit_live trial_header trial_erasures_off trial_reset trial_options
 
 TB_TESTS     := regs_reset regs_rw regs_commit irq clean below_tg galois galois_hetero \
                 galois_erasures beyond_root beyond_tg reorder contention above_cap proportional \
@@ -283,7 +288,7 @@ TB_OPTION_HDR_TESTS := hdr_random hdr_correct hdr_rules hdr_short hdr_bad_then_g
                        hdr_disabled hdr_cap hdr_switch hdr_slots hdr_reset hdr_rows_past \
                        hdr_cfg_fields hdr_cfg_mid hdr_priority hdr_header_flags hdr_reset_wait \
                        hdr_egress_gapless hdr_ingress_b2b hdr_ring_full hdr_irq
-TB_OPTION_TESTS   := build_options commit_live random store_wrap $(TB_OPTION_HDR_TESTS)
+TB_OPTION_TESTS   := build_options commit_live random store_wrap trial_options $(TB_OPTION_HDR_TESTS)
 TB_OPTION_TESTS_enc1_era0 := enc_loopback enc_length enc_header enc_reuse hdr_enc_corner \
                              enc_hdr_wait
 TB_OPTION_BIN      = $(TB_BUILD)/obj_$(1)/tb_top
