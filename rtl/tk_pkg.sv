@@ -362,4 +362,47 @@ package tk_pkg;
     return BEATS_W'((symbols + 12'd15) >> 4);
   endfunction
 
+  // Trial rules a to e of a trial word against the rows of a profile, for
+  // trials 1 to TRIALS. Rules d and e are c_k <= t_max_k without a divide.
+  // A row with K_r above N counts as failing, so the result never depends
+  // on the order of the commit checks.
+  localparam int unsigned TRIAL_LEFT_W = COL_W + 3;
+  localparam int unsigned TRIAL_SUM_W  = COL_W + 4;
+
+  function automatic logic trial_rules_ok(input trial_cfg_t trial, input profile_t prof);
+    logic                    ok;
+    logic [LEN_W-1:0]        below;
+    logic [TRIAL_LEFT_W-1:0] left;
+    logic [TRIAL_SUM_W-1:0]  sum;
+    logic [TRIAL_SUM_W-1:0]  product;
+    logic                    unused_fields;
+    unused_fields = ^{prof.policy, prof.erasure_en, prof.cap};
+    ok    = 1'b1;
+    below = '0;
+    for (int k = 0; k < MAX_TRIALS; k++) begin
+      if (TRIAL_W'(k) < trial.count) begin
+        if ((trial.erase[k] <= below) || (trial.erase[k] > LEN_W'(MAX_PARITY))) begin
+          ok = 1'b0;
+        end
+        sum = '0;
+        for (int r = 0; r < MAX_ROWS; r++) begin
+          if (ROWS_W'(r) < prof.rows) begin
+            left = TRIAL_LEFT_W'(prof.length) - TRIAL_LEFT_W'(prof.dim[r])
+                   - TRIAL_LEFT_W'(trial.erase[k]);
+            if (left[TRIAL_LEFT_W-1] || (TRIAL_LEFT_W'(trial.cap[k]) > left)) begin
+              ok = 1'b0;
+            end
+            sum = sum + TRIAL_SUM_W'(left[TRIAL_LEFT_W-2:0]);
+          end
+        end
+        product = TRIAL_SUM_W'(trial.cap[k]) * TRIAL_SUM_W'({1'b0, prof.rows} + 5'd1);
+        if (product > sum) begin
+          ok = 1'b0;
+        end
+      end
+      below = trial.erase[k];
+    end
+    return ok;
+  endfunction
+
 endpackage
