@@ -19,12 +19,14 @@ module tk_hdr_correct
   input logic                       locate_long_i,
   input sym_t     [   HDR_INFO-1:0] locate_info_i,
   input hdr_cfg_t                   locate_cfg_i,
+  input trial_cfg_t                 locate_trial_i,
 
   output logic                       fixed_valid_o,
   output sym_t     [   HDR_INFO-1:0] fixed_info_o,
   output logic                       fixed_ok_o,
   output logic     [HDR_FIXED_W-1:0] fixed_count_o,
-  output hdr_cfg_t                   fixed_cfg_o
+  output hdr_cfg_t                   fixed_cfg_o,
+  output trial_cfg_t                 fixed_trial_o
 );
 
   // ---------------------------------------------------------------------------
@@ -140,6 +142,7 @@ module tk_hdr_correct
   logic                       search_long_q;
   sym_t     [   HDR_INFO-1:0] search_info_q;
   hdr_cfg_t                   search_cfg_q;
+  trial_cfg_t                 search_trial_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -159,6 +162,7 @@ module tk_hdr_correct
       search_long_q <= locate_long_i;
       search_info_q <= locate_info_i;
       search_cfg_q  <= locate_cfg_i;
+      search_trial_q <= locate_trial_i;
     end
   end
 
@@ -190,6 +194,7 @@ module tk_hdr_correct
   logic     [HDR_FIXED_W-1:0] value_len_q;
   sym_t     [   HDR_INFO-1:0] value_info_q;
   hdr_cfg_t                   value_cfg_q;
+  trial_cfg_t                 value_trial_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -208,6 +213,7 @@ module tk_hdr_correct
       value_len_q       <= search_len_q;
       value_info_q      <= search_info_q;
       value_cfg_q       <= search_cfg_q;
+      value_trial_q     <= search_trial_q;
     end
   end
 
@@ -231,6 +237,7 @@ module tk_hdr_correct
   logic                       fixed_ok_q;
   logic     [HDR_FIXED_W-1:0] fixed_count_q;
   hdr_cfg_t                   fixed_cfg_q;
+  trial_cfg_t                 fixed_trial_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -246,6 +253,7 @@ module tk_hdr_correct
       fixed_ok_q    <= correctable_q;
       fixed_count_q <= correctable_q ? value_len_q : '0;
       fixed_cfg_q   <= value_cfg_q;
+      fixed_trial_q <= value_trial_q;
     end
   end
 
@@ -254,6 +262,7 @@ module tk_hdr_correct
   assign fixed_ok_o    = fixed_ok_q;
   assign fixed_count_o = fixed_count_q;
   assign fixed_cfg_o   = fixed_cfg_q;
+  assign fixed_trial_o = fixed_trial_q;
 
   // ---------------------------------------------------------------------------
   // Assertions

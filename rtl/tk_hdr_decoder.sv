@@ -19,11 +19,13 @@ module tk_hdr_decoder
   input logic                  beat_second_i,
   input logic     [DATA_W-1:0] beat_data_i,
   input hdr_cfg_t              cfg_i,
+  input trial_cfg_t            trial_i,
 
   output logic                         result_valid_o,
   output hdr_cause_e                   result_cause_o,
   output profile_t                     result_prof_o,
-  output logic       [HDR_FIXED_W-1:0] result_fixed_o
+  output logic       [HDR_FIXED_W-1:0] result_fixed_o,
+  output logic                         result_trial_ok_o
 );
 
   // ---------------------------------------------------------------------------
@@ -43,6 +45,7 @@ module tk_hdr_decoder
   typedef struct packed {
     sym_t [HDR_INFO-1:0] info;
     hdr_cfg_t            cfg;
+    trial_cfg_t          trial;
   } context_t;
 
   localparam int unsigned LAMBDA_W  = (HDR_T + 1) * SYM_W;
@@ -146,6 +149,7 @@ module tk_hdr_decoder
         context_q.info[i] <= beat_data_i[SYM_W*i+:SYM_W];
       end
       context_q.cfg <= cfg_i;
+      context_q.trial <= trial_i;
     end
   end
 
@@ -224,6 +228,7 @@ module tk_hdr_decoder
   logic                       fixed_ok;
   logic     [HDR_FIXED_W-1:0] fixed_count;
   hdr_cfg_t                   fixed_cfg;
+  trial_cfg_t                 fixed_trial;
 
   tk_hdr_correct u_correct (
     .clk_i          (clk_i),
@@ -235,11 +240,13 @@ module tk_hdr_decoder
     .locate_long_i  (locate_long),
     .locate_info_i  (locate_context.info),
     .locate_cfg_i   (locate_context.cfg),
+    .locate_trial_i (locate_context.trial),
     .fixed_valid_o  (fixed_valid),
     .fixed_info_o   (fixed_info),
     .fixed_ok_o     (fixed_ok),
     .fixed_count_o  (fixed_count),
-    .fixed_cfg_o    (fixed_cfg)
+    .fixed_cfg_o    (fixed_cfg),
+    .fixed_trial_o  (fixed_trial)
   );
 
   // ---------------------------------------------------------------------------
@@ -255,10 +262,12 @@ module tk_hdr_decoder
     .fixed_ok_i    (fixed_ok),
     .fixed_count_i (fixed_count),
     .fixed_cfg_i   (fixed_cfg),
+    .fixed_trial_i (fixed_trial),
     .result_valid_o(result_valid_o),
     .result_cause_o(result_cause_o),
     .result_prof_o (result_prof_o),
-    .result_fixed_o(result_fixed_o)
+    .result_fixed_o(result_fixed_o),
+    .result_trial_ok_o(result_trial_ok_o)
   );
 
   // ---------------------------------------------------------------------------

@@ -16,11 +16,13 @@ module tk_hdr_profile
   input logic                       fixed_ok_i,
   input logic     [HDR_FIXED_W-1:0] fixed_count_i,
   input hdr_cfg_t                   fixed_cfg_i,
+  input trial_cfg_t                 fixed_trial_i,
 
   output logic                         result_valid_o,
   output hdr_cause_e                   result_cause_o,
   output profile_t                     result_prof_o,
-  output logic       [HDR_FIXED_W-1:0] result_fixed_o
+  output logic       [HDR_FIXED_W-1:0] result_fixed_o,
+  output logic                         result_trial_ok_o
 );
 
   // ---------------------------------------------------------------------------
@@ -125,6 +127,7 @@ module tk_hdr_profile
   logic   [   LEN_W-1:0] sum_cap_q;
   logic   [   SUM_W-1:0] parity_sum_q;
   logic   [PARITY_W-1:0] sum_least_q;
+  trial_cfg_t            sum_trial_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -140,6 +143,7 @@ module tk_hdr_profile
       sum_cap_q    <= fixed_cfg_i.cap;
       parity_sum_q <= parity_sum;
       sum_least_q  <= least;
+      sum_trial_q  <= fixed_trial_i;
     end
   end
 
@@ -168,6 +172,7 @@ module tk_hdr_profile
   logic   [     LEN_W-1:0] quotient_cap_q;
   logic   [QUOTIENT_W-1:0] quotient_q;
   logic   [  PARITY_W-1:0] quotient_least_q;
+  logic                    quotient_trial_ok_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -183,6 +188,9 @@ module tk_hdr_profile
       quotient_cap_q   <= sum_cap_q;
       quotient_q       <= quotient;
       quotient_least_q <= sum_least_q;
+      // HDR_TRIAL is checked against the decoded code alone, HDR_CFG.CAP
+      // does not bound the trial caps
+      quotient_trial_ok_q <= trial_rules_ok(sum_trial_q, sum_carry_q.prof);
     end
   end
 
@@ -226,6 +234,7 @@ module tk_hdr_profile
   hdr_cause_e                   result_cause_q;
   profile_t                     result_prof_q;
   logic       [HDR_FIXED_W-1:0] result_fixed_q;
+  logic                         result_trial_ok_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -240,6 +249,7 @@ module tk_hdr_profile
       result_cause_q <= cause;
       result_prof_q  <= (cause == HDR_CAUSE_NONE) ? prof : '0;
       result_fixed_q <= quotient_carry_q.count;
+      result_trial_ok_q <= quotient_trial_ok_q;
     end
   end
 
@@ -247,6 +257,7 @@ module tk_hdr_profile
   assign result_cause_o = result_cause_q;
   assign result_prof_o  = result_prof_q;
   assign result_fixed_o = result_fixed_q;
+  assign result_trial_ok_o = result_trial_ok_q;
 
   // ---------------------------------------------------------------------------
   // Unused
@@ -294,6 +305,8 @@ module tk_hdr_profile
   `TK_COVER(Spare_C, result_valid_o && (result_cause_o == HDR_CAUSE_SPARE))
   `TK_COVER(Length_C, result_valid_o && (result_cause_o == HDR_CAUSE_LENGTH))
   `TK_COVER(Dim_C, result_valid_o && (result_cause_o == HDR_CAUSE_DIM))
+  `TK_COVER(TrialRefused_C, result_valid_o && (result_cause_o == HDR_CAUSE_NONE)
+                            && !result_trial_ok_o)
   `TK_COVER(Policy_C, result_valid_o && (result_cause_o == HDR_CAUSE_POLICY))
   `TK_COVER(CapFromRate_C, result_valid_o && (result_cause_o == HDR_CAUSE_NONE) &&
                            (COL_W'(result_prof_o.cap) < result_prof_o.length - result_prof_o.dim[0]))

@@ -30,7 +30,8 @@ build_tb() {
     rtl/lint/verilator.vlt \
     "$here/tb_hdr_decoder.sv" \
     "$here/tb_hdr_decoder.cpp" \
-    -CFLAGS "-std=c++17 -O1" \
+    "$root/dv/model/tk_model.cpp" \
+    -CFLAGS "-std=c++17 -O1 -I$root/dv/model" \
     -o tb_hdr_decoder > "$build/build_era$1.log" 2>&1
 }
 

@@ -15,6 +15,7 @@
 #include <vector>
 
 #include "Vtb_hdr_decoder.h"
+#include "tk_model.h"
 #include "verilated.h"
 
 namespace {
@@ -41,6 +42,9 @@ constexpr int kProfCap     = 12;
 constexpr int kProfErasure = 18;
 constexpr int kProfPolicy  = 19;
 constexpr int kProfDims    = 21;
+constexpr int kTrialErase  = 2;
+constexpr int kTrialCap    = 20;
+constexpr int kTrialField  = 6;
 
 // -----------------------------------------------------------------------------
 // Cases
@@ -156,6 +160,8 @@ class Bench {
   void fail(const std::string& category, const std::string& text);
   void reset_assert();
   uint16_t cfg_word(const Case& c) const;
+  tkm::TrialCfg trial_of(const Case& c) const;
+  uint64_t trial_word(const Case& c) const;
   std::string describe(const Case& c) const;
 
   VerilatedContext* context_;
@@ -171,6 +177,9 @@ class Bench {
   bool have_beat0_ = false;
   uint64_t last_beat0_ = 0;
   uint16_t held_cfg_ = 0;
+  uint64_t held_trial_ = 0;
+  int trial_ok_ = 0;
+  int trial_refused_ = 0;
   std::deque<Expected> pending_;
 
   // Tallies
@@ -193,6 +202,31 @@ class Bench {
 uint16_t Bench::cfg_word(const Case& c) const {
   return static_cast<uint16_t>((1u << kCfgEnable) | (c.cap << kCfgCap) |
                                (c.erasure_en << kCfgErasure) | (c.policy << kCfgPolicy));
+}
+
+// HDR_TRIAL of a case, near the rules of a header code so that both
+// outcomes are common. It depends on the case alone.
+tkm::TrialCfg Bench::trial_of(const Case& c) const {
+  std::mt19937 rng(static_cast<uint32_t>(c.index) * 2654435761u + 17u);
+  tkm::TrialCfg t;
+  t.count = static_cast<int>(rng() % 4);
+  int erase = 0;
+  for (int k = 0; k < tkm::kMaxTrials; k++) {
+    erase += (rng() % 8 == 0) ? 0 : 1 + static_cast<int>(rng() % 6);
+    t.erase[k] = (rng() % 16 == 0) ? static_cast<int>(rng() % 64) : erase % 64;
+    t.cap[k] = (rng() % 8 == 0) ? static_cast<int>(rng() % 64) : static_cast<int>(rng() % 6);
+  }
+  return t;
+}
+
+uint64_t Bench::trial_word(const Case& c) const {
+  const tkm::TrialCfg t = trial_of(c);
+  uint64_t word = static_cast<uint64_t>(t.count);
+  for (int k = 0; k < tkm::kMaxTrials; k++) {
+    word |= static_cast<uint64_t>(t.erase[k]) << (kTrialErase + kTrialField * k);
+    word |= static_cast<uint64_t>(t.cap[k]) << (kTrialCap + kTrialField * k);
+  }
+  return word;
 }
 
 std::string Bench::describe(const Case& c) const {
@@ -226,6 +260,7 @@ void Bench::set_idle() {
   top_->beat_second_i = rng_() & 1;
   for (int w = 0; w < 4; w++) top_->beat_data_i[w] = static_cast<uint32_t>(rng_());
   top_->cfg_i = held_cfg_;
+  top_->trial_i = held_trial_;
 }
 
 void Bench::drive_beat(const Case& c, bool second) {
@@ -238,6 +273,7 @@ void Bench::drive_beat(const Case& c, bool second) {
                                    << (8 * (lane % 4));
   }
   top_->cfg_i = second ? held_cfg_ : cfg_word(c);
+  top_->trial_i = second ? held_trial_ : trial_word(c);
 }
 
 void Bench::clock() {
@@ -323,6 +359,21 @@ void Bench::check_result(const Case& c) {
       fail("dims-past-l", describe(c) + seen);
       return;
     }
+  }
+
+  // HDR_TRIAL against the decoded code, as the model checks it
+  tkm::Profile code;
+  code.rows = c.rows;
+  code.length = c.length;
+  for (int r = 0; r < c.rows; r++) code.dim[r] = c.dims[r];
+  code.trial = trial_of(c);
+  const int expect_ok = tkm::check_trials(code) == 0 ? 1 : 0;
+  (expect_ok ? trial_ok_ : trial_refused_)++;
+  if (top_->result_trial_ok_o != expect_ok) {
+    std::snprintf(text, sizeof(text), "; trial word 0x%010llx, seen trial ok %d, expected %d",
+                  static_cast<unsigned long long>(trial_word(c)), top_->result_trial_ok_o,
+                  expect_ok);
+    fail("trial", describe(c) + text);
   }
 }
 
@@ -418,6 +469,7 @@ int Bench::run() {
     if (have_beat0_ && cycle_ < last_beat0_ + gap_) early_starts_++;
     drive_beat(c, false);
     held_cfg_ = c.hold ? cfg_word(c) : static_cast<uint16_t>(rng_() & 0x3FF);
+    held_trial_ = c.hold ? trial_word(c) : (rng_() & ((1ull << 38) - 1));
     eval();
     check_cycle();
     have_beat0_ = true;
@@ -505,6 +557,9 @@ int Bench::run() {
     tally += " " + std::to_string(cause) + ":" + std::to_string(count);
   }
   std::printf("%s\n", tally.c_str());
+  std::printf("trial words: %d pass the rules of their header, %d fail\n", trial_ok_,
+              trial_refused_);
+  if (trial_ok_ == 0 || trial_refused_ == 0) fail("trial", "both trial outcomes must be seen");
   int total = 0;
   std::string summary;
   for (const auto& [category, count] : failures_) {

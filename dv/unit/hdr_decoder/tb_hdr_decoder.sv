@@ -15,10 +15,12 @@ module tb_hdr_decoder
   input  logic                        beat_second_i,
   input  logic [          DATA_W-1:0] beat_data_i,
   input  logic [$bits(hdr_cfg_t)-1:0] cfg_i,
+  input  logic [$bits(trial_cfg_t)-1:0] trial_i,
   output logic                        result_valid_o,
   output logic [                 3:0] result_cause_o,
   output logic [$bits(profile_t)-1:0] result_prof_o,
   output logic [                 3:0] result_fixed_o,
+  output logic                        result_trial_ok_o,
   output logic [                31:0] latency_o,
   output logic [                31:0] gap_o,
   output logic [                31:0] erasure_build_o
@@ -41,10 +43,12 @@ module tb_hdr_decoder
     .beat_second_i (beat_second_i),
     .beat_data_i   (beat_data_i),
     .cfg_i         (hdr_cfg_t'(cfg_i)),
+    .trial_i       (trial_cfg_t'(trial_i)),
     .result_valid_o(result_valid_o),
     .result_cause_o(result_cause),
     .result_prof_o (result_prof),
-    .result_fixed_o(result_fixed_o)
+    .result_fixed_o(result_fixed_o),
+    .result_trial_ok_o(result_trial_ok_o)
   );
 
   assign result_cause_o  = result_cause;
