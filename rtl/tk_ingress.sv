@@ -14,10 +14,11 @@ module tk_ingress
   input  logic                           dec_in_tvalid_i,
   output logic                           dec_in_tready_o,
   input  logic        [           127:0] dec_in_tdata_i,
-  input  logic        [            20:0] dec_in_tuser_i,
+  input  logic        [            68:0] dec_in_tuser_i,
   input  logic                           dec_in_tlast_i,
   input  profile_t    [NUM_PROFILES-1:0] profiles_i,
   input  logic        [NUM_PROFILES-1:0] profile_valid_i,
+  input  trial_cfg_t  [NUM_PROFILES-1:0] trials_i,
   input  logic                           alloc_valid_i,
   input  logic        [      SLOT_W-1:0] alloc_slot_i,
   input  logic        [     STORE_W-1:0] alloc_base_i,
@@ -29,12 +30,14 @@ module tk_ingress
   output logic        [       LANES-1:0] wr_flags_o,
   output logic                           store_close_o,
   input  hdr_cfg_t                       hdr_cfg_i,
+  input  trial_cfg_t                     hdr_trial_i,
   input  logic                           start_ready_i,
   input  logic                           start_pair_ready_i,
   output logic                           beat_valid_o,
   output logic                           beat_first_o,
   output frame_desc_t                    beat_desc_o,
   output logic        [      DATA_W-1:0] beat_data_o,
+  output logic        [ LANES*REL_W-1:0] beat_rel_o,
   output logic        [       LANES-1:0] beat_flags_o,
   output lane_t       [       LANES-1:0] beat_lane_o,
   output logic                           close_valid_o,
@@ -45,10 +48,12 @@ module tk_ingress
   // ---------------------------------------------------------------------------
   // Constants
   // ---------------------------------------------------------------------------
-  localparam int unsigned TUSER_W     = 21;
+  localparam int unsigned TUSER_W     = 69;
   localparam int unsigned FLAGS_LSB   = 0;
   localparam int unsigned PROFILE_LSB = 16;
   localparam int unsigned HEADER_BIT  = 20;
+  localparam int unsigned REL_LSB     = 21;
+  localparam int unsigned REL_BITS    = LANES * REL_W;
   localparam int unsigned LAST_W      = 4;
 
   typedef enum logic [1:0] {
@@ -117,23 +122,44 @@ module tk_ingress
   // Profile entry and header configuration of a starting frame
   // Both are taken with the accepted beat, a clock ahead of their use. A
   // commit or a HDR_CFG write at the end of this clock is seen by the next
-  // frame only.
-  logic     [PROF_W-1:0] in_profile_id;
-  profile_t              entry_q;
-  logic                  entry_valid_q;
-  hdr_cfg_t              hdr_cfg_q;
+  // frame only. The trial words are taken in the same clock.
+  logic       [PROF_W-1:0] in_profile_id;
+  profile_t                entry_q;
+  logic                    entry_valid_q;
+  hdr_cfg_t                hdr_cfg_q;
+  trial_cfg_t              entry_trial_q;
+  trial_cfg_t              hdr_trial_q;
+  trial_cfg_t              in_entry_trial;
+  trial_cfg_t              in_hdr_trial;
 
   assign in_profile_id = dec_in_tuser_i[PROFILE_LSB+:PROF_W];
+
+  if (ERASURE_EN) begin : g_trials
+    assign in_entry_trial = trials_i[in_profile_id];
+    assign in_hdr_trial   = hdr_trial_i;
+  end else begin : g_no_trials
+    logic unused_trials;
+
+    assign unused_trials  = ^{trials_i, hdr_trial_i};
+    assign in_entry_trial = '0;
+    assign in_hdr_trial   = '0;
+
+    `TK_ASSERT(NoTrials_A, beat_first_o |-> beat_desc_o.trial == '0)
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_q       <= '0;
       entry_valid_q <= 1'b0;
       hdr_cfg_q     <= '0;
+      entry_trial_q <= '0;
+      hdr_trial_q   <= '0;
     end else if (in_start) begin
       entry_q       <= profiles_i[in_profile_id];
       entry_valid_q <= profile_valid_i[in_profile_id];
       hdr_cfg_q     <= hdr_cfg_i;
+      entry_trial_q <= in_entry_trial;
+      hdr_trial_q   <= in_hdr_trial;
     end
   end
 
@@ -237,6 +263,7 @@ module tk_ingress
       desc_d.header     = start_header;
       desc_d.hdr_cause  = HDR_CAUSE_NONE;
       desc_d.hdr_fixed  = '0;
+      desc_d.trial      = start_header ? hdr_trial_q : entry_trial_q;
     end
 
     if (fire) begin
@@ -329,6 +356,7 @@ module tk_ingress
   hdr_cause_e             result_cause;
   profile_t               result_prof;
   logic [HDR_FIXED_W-1:0] result_fixed;
+  logic                   result_trial_ok;
 
   tk_hdr_decoder #(
     .ERASURE_EN(ERASURE_EN)
@@ -340,10 +368,12 @@ module tk_ingress
     .beat_second_i (phase == PHASE_BEAT1),
     .beat_data_i   (stage_q.data),
     .cfg_i         (hdr_cfg_q),
+    .trial_i       (hdr_trial_q),
     .result_valid_o(result_valid),
     .result_cause_o(result_cause),
     .result_prof_o (result_prof),
-    .result_fixed_o(result_fixed)
+    .result_fixed_o(result_fixed),
+    .result_trial_ok_o(result_trial_ok)
   );
 
   // ---------------------------------------------------------------------------
@@ -369,13 +399,19 @@ module tk_ingress
   assign last_keep = LANES'((LANES + 1)'(1) << last_lanes) - 1'b1;
   assign pad_mask  = (decode || !is_last || (last_lanes == '0)) ? '1 : last_keep;
 
+  // REL is data. It goes to the delay buffer with its beat and is never
+  // written to the frame store.
+  logic [REL_BITS-1:0] rel;
+
   if (ERASURE_EN) begin : g_flags
     assign flags = stage_q.user[FLAGS_LSB+:LANES];
+    assign rel   = stage_q.user[REL_LSB+:REL_BITS];
   end else begin : g_no_flags
     logic unused_flags;
 
-    assign unused_flags = ^stage_q.user[FLAGS_LSB+:LANES];
+    assign unused_flags = ^stage_q.user[FLAGS_LSB+:LANES] ^ (^stage_q.user[REL_LSB+:REL_BITS]);
     assign flags        = '0;
+    assign rel          = '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -429,6 +465,7 @@ module tk_ingress
     .push_verdict_i    (push_verdict),
     .push_data_i       (stage_q.data),
     .push_flags_i      (flags),
+    .push_rel_i        (rel),
     .push_desc_i       (desc_d),
     .push_header_i     (decode),
     .push_decoded_i    (decoded_d),
@@ -436,12 +473,14 @@ module tk_ingress
     .result_cause_i    (result_cause),
     .result_prof_i     (result_prof),
     .result_fixed_i    (result_fixed),
+    .result_trial_ok_i (result_trial_ok),
     .start_ready_i     (start_ready_i),
     .start_pair_ready_i(start_pair_ready_i),
     .beat_valid_o      (beat_valid_o),
     .beat_first_o      (beat_first_o),
     .beat_desc_o       (beat_desc_o),
     .beat_data_o       (beat_data_o),
+    .beat_rel_o        (beat_rel_o),
     .beat_flags_o      (beat_flags_o),
     .beat_lane_o       (beat_lane_o),
     .close_valid_o     (close_valid_o),
@@ -477,6 +516,9 @@ module tk_ingress
                                     store_close_o})
   `TK_ASSERT_KNOWN(WritePosKnown_A, wr_valid_o ? wr_pos_o : '0)
   `TK_ASSERT_KNOWN(DescKnown_A, close_valid_o || beat_first_o ? close_desc_o : '0)
+  `TK_ASSERT(CommittedTrialCaptured_A,
+             start && !start_header |-> entry_trial_q == (ERASURE_EN ? $past(trials_i, 1)[profile_id]
+                                                                     : '0))
   `TK_COVER(WaitForDelayRoom_C, active_q && dec_in_tvalid_i && !src_frame_q && alloc_valid_i
                                 && !stage_start_q && !delay_room)
 

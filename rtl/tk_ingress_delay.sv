@@ -22,6 +22,7 @@ module tk_ingress_delay
   input ingress_e                 push_verdict_i,
   input logic        [DATA_W-1:0] push_data_i,
   input logic        [ LANES-1:0] push_flags_i,
+  input logic        [LANES*REL_W-1:0] push_rel_i,
   input frame_desc_t              push_desc_i,
   input logic                     push_header_i,
   input logic                     push_decoded_i,
@@ -30,6 +31,7 @@ module tk_ingress_delay
   input hdr_cause_e                   result_cause_i,
   input profile_t                     result_prof_i,
   input logic       [HDR_FIXED_W-1:0] result_fixed_i,
+  input logic                         result_trial_ok_i,
 
   input logic start_ready_i,
   input logic start_pair_ready_i,
@@ -38,6 +40,7 @@ module tk_ingress_delay
   output logic                     beat_first_o,
   output frame_desc_t              beat_desc_o,
   output logic        [DATA_W-1:0] beat_data_o,
+  output logic   [LANES*REL_W-1:0] beat_rel_o,
   output logic        [ LANES-1:0] beat_flags_o,
   output lane_t       [ LANES-1:0] beat_lane_o,
   output logic                     close_valid_o,
@@ -70,6 +73,7 @@ module tk_ingress_delay
   localparam int unsigned DROP_W        = 5;
   localparam int unsigned END_W         = DROP_W + 1;
   localparam int unsigned ROW_SUM_W     = ROW_W + 1;
+  localparam int unsigned REL_BITS      = LANES * REL_W;
 
   typedef struct packed {
     logic [LANES-1:0]  flags;
@@ -86,6 +90,7 @@ module tk_ingress_delay
   } frame_t;
 
   typedef struct packed {
+    logic                   trial_ok;
     logic [BEATS_W-1:0]     beats;
     logic [HDR_FIXED_W-1:0] fixed;
     profile_t               prof;
@@ -129,6 +134,7 @@ module tk_ingress_delay
   logic    result_in_ready;
   logic [FRAME_COUNT_W-1:0] result_count;
 
+  assign result_in.trial_ok = result_trial_ok_i;
   assign result_in.beats = frame_beats(result_prof_i.rows, result_prof_i.length);
   assign result_in.fixed = result_fixed_i;
   assign result_in.prof  = result_prof_i;
@@ -349,6 +355,9 @@ module tk_ingress_delay
         desc_d.prof      = result.prof;
         desc_d.hdr_cause = result.cause;
         desc_d.hdr_fixed = result.fixed;
+        if (!result.trial_ok) begin
+          desc_d.trial = '0;
+        end
       end
     end
 
@@ -458,7 +467,8 @@ module tk_ingress_delay
   // read in the clock of its pop, and a push that meets a read of its own bank
   // is written from a hold register on the next clock. Pops and pushes both
   // step through the banks in turn, so the bank is free on that clock and the
-  // held entry is not the next one read.
+  // held entry is not the next one read. REL has a macro of its own beside
+  // each data bank, with the same enables and addresses.
   logic [BANKS-1:0]                  bank_read;
   logic [BANKS-1:0]                  bank_push;
   logic [BANKS-1:0]                  bank_write;
@@ -466,6 +476,7 @@ module tk_ingress_delay
   logic [BANKS-1:0][BANK_ADDR_W-1:0] hold_addr_q;
   logic [BANKS-1:0][     DATA_W-1:0] hold_data_q;
   logic [BANKS-1:0][     DATA_W-1:0] bank_data;
+  logic [BANKS-1:0][   REL_BITS-1:0] bank_rel;
   logic [BANK_ADDR_W-1:0]            read_addr;
   logic [BANK_ADDR_W-1:0]            push_addr;
   logic                              ram_pop;
@@ -512,6 +523,39 @@ module tk_ingress_delay
       .rdata_o(bank_data[bank])
     );
 
+    if (ERASURE_EN) begin : g_rel
+      logic [REL_BITS-1:0] hold_rel_q;
+      logic [  DATA_W-1:0] rel_wdata;
+      logic [  DATA_W-1:0] rel_rdata;
+
+      always_ff @(posedge clk_i) begin
+        if (bank_push[bank] && bank_read[bank]) begin
+          hold_rel_q <= push_rel_i;
+        end
+      end
+
+      assign rel_wdata = DATA_W'(hold_valid_q[bank] ? hold_rel_q : push_rel_i);
+
+      tk_ram_1p #(
+        .DEPTH(BANK_WORDS),
+        .WIDTH(DATA_W)
+      ) u_rel_ram (
+        .clk_i  (clk_i),
+        .ce_i   (bank_read[bank] || bank_write[bank]),
+        .we_i   (bank_write[bank]),
+        .addr_i (bank_addr),
+        .wdata_i(rel_wdata),
+        .rdata_o(rel_rdata)
+      );
+
+      assign bank_rel[bank] = rel_rdata[REL_BITS-1:0];
+
+      logic unused_rel_bits;
+      assign unused_rel_bits = ^rel_rdata[DATA_W-1:REL_BITS];
+    end else begin : g_no_rel
+      assign bank_rel[bank] = '0;
+    end
+
     `TK_ASSERT(HoldDrains_A, hold_valid_q[bank] |-> !bank_read[bank] && !bank_push[bank])
   end
 
@@ -523,6 +567,7 @@ module tk_ingress_delay
   logic                 from_bank_q;
   logic                 read_bank_q;
   logic  [DATA_W-1:0]   data_q;
+  logic  [REL_BITS-1:0] rel_q;
   logic  [ LANES-1:0]   flags_q;
   lane_t [ LANES-1:0]   lane_q;
   logic  [ LANES-1:0]   flags;
@@ -568,6 +613,7 @@ module tk_ingress_delay
   always_ff @(posedge clk_i) begin
     if (send && bypass) begin
       data_q <= push_data_i;
+      rel_q  <= push_rel_i;
     end
   end
 
@@ -575,6 +621,7 @@ module tk_ingress_delay
   assign beat_first_o  = beat_first_q;
   assign beat_desc_o   = desc_q;
   assign beat_data_o   = from_bank_q ? bank_data[read_bank_q] : data_q;
+  assign beat_rel_o    = from_bank_q ? bank_rel[read_bank_q] : rel_q;
   assign beat_flags_o  = flags_q;
   assign beat_lane_o   = lane_q;
   assign close_valid_o = close_valid_q;

@@ -37,10 +37,11 @@ module tb_ingress_store
   logic                           dec_in_tvalid;
   logic                           dec_in_tready;
   logic        [           127:0] dec_in_tdata;
-  logic        [            20:0] dec_in_tuser;
+  logic        [            68:0] dec_in_tuser;
   logic                           dec_in_tlast;
   profile_t    [NUM_PROFILES-1:0] profiles;
   logic        [NUM_PROFILES-1:0] profile_valid;
+  trial_cfg_t  [NUM_PROFILES-1:0] trials;
   logic                           alloc_valid;
   logic        [      SLOT_W-1:0] alloc_slot;
   logic        [     STORE_W-1:0] alloc_base;
@@ -57,6 +58,7 @@ module tb_ingress_store
   logic                           beat_first;
   frame_desc_t                    beat_desc;
   logic        [      DATA_W-1:0] beat_data;
+  logic        [ LANES*REL_W-1:0] beat_rel;
   logic        [       LANES-1:0] beat_flags;
   lane_t       [       LANES-1:0] beat_lane;
   logic                           close_valid;
@@ -84,6 +86,7 @@ module tb_ingress_store
     .dec_in_tlast_i (dec_in_tlast),
     .profiles_i     (profiles),
     .profile_valid_i(profile_valid),
+    .trials_i       (trials),
     .alloc_valid_i  (alloc_valid),
     .alloc_slot_i   (alloc_slot),
     .alloc_base_i   (alloc_base),
@@ -95,12 +98,14 @@ module tb_ingress_store
     .wr_flags_o     (wr_flags),
     .store_close_o  (store_close),
     .hdr_cfg_i      ('0),
+    .hdr_trial_i    ('0),
     .start_ready_i  (start_ready),
     .start_pair_ready_i(start_pair_ready),
     .beat_valid_o   (beat_valid),
     .beat_first_o   (beat_first),
     .beat_desc_o    (beat_desc),
     .beat_data_o    (beat_data),
+    .beat_rel_o     (beat_rel),
     .beat_flags_o   (beat_flags),
     .beat_lane_o    (beat_lane),
     .close_valid_o  (close_valid),
@@ -151,6 +156,7 @@ module tb_ingress_store
   int unsigned         f_set_hold [         FRAMES];
   logic        [127:0] f_data     [FRAMES * MAX_TX];
   logic        [ 15:0] f_flags    [FRAMES * MAX_TX];
+  logic        [ 47:0] f_rel      [FRAMES * MAX_TX];
 
   int unsigned         errors = 0;
 
@@ -231,6 +237,9 @@ module tb_ingress_store
       profiles[prof] = make_profile(3, 60);
     end
     profile_valid[COMMITTED-1:0] = '1;
+    for (int prof = 0; prof < NUM_PROFILES; prof++) begin
+      trials[prof] = trial_cfg_t'({$urandom, $urandom});
+    end
 
     // Segments of 25 frames take turns: reads that race the writes, a mix,
     // large frames behind one late reader that fill the ring, and reads of a
@@ -306,6 +315,7 @@ module tb_ingress_store
       for (int beat = 0; beat < f_tx[frame]; beat++) begin
         f_data[key(frame, beat)]  = {$urandom, $urandom, $urandom, $urandom};
         f_flags[key(frame, beat)] = 16'($urandom);
+        f_rel[key(frame, beat)]   = {16'($urandom), $urandom};
       end
     end
   end
@@ -360,7 +370,8 @@ module tb_ingress_store
       end else if ((drv_frame < FRAMES) && ($urandom_range(99) >= f_gap[drv_frame])) begin
         dec_in_tvalid <= 1'b1;
         dec_in_tdata  <= f_data[key(drv_frame, drv_beat)];
-        dec_in_tuser  <= {1'b0, 4'(f_profile[drv_frame]), f_flags[key(drv_frame, drv_beat)]};
+        dec_in_tuser  <= {f_rel[key(drv_frame, drv_beat)], 1'b0, 4'(f_profile[drv_frame]),
+                          f_flags[key(drv_frame, drv_beat)]};
         dec_in_tlast  <= (drv_beat + 1 == f_tx[drv_frame]);
       end else begin
         dec_in_tvalid <= 1'b0;
@@ -584,6 +595,12 @@ module tb_ingress_store
                            (int'(beat_desc.slot) != f_slot[mon_frame]) ||
                            (int'(beat_desc.base) != f_base[mon_frame] % STORE_BEATS))) begin
           fail($sformatf("first beat descriptor wrong, frame %0d", mon_frame));
+        end
+        if (beat_first && (beat_desc.trial != (ERASURE_EN ? trials[f_profile[mon_frame]] : '0))) begin
+          fail($sformatf("trial word wrong, frame %0d", mon_frame));
+        end
+        if (beat_rel != (ERASURE_EN ? f_rel[key(mon_frame, mon_beat)] : '0)) begin
+          fail($sformatf("beat REL wrong, frame %0d beat %0d", mon_frame, mon_beat));
         end
         if (beat_data != f_data[key(mon_frame, mon_beat)]) begin
           fail($sformatf("beat data wrong, frame %0d beat %0d", mon_frame, mon_beat));
