@@ -161,7 +161,8 @@ module tk_ctx_store
   // Macros
   // ---------------------------------------------------------------------------
   // The top bit of the region picks the macro. CTX_SYN and CTX_MOD fill the
-  // first one, CTX_ERASED uses the lower half of the second.
+  // first one, CTX_ERASED uses the lower half of the second and CTX_TRIAL
+  // rows 0 and 1 of every slot in its upper half.
   if (INDEX_W != ADDR_W + 1) begin : g_bad_index
     $fatal(1, "tk_ctx_store: index of %0d bits does not fit two macros", INDEX_W);
   end
@@ -238,10 +239,11 @@ module tk_ctx_store
   `TK_ASSERT_HANDSHAKE(EvalReq_A, eval_req_valid_i, eval_req_ready_o, {eval_req_slot_i,
                                                                        eval_req_row_i,
                                                                        eval_req_kind_i})
-  `TK_ASSERT(WriteKindKnown_A, wr_valid_i |-> (wr_kind_i != ctx_kind_e'(2'd3)))
+  `TK_ASSERT(TrialWriteRows_A, wr_valid_i && (wr_kind_i == CTX_TRIAL) |-> (wr_row_i <= ROW_W'(1)))
   `TK_ASSERT(EvalKindKnown_A, eval_req_valid_i |-> (eval_req_kind_i != ctx_kind_e'(2'd3)))
   `TK_ASSERT(ZeroOnlyEval_A, zero_rsp_q |-> eval_rsp_valid_o)
-  `TK_ASSERT(ErasedLowerHalf_A, (access_q != ACCESS_IDLE) && bank |-> !addr[ADDR_W-1])
+  `TK_ASSERT(UpperHalfTrialWrites_A, (access_q != ACCESS_IDLE) && bank && addr[ADDR_W-1]
+                                    |-> (access_q == ACCESS_WRITE))
 
   // Every request is answered exactly two clocks after its handshake
   `TK_ASSERT(LoadLatency_A, $past(rst_ni) && $past(rst_ni, 2) |-> load_rsp_valid_o == $past
