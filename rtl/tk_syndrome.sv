@@ -25,6 +25,11 @@ module tk_syndrome
   input logic        close_valid_i,
   input frame_desc_t close_desc_i,
 
+  input  logic                list_valid_i,
+  output logic                list_ready_o,
+  input  logic   [SLOT_W-1:0] list_slot_i,
+  input  trial_list_t         list_i,
+
   output logic                   ctx_wr_valid_o,
   input  logic                   ctx_wr_ready_i,
   output logic      [SLOT_W-1:0] ctx_wr_slot_o,
@@ -128,6 +133,7 @@ module tk_syndrome
   } queue_result_t;
 
   typedef col_t [MAX_PARITY-1:0] list_t;
+  typedef logic [MAX_TRIALS-1:0][LEN_W-1:0] taken_t;
 
   // ---------------------------------------------------------------------------
   // Declarations
@@ -197,6 +203,7 @@ module tk_syndrome
   queue_result_t                 result_q         [QUEUE_DEPTH];
   logic         [QUEUE_DEPTH-1:0] written_q;
   logic         [QUEUE_DEPTH-1:0] pending_q;
+  logic         [QUEUE_DEPTH-1:0] listed_q;
   logic         [   QUEUE_W-1:0] queue_head_q;
   logic         [   QUEUE_W-1:0] queue_tail_q;
   logic         [     QUEUE_W:0] queue_count_q;
@@ -247,6 +254,18 @@ module tk_syndrome
   syn_word_t                     era_wr_word;
   logic                          era_done_valid;
   logic         [   QUEUE_W-1:0] era_done_tag;
+
+  // Trial lists
+  logic         [   QUEUE_W-1:0] list_q;
+  logic         [     QUEUE_W:0] unlisted_q;
+  logic                          list_word_q;
+  logic                          list_hold_q;
+  logic                          list_empty;
+  logic                          list_wr_valid;
+  logic                          list_wr_fire;
+  logic                          list_take;
+  syn_word_t                     list_word;
+  taken_t                        taken_q          [QUEUE_DEPTH];
 
   // ---------------------------------------------------------------------------
   // Frame tracking
@@ -553,10 +572,15 @@ module tk_syndrome
     if (!rst_ni) begin
       written_q <= '0;
       pending_q <= '0;
+      listed_q  <= '0;
     end else begin
       if (close_valid_i) begin
         written_q[queue_tail_q] <= 1'b0;
         pending_q[queue_tail_q] <= 1'b0;
+        listed_q[queue_tail_q]  <= !ERASURE_EN;
+      end
+      if (list_take) begin
+        listed_q[list_q] <= 1'b1;
       end
       if (drain_done) begin
         written_q[drain_q] <= 1'b1;
@@ -644,7 +668,7 @@ module tk_syndrome
   // A raw write that lost to an erasure write still waiting on the store
   // must not take the port from it.
   assign drain_valid = drain_ready && drain.has_rows && set_done_q[drain.set]
-                       && (!write_erased || job_ready) && !era_hold_q;
+                       && (!write_erased || job_ready) && !era_hold_q && !list_hold_q;
   assign drain_fire  = drain_valid && ctx_wr_ready_i;
   assign drain_done  = drain_skip || (drain_fire && last_row);
   assign set_release = drain_fire && last_row;
@@ -670,7 +694,7 @@ module tk_syndrome
         drain_zero_q <= drain_zero_q && (write_word == '0);
         drain_sum_q  <= erased_sum;
       end
-      era_hold_q <= era_wr_valid && !drain_valid && !ctx_wr_ready_i;
+      era_hold_q <= era_wr_valid && !drain_valid && !list_wr_valid && !ctx_wr_ready_i;
     end
   end
 
@@ -723,25 +747,121 @@ module tk_syndrome
   end
 
   // ---------------------------------------------------------------------------
+  // Trial lists
+  // ---------------------------------------------------------------------------
+  // Lists come in close order and pair up with the queue entries. A list is
+  // written as two CTX_TRIAL words, rows 0 and 1 of its slot, and taken with
+  // the second write. An empty list is taken at once without a write.
+
+  if (ERASURE_EN) begin : g_lists
+
+    assign list_empty    = (list_i.taken == '0);
+    assign list_wr_valid = list_valid_i && !list_empty && !drain_valid && !era_hold_q;
+    assign list_wr_fire  = list_wr_valid && ctx_wr_ready_i;
+    assign list_take     = list_valid_i && (list_empty || (list_wr_fire && list_word_q));
+    assign list_ready_o  = list_take;
+    assign list_word     = list_word_q ? syn_word_t'(list_i[$bits(trial_list_t)-1:$bits(syn_word_t)])
+                                       : syn_word_t'(list_i[$bits(syn_word_t)-1:0]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        list_q      <= '0;
+        list_word_q <= 1'b0;
+        list_hold_q <= 1'b0;
+      end else begin
+        if (list_take) begin
+          list_q      <= list_q + 1'b1;
+          list_word_q <= 1'b0;
+        end else if (list_wr_fire) begin
+          list_word_q <= 1'b1;
+        end
+        list_hold_q <= list_wr_valid && !ctx_wr_ready_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (list_take) begin
+        taken_q[list_q] <= list_i.taken;
+      end
+    end
+
+  end else begin : g_no_lists
+
+    assign list_empty    = 1'b1;
+    assign list_wr_valid = 1'b0;
+    assign list_wr_fire  = 1'b0;
+    assign list_take     = 1'b0;
+    assign list_ready_o  = 1'b1;
+    assign list_word     = '0;
+    assign list_q        = '0;
+    assign list_word_q   = 1'b0;
+    assign list_hold_q   = 1'b0;
+
+    for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_taken
+      assign taken_q[i] = '0;
+    end
+
+    logic unused_lists;
+    assign unused_lists = ^{list_valid_i, list_slot_i, list_i};
+
+  end
+
+  // Closes whose list has not been taken yet
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unlisted_q <= '0;
+    end else begin
+      unlisted_q <= unlisted_q + (QUEUE_W + 1)'(close_valid_i && ERASURE_EN)
+                    - (QUEUE_W + 1)'(list_take);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Context store writes
   // ---------------------------------------------------------------------------
-  // Raw syndromes go first, so the accumulator sets free up at the ingress rate
-  assign era_wr_ready   = ctx_wr_ready_i && !drain_valid;
-  assign ctx_wr_valid_o = drain_valid || era_wr_valid;
-  assign ctx_wr_slot_o  = drain_valid ? drain.desc.slot : era_wr_slot;
-  assign ctx_wr_row_o   = drain_valid ? drain_row_q : era_wr_row;
-  assign ctx_wr_kind_o  = drain_valid ? CTX_SYN : era_wr_kind;
-  assign ctx_wr_word_o  = drain_valid ? write_word : era_wr_word;
+  // Raw syndromes go first, so the accumulator sets free up at the ingress
+  // rate. Trial lists come next, ahead of the erasure writes, because their
+  // descriptors wait for them.
+  assign era_wr_ready   = ctx_wr_ready_i && !drain_valid && !list_wr_valid;
+  assign ctx_wr_valid_o = drain_valid || list_wr_valid || era_wr_valid;
+
+  always_comb begin
+    if (drain_valid) begin
+      ctx_wr_slot_o = drain.desc.slot;
+      ctx_wr_row_o  = drain_row_q;
+      ctx_wr_kind_o = CTX_SYN;
+      ctx_wr_word_o = write_word;
+    end else if (list_wr_valid) begin
+      ctx_wr_slot_o = list_slot_i;
+      ctx_wr_row_o  = ROW_W'(list_word_q);
+      ctx_wr_kind_o = CTX_TRIAL;
+      ctx_wr_word_o = list_word;
+    end else begin
+      ctx_wr_slot_o = era_wr_slot;
+      ctx_wr_row_o  = era_wr_row;
+      ctx_wr_kind_o = era_wr_kind;
+      ctx_wr_word_o = era_wr_word;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Descriptor
   // ---------------------------------------------------------------------------
-  assign desc_valid_o = head_valid && written_q[queue_head_q] && !pending_q[queue_head_q];
+  // Only a frame with rows and trials in use waits for its list. The others
+  // get an empty list, which can come after their descriptor has left.
+  logic head_trials;
+
+  assign head_trials  = ERASURE_EN && head.has_rows && (head.desc.trial.count != '0);
+  assign desc_valid_o = head_valid && written_q[queue_head_q] && !pending_q[queue_head_q]
+                        && (listed_q[queue_head_q] || !head_trials);
   assign desc_fire    = desc_valid_o && desc_ready_i;
 
   always_comb begin
     desc_o      = '0;
     desc_o.desc = head.desc;
+    if (head_trials) begin
+      desc_o.taken = taken_q[queue_head_q];
+    end
     if (head.has_rows) begin
       desc_o.fast     = result_q[queue_head_q].fast;
       desc_o.overflow = result_q[queue_head_q].overflow;
@@ -789,6 +909,15 @@ module tk_syndrome
   `TK_ASSERT(JobWithRoom_A, job_valid |-> job_ready)
   `TK_ASSERT(DonePending_A, era_done_valid |-> pending_q[era_done_tag])
 
+  // Lists, one per close in close order, for the slot of the entry
+  `TK_ASSERT(ListAfterClose_A, list_valid_i && ERASURE_EN |-> unlisted_q != '0)
+  `TK_ASSERT(ListSlot_A, list_valid_i && ERASURE_EN |-> list_slot_i == queue_q[list_q].desc.slot)
+  `TK_ASSERT(ListNotTaken_A, list_valid_i && ERASURE_EN |-> !listed_q[list_q])
+  `TK_ASSERT(ListsWithinSlots_A, unlisted_q <= (QUEUE_W + 1)'(QUEUE_DEPTH))
+  `TK_ASSERT(EmptyListFrames_A, list_take && !list_wr_fire && ERASURE_EN |-> list_empty)
+  `TK_ASSERT(NoListWithoutTrials_A, list_valid_i && ERASURE_EN
+                                    && (queue_q[list_q].desc.trial.count == '0) |-> list_empty)
+
   // Output handshakes
   `TK_ASSERT_HANDSHAKE(CtxWr_A, ctx_wr_valid_o, ctx_wr_ready_i, {ctx_wr_slot_o, ctx_wr_row_o,
                                                                  ctx_wr_kind_o, ctx_wr_word_o})
@@ -802,6 +931,11 @@ module tk_syndrome
   `TK_COVER(DrainAheadOfDesc_C, undrained_q + (QUEUE_W + 1)'(2) < queue_count_q)
   `TK_COVER(ErasureWriteWaits_C, era_wr_valid && drain_valid)
   `TK_COVER(Overflow_C, set_release && (row_over != '0))
+  `TK_COVER(ListWaitsForRaw_C, list_valid_i && !list_empty && drain_valid)
+  `TK_COVER(ListAheadOfErasure_C, list_wr_valid && era_wr_valid)
+  `TK_COVER(DescWaitsForList_C, head_valid && written_q[queue_head_q] && !pending_q[queue_head_q]
+                                && head_trials && !listed_q[queue_head_q])
+  `TK_COVER(DescAheadOfList_C, desc_fire && !head_trials && !listed_q[queue_head_q])
 `endif
 
 endmodule

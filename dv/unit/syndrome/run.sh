@@ -33,11 +33,13 @@ build_tb() {
     "$root/rtl/tk_ram_1p.sv" \
     "$root/rtl/tk_erasure_capture.sv" \
     "$root/rtl/tk_erasure.sv" \
+    "$root/rtl/tk_trial_select.sv" \
     "$root/rtl/tk_syndrome.sv" \
     "$root/rtl/tk_ctx_store.sv" \
     "$here/tk_syndrome_tb.sv" \
     "$here/tk_syndrome_tb.cpp" \
-    -CFLAGS "-std=c++17 -O1" \
+    "$root/dv/model/tk_model.cpp" \
+    -CFLAGS "-std=c++17 -O1 -I$root/dv/model" \
     -o tk_syndrome_tb > "$build/build_era$1.log" 2>&1
 }
 

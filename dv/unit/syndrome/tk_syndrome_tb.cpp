@@ -1,5 +1,5 @@
 // =============================================================================
-// tk_syndrome_tb.cpp : random frames against direct syndrome and erasure models
+// tk_syndrome_tb.cpp : random frames against direct syndrome, erasure and trial models
 // =============================================================================
 #include <algorithm>
 #include <array>
@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "Vtk_syndrome_tb.h"
+#include "tk_model.h"
 #include "verilated.h"
 
 namespace {
@@ -52,7 +53,8 @@ uint8_t alpha_pow(long e) { return exp_table[e % 255]; }
 // Frames
 // -----------------------------------------------------------------------------
 enum Verdict { kOk = 0, kShort = 1, kLong = 2, kProfile = 3 };
-enum Region { kSyn = 0, kMod = 1, kErased = 2, kRegions = 3 };
+enum Region { kSyn = 0, kMod = 1, kErased = 2, kRegions = 3, kTrial = 3 };
+enum RelMode { kRelRandom, kRelEqual, kRelTies, kRelFewLow, kRelModes };
 enum FlagMode { kNoFlags, kSparse, kTargets, kAtLimit, kAllFlags };
 
 using Word = std::array<uint8_t, kMaxParity>;
@@ -71,6 +73,8 @@ struct Frame {
   int beats_sent = 0;  // beats the ingress forwards
   std::vector<std::vector<uint8_t>> symbols;  // [row][column]
   std::vector<std::vector<uint8_t>> flags;    // [row][column]
+  std::vector<std::vector<uint8_t>> rel;      // [row][column]
+  tkm::TrialCfg trial;
 
   // Expected
   std::vector<Word> words[kRegions];  // [region][row]
@@ -79,6 +83,10 @@ struct Frame {
   bool overflow = false;
   bool fast = false;
   bool any_erased = false;
+  tkm::TrialList list;
+  bool has_list = false;  // a list with columns, written to CTX_TRIAL
+  Word trial_words[2] = {};
+  int trial_writes = 0;
 
   // Progress
   int writes[kMaxRows][kRegions] = {};
@@ -191,6 +199,43 @@ uint8_t word_symbol(const uint32_t* words, int index) {
   return static_cast<uint8_t>((words[index / 4] >> (8 * (index % 4))) & 0xff);
 }
 
+uint64_t trial_word(const tkm::TrialCfg& t) {
+  uint64_t word = static_cast<uint64_t>(t.count);
+  for (int k = 0; k < tkm::kMaxTrials; k++) {
+    word |= static_cast<uint64_t>(t.erase[k]) << (2 + 6 * k);
+    word |= static_cast<uint64_t>(t.cap[k]) << (20 + 6 * k);
+  }
+  return word;
+}
+
+// The list of the selection unit from the model, and its two CTX_TRIAL words
+void expect_list(Frame& f, bool erasure_build) {
+  f.list = tkm::TrialList{};
+  f.has_list = false;
+  if (!erasure_build || f.verdict != kOk || f.beats_sent == 0 || f.trial.count == 0) return;
+  std::vector<bool> candidate(f.length, true);
+  if (f.erasure_en) {
+    for (int r = 0; r < f.rows; r++) {
+      for (int c = 0; c < f.length; c++) {
+        if (f.flags[r][c]) candidate[c] = false;
+      }
+    }
+  }
+  f.list = tkm::select_trials(f.rel, candidate, f.rows, f.length, f.trial);
+  uint32_t words[2][8] = {};
+  for (size_t i = 0; i < f.list.cols.size() && i < static_cast<size_t>(kMaxParity); i++) {
+    set_bits(words[0], 8 * static_cast<int>(i), 8, f.list.cols[i]);
+    set_bits(words[1], 2 * static_cast<int>(i), 2, f.list.level[i]);
+  }
+  for (int j = 0; j < tkm::kMaxTrials; j++) {
+    set_bits(words[1], 64 + 6 * j, 6, f.list.taken[j]);
+    if (f.list.taken[j] != 0) f.has_list = true;
+  }
+  for (int w = 0; w < 2; w++) {
+    for (int i = 0; i < kMaxParity; i++) f.trial_words[w][i] = word_symbol(words[w], i);
+  }
+}
+
 struct Readback {
   Frame* frame;
   int row;
@@ -227,6 +272,12 @@ struct Bench {
   std::deque<Readback> eval_expect;
   long stalls = 0;
   long writes[kRegions] = {};
+  long trial_list_writes = 0;
+  long lists_taken = 0;
+  long lists_with_columns = 0;
+  int last_latency = 0;
+  int list_due[kSlots] = {};
+  std::deque<int> list_order;  // slots of closed frames whose list is not taken
   int max_latency[kMaxRows + 1][2] = {};  // [rows][any erasure], full-rate runs only
   int phase_latency = 0;
   bool full_rate = true;
@@ -238,6 +289,7 @@ struct Bench {
   int read_pct = 100;
   int gap_pct = 0;
   int beat_gap_pct = 0;
+  int trial_pct = 0;
 
   Bench(uint32_t seed, bool erasures)
       : context(new VerilatedContext), rng(seed), erasure_build(erasures) {
@@ -284,6 +336,7 @@ struct Bench {
     top->frame_length_i = f.length;
     top->frame_cap_i = f.cap;
     top->frame_erasure_i = f.erasure_en;
+    top->frame_trial_i = trial_word(f.trial);
     uint64_t dims = 0;
     for (int r = 0; r < kMaxRows; r++) dims |= static_cast<uint64_t>(f.dims[r]) << (8 * r);
     top->frame_dims_i = dims;
@@ -299,24 +352,29 @@ struct Bench {
     uint64_t rows = 0;
     uint32_t valid = 0;
     uint32_t flags = 0;
+    uint64_t rel = 0;
     for (int k = 0; k < kLanes; k++) {
       int s = 16 * b + k;
       int sym;
       int row;
       int col;
       int flag;
+      int reliability;
       if (s < f.rows * f.length) {
         row = s % f.rows;
         col = f.length - 1 - s / f.rows;
         sym = f.symbols[row][col];
         flag = f.flags[row][col];
+        reliability = f.rel[row][col];
         valid |= 1u << k;
       } else {
         row = random(0, 7);
         col = random(0, 255);
         sym = random(0, 255);
         flag = random(0, 1);
+        reliability = random(0, 7);
       }
+      rel |= static_cast<uint64_t>(reliability) << (3 * k);
       set_bits(data, 8 * k, 8, sym);
       set_bits(cols, 8 * k, 8, col);
       rows |= static_cast<uint64_t>(row) << (3 * k);
@@ -329,6 +387,7 @@ struct Bench {
     top->lane_row_i = rows;
     top->lane_valid_i = valid;
     top->beat_flags_i = flags;
+    top->beat_rel_i = rel;
     top->beat_valid_i = 1;
     top->beat_first_i = (b == 0);
   }
@@ -369,6 +428,36 @@ struct Bench {
     }
   }
 
+  // REL with ties and equal scores among the cases, and a trial word that
+  // keeps the rules the selection unit checks
+  void make_trials(Frame& f) {
+    int mode = random(0, kRelModes - 1);
+    int level = random(0, 7);
+    f.rel.assign(f.rows, std::vector<uint8_t>(f.length, 0));
+    for (int r = 0; r < f.rows; r++) {
+      for (int c = 0; c < f.length; c++) {
+        int value = mode == kRelRandom ? random(0, 7)
+                    : mode == kRelEqual ? level
+                    : mode == kRelTies  ? 6 + random(0, 1)
+                                        : (chance(10) ? random(0, 3) : 7);
+        f.rel[r][c] = static_cast<uint8_t>(value);
+      }
+    }
+    f.trial = tkm::TrialCfg{};
+    if (!erasure_build || !chance(trial_pct)) return;
+    f.trial.count = random(1, tkm::kMaxTrials);
+    int erase = 0;
+    for (int k = 0; k < f.trial.count; k++) {
+      erase += chance(20) ? random(1, 3) : random(1, 14);
+      if (erase > kMaxParity) {
+        f.trial.count = k;
+        break;
+      }
+      f.trial.erase[k] = erase;
+    }
+    for (int k = 0; k < tkm::kMaxTrials; k++) f.trial.cap[k] = random(0, 63);
+  }
+
   std::unique_ptr<Frame> new_frame(const Shape& shape) {
     std::unique_ptr<Frame> f(new Frame);
     const int lengths[] = {32, 250, 255, 33, 47, 100, 161};
@@ -401,6 +490,8 @@ struct Bench {
     }
     make_flags(*f, shape.flag_mode >= 0 ? shape.flag_mode : random(kNoFlags, kAllFlags));
     reference(*f, erasure_build);
+    make_trials(*f);
+    expect_list(*f, erasure_build);
     if (mode >= 6 && !f->overflow && !f->fast) fail("reference model does not zero a codeword");
     return f;
   }
@@ -408,7 +499,7 @@ struct Bench {
   bool free_slot(int* slot) {
     std::vector<int> free;
     for (int s = 0; s < kSlots; s++) {
-      if (!slot_busy[s]) free.push_back(s);
+      if (!slot_busy[s] && list_due[s] == 0) free.push_back(s);
     }
     if (free.empty()) return false;
     *slot = free[random(0, static_cast<int>(free.size()) - 1)];
@@ -486,11 +577,13 @@ struct Bench {
           bool with_close = (f.verdict == kOk || f.verdict == kShort) && beat_index == f.beats_sent;
           if (with_close) {
             top->close_valid_i = 1;
+            note_close(f);
             sending = nullptr;
           }
         }
       } else if (f.verdict == kProfile || --close_delay <= 0) {
         top->close_valid_i = 1;
+        note_close(f);
         f.last_beat_cycle = cycle;
         sending = nullptr;
       }
@@ -507,6 +600,49 @@ struct Bench {
     cycle++;
   }
 
+  // Every close gives one list in the selection unit, and the frame keeps its
+  // slot until that list is taken
+  void note_close(const Frame& f) {
+    if (!erasure_build) return;
+    list_due[f.slot]++;
+    list_order.push_back(f.slot);
+  }
+
+  void check_list_take() {
+    int slot = top->list_slot_o;
+    if (list_order.empty() || list_order.front() != slot || list_due[slot] == 0) {
+      fail("trial list out of close order");
+      return;
+    }
+    list_order.pop_front();
+    list_due[slot]--;
+    lists_taken++;
+  }
+
+  void check_trial_write(Frame* f, int row) {
+    char text[160];
+    std::snprintf(text, sizeof text, "seq %d word %d (l=%d N=%d trials %d)", f->seq, row, f->rows,
+                  f->length, f->trial.count);
+    if (!f->has_list) {
+      fail(std::string("CTX_TRIAL write of a frame without a list, ") + text);
+      return;
+    }
+    if (row != f->trial_writes || row > 1) {
+      fail(std::string("CTX_TRIAL words out of order, ") + text);
+      return;
+    }
+    for (int i = 0; i < kMaxParity; i++) {
+      if (word_symbol(top->wr_word_o.data(), i) != f->trial_words[row][i]) {
+        std::snprintf(text + std::strlen(text), sizeof text - std::strlen(text), " byte %d", i);
+        fail(std::string("CTX_TRIAL word mismatch, ") + text);
+        return;
+      }
+    }
+    f->trial_writes++;
+    trial_list_writes++;
+    if (row == 1) lists_with_columns++;
+  }
+
   void check_write() {
     int slot = top->wr_slot_o;
     int row = top->wr_row_o;
@@ -515,6 +651,10 @@ struct Bench {
     char text[160];
     if (f == nullptr || f->verdict != kOk || sending == f) {
       fail("write without a closed good frame");
+      return;
+    }
+    if (region == kTrial) {
+      check_trial_write(f, row);
       return;
     }
     std::snprintf(text, sizeof text, "seq %d row %d region %d (l=%d N=%d e=%d)", f->seq, row,
@@ -571,6 +711,16 @@ struct Bench {
     }
     if (top->desc_overflow_o != (kept && f->overflow)) fail(std::string("overflow wrong,") + text);
     if (top->desc_fast_o != (kept && f->fast)) fail(std::string("fast flag wrong,") + text);
+    uint64_t taken = 0;
+    if (kept && f->trial.count > 0) {
+      for (int j = 0; j < tkm::kMaxTrials; j++) {
+        taken |= static_cast<uint64_t>(f->list.taken[j]) << (6 * j);
+      }
+    }
+    if (top->desc_taken_o != taken) fail(std::string("taken counts wrong,") + text);
+    if (f->has_list && f->trial_writes != 2) {
+      fail(std::string("descriptor ahead of its CTX_TRIAL words,") + text);
+    }
     if (kept) {
       for (int r = 0; r < f->rows; r++) {
         bool erased_row = f->erased[r] > 0;
@@ -580,6 +730,7 @@ struct Bench {
         }
       }
       int latency = static_cast<int>(cycle - f->last_beat_cycle);
+      last_latency = latency;
       if (full_rate) {
         int& seen = max_latency[f->rows][f->any_erased];
         seen = std::max(seen, latency);
@@ -609,6 +760,7 @@ struct Bench {
 
   void check_outputs() {
     if (top->wr_valid_o) check_write();
+    if (top->list_taken_o) check_list_take();
     if (top->desc_valid_o && top->desc_ready_i) check_descriptor();
 
     // Readback
@@ -674,6 +826,8 @@ struct Bench {
     load_pending = false;
     eval_pending = false;
     for (bool& busy : slot_busy) busy = false;
+    for (int& due : list_due) due = 0;
+    list_order.clear();
     resets++;
   }
 
@@ -688,7 +842,8 @@ struct Bench {
 
   bool drained() const {
     return sending == nullptr && frames.empty() && load_reads.empty() && eval_reads.empty() &&
-           !load_pending && !eval_pending && load_expect.empty() && eval_expect.empty();
+           !load_pending && !eval_pending && load_expect.empty() && eval_expect.empty() &&
+           list_order.empty();
   }
 
   template <typename NextFrame>
@@ -701,6 +856,25 @@ struct Bench {
       if (!more && drained()) return;
     }
     if (failure.empty()) fail("frames did not complete");
+  }
+
+  // Clocks from the last beat to the descriptor of a lone frame, the most
+  // over a few frames, with or without trials in use
+  int lone_latency(int rows, bool trials) {
+    int saved = trial_pct;
+    int most = 0;
+    trial_pct = trials ? 100 : 0;
+    Shape shape;
+    shape.rows = rows;
+    shape.length = 255;
+    shape.parity = 32;
+    shape.flag_mode = kNoFlags;
+    for (int i = 0; i < 4 && failure.empty(); i++) {
+      run([&]() { return new_frame(shape); }, 1, 20000);
+      most = std::max(most, last_latency);
+    }
+    trial_pct = saved;
+    return most;
   }
 
   // Back to back at full rate: start_ready must stay high throughout
@@ -785,7 +959,22 @@ int main(int argc, char** argv) {
     }
   }
 
-  // Random profiles, verdicts, flags, gaps and backpressure
+  // Descriptor delay of a lone frame at N = 255 with trials in use, against
+  // G + 6 - l clocks more than without (G = 8 column groups)
+  if (erasures) {
+    for (int rows : {8, 1}) {
+      int without = bench.lone_latency(rows, false);
+      int with = bench.lone_latency(rows, true);
+      std::printf("l = %d, N = 255, lone frame: descriptor %d clocks after the last beat without "
+                  "trials, %d with, Y = %d\n",
+                  rows, without, with, with - without);
+      if (with - without != std::max(0, 8 + 6 - rows)) bench.fail("descriptor delay Y");
+    }
+  }
+
+  // Random profiles, verdicts, flags, gaps and backpressure, trials in use
+  // for most frames from here on
+  bench.trial_pct = 60;
   bench.full_rate = false;
   bench.desc_ready_pct = 70;
   bench.read_pct = 60;
@@ -847,6 +1036,10 @@ int main(int argc, char** argv) {
               "%ld stalls in the tight random run\n",
               bench.frames_done, bench.cycle, bench.writes[kSyn], bench.writes[kMod],
               bench.writes[kErased], bench.stalls - before);
+  std::printf("trial lists: %ld taken, %ld with columns, %ld CTX_TRIAL writes\n",
+              bench.lists_taken, bench.lists_with_columns, bench.trial_list_writes);
+  if (erasures && bench.lists_with_columns == 0) bench.fail("no trial list with columns");
+  if (!erasures && bench.lists_taken != 0) bench.fail("trial lists without erasures");
   bench.top->final();
   if (!bench.failure.empty()) {
     std::printf("TEST syndrome: FAIL %s\n", bench.failure.c_str());

@@ -1,5 +1,5 @@
 // =============================================================================
-// tk_syndrome_tb.sv : syndrome unit and context store harness
+// tk_syndrome_tb.sv : syndrome, selection unit and context store harness
 // =============================================================================
 module tk_syndrome_tb
   import tk_pkg::*;
@@ -18,6 +18,7 @@ module tk_syndrome_tb
   input logic [         LEN_W-1:0] frame_cap_i,
   input logic [MAX_ROWS*COL_W-1:0] frame_dims_i,
   input logic                      frame_erasure_i,
+  input logic [$bits(trial_cfg_t)-1:0] frame_trial_i,
   input logic [               2:0] beat_verdict_i,
   input logic [               2:0] close_verdict_i,
 
@@ -27,6 +28,7 @@ module tk_syndrome_tb
   input  logic                   beat_first_i,
   input  logic [     DATA_W-1:0] beat_data_i,
   input  logic [      LANES-1:0] beat_flags_i,
+  input  logic [LANES*REL_W-1:0] beat_rel_i,
   input  logic [      LANES-1:0] lane_valid_i,
   input  logic [LANES*ROW_W-1:0] lane_row_i,
   input  logic [LANES*COL_W-1:0] lane_col_i,
@@ -52,6 +54,9 @@ module tk_syndrome_tb
   output logic                      desc_fast_o,
   output logic                      desc_overflow_o,
   output logic [        CNT9_W-1:0] desc_erasures_o,
+  output logic [MAX_TRIALS*LEN_W-1:0] desc_taken_o,
+  output logic                      list_taken_o,
+  output logic [        SLOT_W-1:0] list_slot_o,
 
   input  logic                        load_req_valid_i,
   output logic                        load_req_ready_o,
@@ -79,6 +84,14 @@ module tk_syndrome_tb
   syn_desc_t               desc;
   syn_word_t               load_rsp_word;
   syn_word_t               eval_rsp_word;
+  logic                    syn_start_ready;
+  logic                    syn_start_pair_ready;
+  logic                    select_start_ready;
+  logic                    select_start_pair_ready;
+  logic                    list_valid;
+  logic                    list_ready;
+  logic       [SLOT_W-1:0] list_slot;
+  trial_list_t             list;
 
   // ---------------------------------------------------------------------------
   // Descriptor and lane packing
@@ -94,6 +107,7 @@ module tk_syndrome_tb
     beat_desc.prof.dim        = frame_dims_i;
     beat_desc.prof.policy     = POLICY_MARKED;
     beat_desc.prof.erasure_en = frame_erasure_i;
+    beat_desc.trial           = trial_cfg_t'(frame_trial_i);
     beat_desc.verdict         = ingress_e'(beat_verdict_i);
     close_desc                = beat_desc;
     close_desc.verdict        = ingress_e'(close_verdict_i);
@@ -107,13 +121,50 @@ module tk_syndrome_tb
   // ---------------------------------------------------------------------------
   // Units
   // ---------------------------------------------------------------------------
+  // The selection unit takes the beats of the syndrome unit, as in the top
+  assign start_ready_o      = syn_start_ready && select_start_ready;
+  assign start_pair_ready_o = syn_start_pair_ready && select_start_pair_ready;
+
+  if (ERASURE_EN) begin : g_select
+    tk_trial_select #(
+      .ERASURE_EN(ERASURE_EN)
+    ) u_trial_select (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_ready_o     (select_start_ready),
+      .start_pair_ready_o(select_start_pair_ready),
+      .beat_valid_i      (beat_valid_i),
+      .beat_first_i      (beat_first_i),
+      .beat_desc_i       (beat_desc),
+      .beat_flags_i      (beat_flags_i),
+      .beat_lane_i       (beat_lane),
+      .beat_rel_i        (beat_rel_i),
+      .beat_trial_i      (beat_desc.trial),
+      .close_valid_i     (close_valid_i),
+      .close_desc_i      (close_desc),
+      .list_valid_o      (list_valid),
+      .list_ready_i      (list_ready),
+      .list_slot_o       (list_slot),
+      .list_o            (list)
+    );
+  end else begin : g_no_select
+    assign select_start_ready      = 1'b1;
+    assign select_start_pair_ready = 1'b1;
+    assign list_valid              = 1'b0;
+    assign list_slot               = '0;
+    assign list                    = '0;
+
+    logic unused_select;
+    assign unused_select = ^{beat_rel_i, list_ready};
+  end
+
   tk_syndrome #(
     .ERASURE_EN(ERASURE_EN)
   ) u_syndrome (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .start_ready_o (start_ready_o),
-    .start_pair_ready_o(start_pair_ready_o),
+    .start_ready_o (syn_start_ready),
+    .start_pair_ready_o(syn_start_pair_ready),
     .beat_valid_i  (beat_valid_i),
     .beat_first_i  (beat_first_i),
     .beat_desc_i   (beat_desc),
@@ -122,6 +173,10 @@ module tk_syndrome_tb
     .beat_lane_i   (beat_lane),
     .close_valid_i (close_valid_i),
     .close_desc_i  (close_desc),
+    .list_valid_i  (list_valid),
+    .list_ready_o  (list_ready),
+    .list_slot_i   (list_slot),
+    .list_i        (list),
     .ctx_wr_valid_o(wr_valid),
     .ctx_wr_ready_i(wr_ready),
     .ctx_wr_slot_o (wr_slot_o),
@@ -179,5 +234,8 @@ module tk_syndrome_tb
   assign desc_fast_o     = desc.fast;
   assign desc_overflow_o = desc.overflow;
   assign desc_erasures_o = desc.erasures;
+  assign desc_taken_o    = desc.taken;
+  assign list_taken_o    = list_valid && list_ready;
+  assign list_slot_o     = list_slot;
 
 endmodule
