@@ -31,6 +31,7 @@ rtl/tk_frame_store.sv
 rtl/tk_erasure_capture.sv
 rtl/tk_erasure.sv
 rtl/tk_syndrome.sv
+rtl/tk_trial_select.sv
 rtl/tk_ctx_store.sv
 rtl/tk_frame_tracker.sv
 rtl/tk_synth_engine.sv

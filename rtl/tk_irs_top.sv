@@ -74,6 +74,8 @@ module tk_irs_top
   profile_t    [NUM_PROFILES-1:0] profiles;
   logic        [NUM_PROFILES-1:0] profile_valid;
   hdr_cfg_t                       hdr_cfg;
+  trial_cfg_t  [NUM_PROFILES-1:0] trials;
+  trial_cfg_t                     hdr_trial;
 
   // Slot and store space allocation, slot and store release
   logic                           alloc_valid;
@@ -100,18 +102,29 @@ module tk_irs_top
   logic        [      DATA_W-1:0] store_rsp_data;
   logic        [       LANES-1:0] store_rsp_flags;
 
-  // Ingress to syndrome unit
+  // Ingress to syndrome and selection units
   logic                           start_ready;
   logic                           start_pair_ready;
+  logic                           syn_start_ready;
+  logic                           syn_start_pair_ready;
+  logic                           select_start_ready;
+  logic                           select_start_pair_ready;
   logic                           beat_valid;
   logic                           beat_first;
   frame_desc_t                    beat_desc;
   logic        [      DATA_W-1:0] beat_data;
+  logic        [ LANES*REL_W-1:0] beat_rel;
   logic        [       LANES-1:0] beat_flags;
   lane_t       [       LANES-1:0] beat_lane;
   logic                           close_valid;
   frame_desc_t                    close_desc;
   logic                           frame_event;
+
+  // Trial lists
+  logic                           list_valid;
+  logic                           list_ready;
+  logic        [      SLOT_W-1:0] list_slot;
+  trial_list_t                    list;
 
   // Syndrome writes
   logic                           ctx_wr_valid;
@@ -256,6 +269,10 @@ module tk_irs_top
   // ---------------------------------------------------------------------------
   // Ingress and frame store
   // ---------------------------------------------------------------------------
+  // Trial words stay 0 until the register unit drives them
+  assign trials    = '0;
+  assign hdr_trial = '0;
+
   tk_ingress #(
     .ERASURE_EN(ERASURE_EN)
   ) u_ingress (
@@ -264,10 +281,11 @@ module tk_irs_top
     .dec_in_tvalid_i(dec_in_tvalid_i),
     .dec_in_tready_o(dec_in_tready_o),
     .dec_in_tdata_i (dec_in_tdata_i),
-    .dec_in_tuser_i (dec_in_tuser_i[20:0]),
+    .dec_in_tuser_i (dec_in_tuser_i),
     .dec_in_tlast_i (dec_in_tlast_i),
     .profiles_i     (profiles),
     .profile_valid_i(profile_valid),
+    .trials_i       (trials),
     .alloc_valid_i  (alloc_valid),
     .alloc_slot_i   (alloc_slot),
     .alloc_base_i   (alloc_base),
@@ -279,12 +297,14 @@ module tk_irs_top
     .wr_flags_o     (store_wr_flags),
     .store_close_o  (store_close),
     .hdr_cfg_i      (hdr_cfg),
+    .hdr_trial_i    (hdr_trial),
     .start_ready_i  (start_ready),
     .start_pair_ready_i(start_pair_ready),
     .beat_valid_o   (beat_valid),
     .beat_first_o   (beat_first),
     .beat_desc_o    (beat_desc),
     .beat_data_o    (beat_data),
+    .beat_rel_o     (beat_rel),
     .beat_flags_o   (beat_flags),
     .beat_lane_o    (beat_lane),
     .close_valid_o  (close_valid),
@@ -319,15 +339,56 @@ module tk_irs_top
   );
 
   // ---------------------------------------------------------------------------
-  // Syndromes
+  // Syndromes and trial selection
   // ---------------------------------------------------------------------------
+  // A first beat leaves the delay buffer only when both units can take it
+  assign start_ready      = syn_start_ready && select_start_ready;
+  assign start_pair_ready = syn_start_pair_ready && select_start_pair_ready;
+
+  if (ERASURE_EN) begin : g_trial_select
+
+    tk_trial_select #(
+      .ERASURE_EN(ERASURE_EN)
+    ) u_trial_select (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .start_ready_o     (select_start_ready),
+      .start_pair_ready_o(select_start_pair_ready),
+      .beat_valid_i      (beat_valid),
+      .beat_first_i      (beat_first),
+      .beat_desc_i       (beat_desc),
+      .beat_flags_i      (beat_flags),
+      .beat_lane_i       (beat_lane),
+      .beat_rel_i        (beat_rel),
+      .beat_trial_i      (beat_desc.trial),
+      .close_valid_i     (close_valid),
+      .close_desc_i      (close_desc),
+      .list_valid_o      (list_valid),
+      .list_ready_i      (list_ready),
+      .list_slot_o       (list_slot),
+      .list_o            (list)
+    );
+
+  end else begin : g_no_trial_select
+
+    assign select_start_ready      = 1'b1;
+    assign select_start_pair_ready = 1'b1;
+    assign list_valid              = 1'b0;
+    assign list_slot               = '0;
+    assign list                    = '0;
+
+    logic unused_select;
+    assign unused_select = ^{beat_rel, list_ready};
+
+  end
+
   tk_syndrome #(
     .ERASURE_EN(ERASURE_EN)
   ) u_syndrome (
     .clk_i         (clk_i),
     .rst_ni        (rst_n),
-    .start_ready_o (start_ready),
-    .start_pair_ready_o(start_pair_ready),
+    .start_ready_o (syn_start_ready),
+    .start_pair_ready_o(syn_start_pair_ready),
     .beat_valid_i  (beat_valid),
     .beat_first_i  (beat_first),
     .beat_desc_i   (beat_desc),
@@ -336,6 +397,10 @@ module tk_irs_top
     .beat_lane_i   (beat_lane),
     .close_valid_i (close_valid),
     .close_desc_i  (close_desc),
+    .list_valid_i  (list_valid),
+    .list_ready_o  (list_ready),
+    .list_slot_i   (list_slot),
+    .list_i        (list),
     .ctx_wr_valid_o(ctx_wr_valid),
     .ctx_wr_ready_i(ctx_wr_ready),
     .ctx_wr_slot_o (ctx_wr_slot),
@@ -572,7 +637,7 @@ module tk_irs_top
   end
 
   logic unused_frame_event;
-  assign unused_frame_event = frame_event ^ (^dec_in_tuser_i[68:21]) ^ (^enc_out_tuser);
+  assign unused_frame_event = frame_event ^ (^enc_out_tuser);
 
   // ---------------------------------------------------------------------------
   // Assertions
