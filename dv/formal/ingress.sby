@@ -64,7 +64,7 @@ proc_dff
 proc_memwr
 proc_clean
 flatten
-delete -output w:wr_data_o w:wr_flags_o w:beat_data_o w:beat_flags_o w:beat_lane_o w:frame_event_o w:beat_desc_o w:close_desc_o
+delete -output w:wr_data_o w:wr_flags_o w:beat_data_o w:beat_rel_o w:beat_flags_o w:beat_lane_o w:frame_event_o w:beat_desc_o w:close_desc_o
 opt_clean
 prep -top tk_ingress
 

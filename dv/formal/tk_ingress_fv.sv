@@ -16,14 +16,14 @@ module tk_ingress_fv
   localparam int unsigned FRAME_COUNT_W = $clog2(FRAME_DEPTH + 1),
   localparam int unsigned FRAME_PTR_W   = (FRAME_DEPTH > 1) ? $clog2(FRAME_DEPTH) : 1,
   localparam int unsigned FRAME_W       = $bits(frame_desc_t) + 2,
-  localparam int unsigned RESULT_W      = BEATS_W + HDR_FIXED_W + $bits(profile_t)
+  localparam int unsigned RESULT_W      = 1 + BEATS_W + HDR_FIXED_W + $bits(profile_t)
                                           + $bits(hdr_cause_e)
 ) (
   input logic                           clk_i,
   input logic                           rst_ni,
   input logic                           dec_in_tvalid_i,
   input logic                           dec_in_tready_o,
-  input logic        [            20:0] dec_in_tuser_i,
+  input logic        [            68:0] dec_in_tuser_i,
   input logic                           dec_in_tlast_i,
   input profile_t    [NUM_PROFILES-1:0] profiles_i,
   input logic        [NUM_PROFILES-1:0] profile_valid_i,
@@ -938,7 +938,8 @@ module tk_ingress_fv
   `TK_FV_ASSERT(BaseBeforeWrites_I, (count_q != '0) && (ingress_sent == '0),
                 store_next == newest_take.base)
 
-  // Results waiting in the FIFO passed the commit checks when good
+  // Results waiting in the FIFO passed the commit checks when good. The
+  // trial check is the top bit of an entry, above the beat count.
   `TK_FV_ASSERT(ResultWriteAfterLive_I, 1'b1,
                 32'(result_write_ptr) == ((32'(result_read_ptr) + 32'(delay_results)) % FRAME_DEPTH))
 
@@ -954,8 +955,8 @@ module tk_ingress_fv
 
     `TK_FV_ASSERT(ResultSane_I,
                   (offset < (FRAME_PTR_W + 1)'(delay_results)) && (cause == HDR_CAUSE_NONE),
-                  profile_sane(prof) && (32'(result_mem[place][RESULT_W-1-:BEATS_W]) <= MAX_BEATS)
-                  && (result_mem[place][RESULT_W-1-:BEATS_W] == frame_beats(prof.rows, prof.length)))
+                  profile_sane(prof) && (32'(result_mem[place][RESULT_W-2-:BEATS_W]) <= MAX_BEATS)
+                  && (result_mem[place][RESULT_W-2-:BEATS_W] == frame_beats(prof.rows, prof.length)))
   end
 
   // ---------------------------------------------------------------------------

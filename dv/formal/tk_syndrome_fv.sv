@@ -20,6 +20,7 @@ module tk_syndrome_fv
   input frame_desc_t                           beat_desc_i,
   input logic                                  close_valid_i,
   input frame_desc_t                           close_desc_i,
+  input logic                                  list_valid_i,
   input logic                                  ctx_wr_valid_o,
   input logic                                  ctx_wr_ready_i,
   input logic        [SLOT_W-1:0]              ctx_wr_slot_o,
@@ -147,6 +148,8 @@ module tk_syndrome_fv
     end
   end
 
+  // No trial lists, so these proofs cover frames with TRIALS = 0 only
+  `TK_FV_ASSUME(NoLists_M, 1'b1, !list_valid_i)
   `TK_FV_ASSUME(StartWhenReady_M, frame_start, start_ready_o)
   `TK_FV_ASSUME(StartWhenClosed_M, frame_start, !started_q)
   `TK_FV_ASSUME(BeatInFrame_M, beat_valid_i && !beat_first_i, started_q)
