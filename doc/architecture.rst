@@ -1326,12 +1326,12 @@ within 10% of the formula.
 10. Trial Erasures
 ==================
 
-The selection unit (``tk_trial_select``) and the trials of the reference
-model are built, and each is tested by its own tests (``test-trial_select``
-and ``test-model``). The ports and registers of this section, the unit's
-connection to the block and the retry loop are not yet in the RTL, so the
-interface specification does not list them. They are planned for release
-1.2.
+The selection unit (``tk_trial_select``), its connection to the block
+(Section 10.2) and the trials of the reference model are built, and each is
+tested by its own tests (``test-trial_select``, ``test-syndrome`` and
+``test-model``). The registers of this section and the retry loop are not
+yet in the RTL, so the interface specification does not list them. They are
+planned for release 1.2.
 
 A frame that fails its first decode can often be decoded once its least
 reliable columns are erased. The decoder takes a reliability for every
@@ -1533,30 +1533,40 @@ of its frame, and the thresholds are pipelined, so with the output ready the
 unit keeps one beat per clock at every profile, frames of two beats
 included.
 
-The unit is built and tested on its own. Its connection to the block is the
-integration step and consists of the following parts.
+The unit is connected to the block in a build with ERASURE_EN as described
+below. A build without erasures leaves out the unit, the REL banks and the
+CTX_TRIAL writes, and every descriptor carries TRIALS = 0.
 
 - REL banks. The delay buffer holds 172 entries, and their REL would take
   8,256 bits, over the limit of Section 6, while the two data banks are full
-  (DR-30). REL is therefore to be held in two ``fakeram_256x128`` of its own
+  (DR-30). REL is therefore held in two ``fakeram_256x128`` of its own
   behind ``tk_ram_1p``, even entries in one and odd entries in the other,
   using 48 of the 128 bits of 86 words of each. The REL banks are written
   and read in the same clocks and at the same addresses as the data banks,
   through the same hold register, so the timing of the buffer does not
   change. A beat that passes the empty buffer takes its REL from the push.
+  The ingress gives REL with every beat to the syndrome unit
+  (``beat_rel_o``), in the clock of its data.
 - Start. The delay buffer releases a first beat only when both the syndrome
-  unit and the selection unit grant it.
-- Trial word. A header frame whose HDR_TRIAL breaks a rule for its code
-  (Section 10.3) must reach the unit with TRIALS = 0, because an assertion
-  of the unit checks the rules of ``e_k`` on every first beat.
+  unit and the selection unit grant it. The two ``start_ready_o`` outputs
+  are ANDed, and so are the two ``start_pair_ready_o`` outputs.
+- Trial word. The ingress captures the trial word of a committed profile,
+  or HDR_TRIAL for a header frame, with the profile at the first beat. The
+  header decoder carries HDR_TRIAL with the header and checks it against
+  the decoded code with ``trial_rules_ok`` of ``tk_pkg``, the function that
+  also serves commit rule 9. A failing word is cleared in the delay buffer
+  before the frame's first beat leaves, so the unit sees TRIALS = 0 and its
+  assertion on the rules of ``e_k`` holds for every first beat.
 - CTX_TRIAL writes. The syndrome unit takes each list in close order and
   writes its two CTX_TRIAL words through its write port, behind its raw
   writes and ahead of erasure job writes, and takes the list with the
-  second write. It offers the frame's descriptor only once both words are
-  written, so the tracker never reads a list that is not in the store. The
-  descriptor also carries the trial word, captured with the profile, and
-  the counts ``taken_k``. An empty list is taken without a write, and the
-  descriptor of its frame does not wait for it.
+  second write. It offers the descriptor of a frame with rows and trials in
+  use only once both words are written, so the tracker never reads a list
+  that is not in the store. The descriptor also carries the trial word and
+  the counts ``taken_k``. An empty list is taken without a write. The
+  descriptor of a frame without rows or with TRIALS = 0 does not wait for
+  its list, which can then arrive after the descriptor, so such a frame
+  must keep its decode slot until its list has been taken.
 
 With the write port free, the two words are written ``7 + G`` and ``8 + G``
 clocks after the last beat, and the descriptor can be offered ``9 + G``
@@ -1570,7 +1580,17 @@ clocks longer than without. At N = 255 this is 6 clocks at l = 8 and 13 at
 l = 1. At l = 8 the descriptor then follows the last beat by 17 clocks, one
 more than the stage budget of 16 in Section 6, and at l = 1 by 17 clocks
 against 4. Frames with flags are held less or not at all, because their
-erasure jobs delay the descriptor anyway.
+erasure jobs delay the descriptor anyway. ``test-syndrome`` runs the
+selection unit beside the syndrome unit and measures the clocks from the
+last beat to the descriptor of a lone frame at N = 255 without flags. The
+figures are listed in the next table and agree with the formula.
+
+=====  ===================  ================  =====
+l      TRIALS = 0           Trials in use     Y
+=====  ===================  ================  =====
+8      11                   17                6
+1      4                    17                13
+=====  ===================  ================  =====
 
 The list is the ``trial_list_t`` of ``tk_pkg``. Entry ``i`` holds a column
 ``col[i]`` and its level ``level[i]``, the first trial that erases it. The
