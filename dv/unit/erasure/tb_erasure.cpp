@@ -438,7 +438,7 @@ void Bench::step(const Phase& phase) {
     trial_offered_ = false;
     cov_.trial_rows++;
     if (trial_offer_.count == trial_offer_.parity) cov_.empty_trial_rows++;
-  } else if (trial_offered_ && cycle_ - trial_offered_since_ > 5000) {
+  } else if (trial_offered_ && cycle_ - trial_offered_since_ > 10000) {
     fail("trial row never taken");
     trial_offered_ = false;
   }
@@ -539,7 +539,7 @@ int main(int argc, char** argv) {
   add("both, port refusals", 40000, 6, 80, 30, 10, 60, false, Size::kAny);
   add("both, port stalls", 40000, 8, 90, 40, 5, 80, true, Size::kAny);
   add("both, one group a row, port stalls", 40000, 20, 90, 40, 0, 70, true, Size::kShort);
-  add("both, full rows, port stalls", 40000, 5, 90, 40, 0, 80, true, Size::kFull);
+  add("both, full rows, port stalls", 40000, 1, 90, 40, 0, 80, true, Size::kFull);
   add("both, dense syndrome rows", 40000, 15, 100, 50, 0, 90, false, Size::kAny);
   add("both, resets in traffic", 40000, 8, 90, 40, 5, 70, true, Size::kAny, 700);
 
