@@ -116,7 +116,12 @@ test-ingress           tk_ingress, tk_ingress_delay,    steering of every lane, 
                                                         reach held bank writes, waits for a
                                                         set and first beats refused for room.
 test-syndrome          tk_syndrome, tk_ctx_store        syndromes of every row at l 1 to 8, N 32,
-                                                        250, 255, against a direct evaluation
+                                                        250, 255, against a direct evaluation,
+                                                        and in the random runs trials of 30% of
+                                                        the frames after their descriptor, whose
+                                                        CTX_MOD words are checked as written and
+                                                        read back. The build without erasures
+                                                        must never take a trial row.
 test-root-search       tk_root_search                   roots, every cause, root beyond N,
                                                         offer within 16 clocks, 24 with an
                                                         outer pass

@@ -80,6 +80,8 @@ struct Frame {
   bool fast = false;
   bool any_erased = false;
 
+  bool tried = false;  // CTX_MOD of every row rewritten by a trial
+
   // Progress
   int writes[kMaxRows][kRegions] = {};
   int reads_left = 0;
@@ -139,6 +141,38 @@ void reference(Frame& f, bool erasure_build) {
   }
   if (f.overflow) f.fast = false;
 }
+
+// T_i = sum_m Psi_m S_(i+e-m) for the columns cols, zero from N - K - e on
+Word modified_word(const Word& s, int parity, const std::vector<int>& cols) {
+  std::vector<uint8_t> psi{1};
+  for (int c : cols) {
+    uint8_t root = alpha_pow(c);
+    std::vector<uint8_t> next(psi.size() + 1, 0);
+    for (size_t m = 0; m < psi.size(); m++) {
+      next[m] ^= psi[m];
+      next[m + 1] ^= gf_mul(psi[m], root);
+    }
+    psi = next;
+  }
+  const int e = static_cast<int>(cols.size());
+  Word t{};
+  for (int i = 0; i < parity - e; i++) {
+    uint8_t sum = 0;
+    for (int m = 0; m <= e; m++) sum ^= gf_mul(psi[m], s[i + e - m]);
+    t[i] = sum;
+  }
+  return t;
+}
+
+// One trial of a frame whose descriptor was taken: every row with its flags
+// followed by the trial's columns, as the tracker's trial job sends them
+struct TrialJob {
+  Frame* frame = nullptr;
+  std::vector<std::vector<int>> cols;  // [row]
+  std::vector<Word> mod;               // [row]
+  int taken = 0;
+  int written = 0;
+};
 
 // Codeword of the row code with zeros alpha^K .. alpha^(N-1)
 std::vector<uint8_t> make_codeword(std::mt19937& rng, int length, int dim) {
@@ -232,7 +266,16 @@ struct Bench {
   bool full_rate = true;
   int resets = 0;
 
+  // Trial rows, one job at a time in descriptor order
+  std::deque<TrialJob> trial_jobs;
+  bool trial_offered = false;
+  bool trial_last_written = false;
+  long trial_rows_written = 0;
+  long trial_jobs_done = 0;
+  long trial_waits = 0;
+
   // Knobs
+  int trial_pct = 0;
   bool check_latency = true;
   int desc_ready_pct = 100;
   int read_pct = 100;
@@ -258,6 +301,7 @@ struct Bench {
     top->close_valid_i = 0;
     top->load_req_valid_i = 0;
     top->eval_req_valid_i = 0;
+    top->trial_valid_i = 0;
   }
 
   void reset() {
@@ -423,6 +467,151 @@ struct Bench {
   }
 
   // ---------------------------------------------------------------------------
+  // Trial rows
+  // ---------------------------------------------------------------------------
+  // Readbacks of a frame once its context words are final. After a trial the
+  // CTX_ERASED word of a row without flags is whatever the slot held before,
+  // so it is not read.
+  void queue_reads(Frame* f) {
+    f->reads_left = 2 * f->rows;
+    for (int r = 0; r < f->rows; r++) {
+      int region = random(kSyn, kErased);
+      if (f->tried && region == kErased && f->erased[r] == 0) region = kSyn;
+      load_reads.push_back({f, r, kMod});
+      eval_reads.push_back({f, r, region});
+    }
+  }
+
+  // Trial columns are columns without a taken flag, the same in every row.
+  // Returns false when some row has no room for a trial column.
+  bool make_trial(Frame* f) {
+    int room = kMaxParity;
+    for (int r = 0; r < f->rows; r++) {
+      room = std::min(room, f->length - f->dims[r] - f->erased[r]);
+    }
+    std::vector<int> candidates;
+    for (int c = f->length - 1; c >= 0; c--) {
+      bool flagged = false;
+      for (int r = 0; r < f->rows; r++) {
+        flagged = flagged || (erasure_build && f->erasure_en && f->flags[r][c]);
+      }
+      if (!flagged) candidates.push_back(c);
+    }
+    room = std::min(room, static_cast<int>(candidates.size()));
+    if (room < 1) return false;
+    int count = random(0, 3) == 0 ? room : random(1, room);
+    std::shuffle(candidates.begin(), candidates.end(), rng);
+    std::vector<int> picked(candidates.begin(), candidates.begin() + count);
+    std::sort(picked.rbegin(), picked.rend());
+    TrialJob job;
+    job.frame = f;
+    for (int r = 0; r < f->rows; r++) {
+      std::vector<int> cols;
+      for (int p = 0; p < f->erased[r]; p++) cols.push_back(f->words[kErased][r][p]);
+      cols.insert(cols.end(), picked.begin(), picked.end());
+      job.mod.push_back(modified_word(f->words[kSyn][r], f->length - f->dims[r], cols));
+      job.cols.push_back(cols);
+    }
+    trial_jobs.push_back(job);
+    return true;
+  }
+
+  // The head job's rows in order, each held until taken. The build without
+  // erasures gets rows of no frame on every third clock and must never take
+  // one. Neither draws from the generator before the first trial, so the
+  // runs without trials see the same frames as before.
+  void drive_trial() {
+    if (!erasure_build) {
+      if (cycle % 3 == 0) {
+        top->trial_valid_i = 1;
+        top->trial_slot_i = random(0, kSlots - 1);
+        top->trial_count_i = 1;
+        top->trial_parity_i = 1;
+        top->trial_last_i = 1;
+      }
+      return;
+    }
+    if (trial_jobs.empty()) return;
+    TrialJob& job = trial_jobs.front();
+    if (job.taken == job.frame->rows) return;
+    if (!trial_offered && chance(20)) return;
+    const Frame& f = *job.frame;
+    const int r = job.taken;
+    uint32_t syn[8] = {};
+    uint32_t cols[8] = {};
+    for (int i = 0; i < kMaxParity; i++) {
+      set_bits(syn, 8 * i, 8, f.words[kSyn][r][i]);
+      int c = i < static_cast<int>(job.cols[r].size()) ? job.cols[r][i] : 0;
+      set_bits(cols, 8 * i, 8, c);
+    }
+    for (int w = 0; w < 8; w++) {
+      top->trial_syndromes_i[w] = syn[w];
+      top->trial_columns_i[w] = cols[w];
+    }
+    top->trial_slot_i = f.slot;
+    top->trial_row_i = r;
+    top->trial_last_i = (r + 1 == f.rows);
+    top->trial_count_i = static_cast<int>(job.cols[r].size());
+    top->trial_parity_i = f.length - f.dims[r];
+    top->trial_valid_i = 1;
+    trial_offered = true;
+  }
+
+  // A write to the slot of the running trial job is one of its rows, in order
+  bool check_trial_write(int slot, int row, int region) {
+    if (trial_jobs.empty() || trial_jobs.front().frame->slot != slot) return false;
+    TrialJob& job = trial_jobs.front();
+    char text[160];
+    std::snprintf(text, sizeof text, "trial of seq %d row %d region %d (e=%zu of %d)",
+                  job.frame->seq, row, region,
+                  row < job.frame->rows ? job.cols[row].size() : 0,
+                  job.frame->length - job.frame->dims[row % kMaxRows]);
+    if (region != kMod || row != job.written || job.written >= job.taken) {
+      fail(std::string("trial write out of order or not CTX_MOD, ") + text);
+      return true;
+    }
+    for (int i = 0; i < kMaxParity; i++) {
+      if (word_symbol(top->wr_word_o.data(), i) != job.mod[row][i]) {
+        fail(std::string("trial write mismatch, ") + text);
+        return true;
+      }
+    }
+    job.written++;
+    trial_rows_written++;
+    trial_last_written = (job.written == job.frame->rows);
+    return true;
+  }
+
+  void check_trial() {
+    if (!erasure_build) {
+      if (top->trial_ready_o || top->trial_done_valid_o) fail("trial port live without erasures");
+      return;
+    }
+    if (top->trial_valid_i) {
+      if (top->trial_ready_o) {
+        trial_jobs.front().taken++;
+        trial_offered = false;
+      } else {
+        trial_waits++;
+      }
+    }
+    if (static_cast<bool>(top->trial_done_valid_o) != trial_last_written) {
+      fail(trial_last_written ? "no trial done with the last trial row written"
+                              : "trial done without the last trial row written");
+    }
+    if (trial_last_written) {
+      TrialJob& job = trial_jobs.front();
+      if (static_cast<int>(top->trial_done_slot_o) != job.frame->slot) fail("trial done slot");
+      for (int r = 0; r < job.frame->rows; r++) job.frame->words[kMod][r] = job.mod[r];
+      job.frame->tried = true;
+      queue_reads(job.frame);
+      trial_jobs.pop_front();
+      trial_jobs_done++;
+      trial_last_written = false;
+    }
+  }
+
+  // ---------------------------------------------------------------------------
   // One clock
   // ---------------------------------------------------------------------------
   // next_frame supplies a frame when the driver is idle, or null
@@ -453,6 +642,7 @@ struct Bench {
       top->eval_req_row_i = eval_request.row;
       top->eval_req_kind_i = eval_request.region;
     }
+    drive_trial();
     top->eval();
 
     // Ingress
@@ -511,6 +701,7 @@ struct Bench {
     int slot = top->wr_slot_o;
     int row = top->wr_row_o;
     int region = top->wr_kind_o;
+    if (check_trial_write(slot, row, region)) return;
     Frame* f = frame_of_slot(slot);
     char text[160];
     if (f == nullptr || f->verdict != kOk || sending == f) {
@@ -595,12 +786,10 @@ struct Bench {
       }
     }
     frames_done++;
-    if (kept) {
-      f->reads_left = 2 * f->rows;
-      for (int r = 0; r < f->rows; r++) {
-        load_reads.push_back({f.get(), r, kMod});
-        eval_reads.push_back({f.get(), r, random(kSyn, kErased)});
-      }
+    if (kept && erasure_build && trial_pct > 0 && chance(trial_pct) && make_trial(f.get())) {
+      // Read back once the trial has rewritten CTX_MOD
+    } else if (kept) {
+      queue_reads(f.get());
     } else {
       slot_busy[f->slot] = false;
     }
@@ -609,6 +798,7 @@ struct Bench {
 
   void check_outputs() {
     if (top->wr_valid_o) check_write();
+    check_trial();
     if (top->desc_valid_o && top->desc_ready_i) check_descriptor();
 
     // Readback
@@ -652,7 +842,7 @@ struct Bench {
     top->eval();
     for (int i = 0; i < 4; i++) {
       if (top->wr_valid_o || top->desc_valid_o || top->load_rsp_valid_o ||
-          top->eval_rsp_valid_o) {
+          top->eval_rsp_valid_o || top->trial_done_valid_o) {
         fail("output valid in reset");
       }
       top->clk_i = 1;
@@ -673,6 +863,9 @@ struct Bench {
     eval_expect.clear();
     load_pending = false;
     eval_pending = false;
+    trial_jobs.clear();
+    trial_offered = false;
+    trial_last_written = false;
     for (bool& busy : slot_busy) busy = false;
     resets++;
   }
@@ -687,7 +880,8 @@ struct Bench {
   }
 
   bool drained() const {
-    return sending == nullptr && frames.empty() && load_reads.empty() && eval_reads.empty() &&
+    return sending == nullptr && frames.empty() && trial_jobs.empty() && load_reads.empty() &&
+           eval_reads.empty() &&
            !load_pending && !eval_pending && load_expect.empty() && eval_expect.empty();
   }
 
@@ -785,8 +979,10 @@ int main(int argc, char** argv) {
     }
   }
 
-  // Random profiles, verdicts, flags, gaps and backpressure
+  // Random profiles, verdicts, flags, gaps and backpressure, with trials of
+  // frames after their descriptor
   bench.full_rate = false;
+  bench.trial_pct = 30;
   bench.desc_ready_pct = 70;
   bench.read_pct = 60;
   bench.gap_pct = 20;
@@ -847,6 +1043,11 @@ int main(int argc, char** argv) {
               "%ld stalls in the tight random run\n",
               bench.frames_done, bench.cycle, bench.writes[kSyn], bench.writes[kMod],
               bench.writes[kErased], bench.stalls - before);
+  std::printf("trials %ld, trial rows written %ld, clocks a trial row waited %ld\n",
+              bench.trial_jobs_done, bench.trial_rows_written, bench.trial_waits);
+  if (erasures && bench.failure.empty() && (bench.trial_jobs_done == 0 || bench.trial_waits == 0)) {
+    bench.fail("no trial job, or no trial row that waited");
+  }
   bench.top->final();
   if (!bench.failure.empty()) {
     std::printf("TEST syndrome: FAIL %s\n", bench.failure.c_str());

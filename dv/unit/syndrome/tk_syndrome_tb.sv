@@ -66,7 +66,20 @@ module tk_syndrome_tb
   input  logic [           ROW_W-1:0] eval_req_row_i,
   input  logic [               1:0] eval_req_kind_i,
   output logic                        eval_rsp_valid_o,
-  output logic [MAX_PARITY*SYM_W-1:0] eval_rsp_word_o
+  output logic [MAX_PARITY*SYM_W-1:0] eval_rsp_word_o,
+
+  // Trial rows, fields of trial_row_t
+  input  logic                        trial_valid_i,
+  output logic                        trial_ready_o,
+  input  logic [          SLOT_W-1:0] trial_slot_i,
+  input  logic [           ROW_W-1:0] trial_row_i,
+  input  logic                        trial_last_i,
+  input  logic [           LEN_W-1:0] trial_count_i,
+  input  logic [           LEN_W-1:0] trial_parity_i,
+  input  logic [MAX_PARITY*SYM_W-1:0] trial_syndromes_i,
+  input  logic [MAX_PARITY*COL_W-1:0] trial_columns_i,
+  output logic                        trial_done_valid_o,
+  output logic [          SLOT_W-1:0] trial_done_slot_o
 );
 
   frame_desc_t             beat_desc;
@@ -79,13 +92,21 @@ module tk_syndrome_tb
   syn_desc_t               desc;
   syn_word_t               load_rsp_word;
   syn_word_t               eval_rsp_word;
-  logic                    trial_row_ready;
-  logic                    trial_done_valid;
-  logic       [SLOT_W-1:0] trial_done_slot;
+  trial_row_t              trial_row;
 
   // ---------------------------------------------------------------------------
   // Descriptor and lane packing
   // ---------------------------------------------------------------------------
+  always_comb begin
+    trial_row.slot      = trial_slot_i;
+    trial_row.row       = trial_row_i;
+    trial_row.last      = trial_last_i;
+    trial_row.count     = trial_count_i;
+    trial_row.parity    = trial_parity_i;
+    trial_row.syndromes = trial_syndromes_i;
+    trial_row.columns   = trial_columns_i;
+  end
+
   always_comb begin
     beat_desc                 = '0;
     beat_desc.slot            = frame_slot_i;
@@ -134,11 +155,11 @@ module tk_syndrome_tb
     .desc_valid_o  (desc_valid_o),
     .desc_ready_i  (desc_ready_i),
     .desc_o        (desc),
-    .trial_row_valid_i (1'b0),
-    .trial_row_ready_o (trial_row_ready),
-    .trial_row_i       ('0),
-    .trial_done_valid_o(trial_done_valid),
-    .trial_done_slot_o (trial_done_slot)
+    .trial_row_valid_i (trial_valid_i),
+    .trial_row_ready_o (trial_ready_o),
+    .trial_row_i       (trial_row),
+    .trial_done_valid_o(trial_done_valid_o),
+    .trial_done_slot_o (trial_done_slot_o)
   );
 
   tk_ctx_store #(
@@ -189,9 +210,8 @@ module tk_syndrome_tb
   assign desc_overflow_o = desc.overflow;
   assign desc_erasures_o = desc.erasures;
 
-  // Trial rows are the erasure unit's own test, and the taken counts need a
-  // frame with a trial list
-  logic unused_trial;
-  assign unused_trial = ^{trial_row_ready, trial_done_valid, trial_done_slot, desc.taken};
+  // The taken counts need a frame with a trial list
+  logic unused_taken;
+  assign unused_taken = ^desc.taken;
 
 endmodule
