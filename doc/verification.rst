@@ -956,12 +956,17 @@ formal-ingress-spare       the properties of formal-ingress with               k
                            behind another
 formal-hdr-decoder         ``start_ready`` of the header decoder stays high    unbounded (PDR)  7 s
                            until a beat 0 (StartReadyHeld_A)
-formal-syndrome            every context write, raw or from the erasure        k-induction,     46 s
+formal-syndrome            every context write, raw or from the erasure        k-induction,     51 s
                            unit, names a slot held by a frame in the unit      depth 4
                            (WriteOwnSlot_A) and closed there
-                           (WriteClosedFrame_A), descriptors in close order
+                           (WriteClosedFrame_A), or the slot of a trial job
+                           from its first row to its done pulse, whose writes
+                           come from trial rows alone (TrialWriteSlot_A),
+                           one done pulse per trial job after its last row
+                           (TrialDoneOfJob_A), descriptors in close order
                            and never more than the closes
-                           (DescInCloseOrder_A)
+                           (DescInCloseOrder_A), with trial rows on slots
+                           past their descriptor
 formal-syndrome-era0       the same in the build without erasures              unbounded (PDR)  23 s
 formal-syndrome-bound      with the store and tracker always ready, the head   unbounded (PDR)  22 s
                            descriptor leaves within 5 clocks
@@ -1194,8 +1199,9 @@ store ring          no live beat is overwritten, a frame's base follows  formal-
                     the last beat written
 syndrome unit       descriptors leave in close order, never more than    formal-syndrome,
                     the closes; context writes only for a frame closed   formal-syndrome-era0,
-                    in the unit; without erasures every close leaves     formal-syndrome-bound
-                    within 5 clocks once the tracker is ready
+                    in the unit or for the slot of a trial job; without  formal-syndrome-bound
+                    erasures every close leaves within 5 clocks once
+                    the tracker is ready
 tracker             order port and root search port in arrival order,    formal-tracker
                     each frame once; engine jobs once per tracked frame
 engines             each result within its bound, only for a loaded job  formal-engine

@@ -27,6 +27,10 @@ module tk_syndrome_fv
   input logic                                  desc_ready_i,
   input syn_desc_t                             desc_o,
   input logic                                  trial_row_valid_i,
+  input logic                                  trial_row_ready_o,
+  input trial_row_t                            trial_row_i,
+  input logic                                  trial_done_valid_o,
+  input logic        [SLOT_W-1:0]              trial_done_slot_o,
   // Internal state, for the invariants that close the induction
   input logic                                  open_q,
   input logic        [SLOT_W:0]                inflight_q,
@@ -132,6 +136,32 @@ module tk_syndrome_fv
   end
 
   // ---------------------------------------------------------------------------
+  // Trial jobs
+  // ---------------------------------------------------------------------------
+  // A trial job holds its slot from its first row taken to its done pulse,
+  // and its rows are open until the row marked last is taken.
+  logic [SLOTS-1:0] trial_slot_q;
+  logic [SLOTS-1:0] trial_open_q;
+  logic             trial_take;
+
+  assign trial_take = trial_row_valid_i && trial_row_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trial_slot_q <= '0;
+      trial_open_q <= '0;
+    end else begin
+      if (trial_done_valid_o) begin
+        trial_slot_q[trial_done_slot_o] <= 1'b0;
+      end
+      if (trial_take) begin
+        trial_slot_q[trial_row_i.slot] <= 1'b1;
+        trial_open_q[trial_row_i.slot] <= !trial_row_i.last;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Ingress behaviour
   // ---------------------------------------------------------------------------
   logic profile_sane;
@@ -160,6 +190,19 @@ module tk_syndrome_fv
   // The store offers only free slots and takes a slot back with the verdict
   `TK_FV_ASSUME(StartFreeSlot_M, frame_start, !owned_q[beat_desc_i.slot])
   `TK_FV_ASSUME(CloseFreeSlot_M, close_only, !owned_q[close_desc_i.slot])
+  // The tracker runs trials on slots past their descriptor, one job at a time
+  // per slot with its rows in order, and those slots stay out of the store's
+  // hands until the trial is written
+  `TK_FV_ASSUME(StartNotInTrial_M, frame_start, !trial_slot_q[beat_desc_i.slot])
+  `TK_FV_ASSUME(CloseNotInTrial_M, close_only, !trial_slot_q[close_desc_i.slot])
+  `TK_FV_ASSUME(TrialSlotFree_M, trial_row_valid_i, !owned_q[trial_row_i.slot]
+                && !(frame_start && (beat_desc_i.slot == trial_row_i.slot))
+                && !(close_only && (close_desc_i.slot == trial_row_i.slot)))
+  `TK_FV_ASSUME(TrialRowsInJob_M, trial_row_valid_i && trial_slot_q[trial_row_i.slot],
+                trial_open_q[trial_row_i.slot])
+  `TK_FV_ASSUME(TrialCountSane_M, trial_row_valid_i, (trial_row_i.count != '0)
+                && (trial_row_i.count <= trial_row_i.parity)
+                && (trial_row_i.parity <= LEN_W'(MAX_PARITY)))
 
   // ---------------------------------------------------------------------------
   // Scope of the proof
@@ -175,21 +218,25 @@ module tk_syndrome_fv
   `TK_FV_RESTRICT(RowsInScope_R, close_valid_i && has_beats && (close_desc_i.verdict == ING_OK),
                   rows_in_scope)
 
-  // Trial rows write slots that the tracker holds, and the erasure unit's own
-  // testbench covers them
-  `TK_FV_RESTRICT(NoTrialRows_R, 1'b1, !trial_row_valid_i)
-
   // ---------------------------------------------------------------------------
   // Ownership and order
   // ---------------------------------------------------------------------------
-  `TK_FV_ASSERT(WriteOwnSlot_A, ctx_wr_valid_o, owned_q[ctx_wr_slot_o])
-  `TK_FV_ASSERT(WriteClosedFrame_A, ctx_wr_valid_o, closed_q[ctx_wr_slot_o])
+  `TK_FV_ASSERT(WriteOwnSlot_A, ctx_wr_valid_o, owned_q[ctx_wr_slot_o]
+                || trial_slot_q[ctx_wr_slot_o])
+  `TK_FV_ASSERT(WriteClosedFrame_A, ctx_wr_valid_o, closed_q[ctx_wr_slot_o]
+                || trial_slot_q[ctx_wr_slot_o])
+  `TK_FV_ASSERT(TrialDoneOfJob_A, trial_done_valid_o, trial_slot_q[trial_done_slot_o]
+                && !trial_open_q[trial_done_slot_o])
+  `TK_FV_ASSERT(TrialSlotNotOwned_I, 1'b1, (trial_slot_q & owned_q) == '0)
+  `TK_FV_ASSERT(TrialOpenInJob_I, 1'b1, (trial_open_q & ~trial_slot_q) == '0)
   `TK_FV_ASSERT(DescInCloseOrder_A, desc_valid_o,
                 (waiting_q != '0) && (desc_o.desc.slot == head_slot))
   // The ingress admits a start behind one in flight on the pair ready alone
   `TK_FV_ASSERT(PairReadyWithReady_A, start_pair_ready_o, start_ready_o)
 
   `TK_FV_COVER(AllSlotsOwned_C, &owned_q)
+  `TK_FV_COVER(TrialDone_C, trial_done_valid_o)
+  `TK_FV_COVER(TrialBesideFrame_C, trial_done_valid_o && (queue_count_q != '0))
   `TK_FV_COVER(WriteAfterReuse_C, ctx_wr_valid_o && (order_tail_q == '0)
                && (waiting_q == COUNT_W'(1)))
   `TK_FV_COVER(DescWaitsOnErasure_C, (queue_count_q != '0) && written_q[queue_head_q]
@@ -331,10 +378,12 @@ module tk_syndrome_fv
                 (s1_close && (s1_set_q == s2_set_q)) || (open_q && (frame_set_q == s2_set_q)))
 
 `ifdef FORMAL
-  // Erasure jobs. Each job belongs to a drained frame, or to the frame under
-  // the drain, and the last job of a frame is its youngest and holds the
-  // frame's pending flag until it is written. The job queue is read through
-  // hierarchical names, so this part stays out of the simulator.
+  // Erasure jobs. Each job of the drain belongs to a drained frame, or to the
+  // frame under the drain, and the last job of a frame is its youngest and
+  // holds the frame's pending flag until it is written. A trial row belongs
+  // to the trial job of its slot, whose last row is its youngest. The job
+  // queue is read through hierarchical names, so this part stays out of the
+  // simulator.
   if (ERASURE_EN) begin : g_jobs
     // Depth of the job queue of tk_erasure
     localparam int unsigned JOBS  = 8;
@@ -421,7 +470,7 @@ module tk_syndrome_fv
     always_comb begin
       last_held = '0;
       for (int k = 0; k < JOBS; k++) begin
-        if (held[k] && meta_last[k]) begin
+        if (held[k] && meta_last[k] && !meta_trial[k]) begin
           last_held[meta_tag[k]] = 1'b1;
         end
       end
@@ -436,7 +485,10 @@ module tk_syndrome_fv
     `TK_FV_ASSERT(WriterAtFree_I, out_valid, (out_job == job_free) && (job_held != '0))
     `TK_FV_ASSERT(WriterMeta_I, out_valid, (out_slot == meta_slot[out_job])
                   && (out_tag == meta_tag[out_job]) && (out_last == meta_last[out_job])
-                  && !out_trial)
+                  && (out_trial == meta_trial[out_job]))
+    `TK_FV_ASSERT(TrialWriteSlot_A, ctx_wr_valid_o && trial_slot_q[ctx_wr_slot_o],
+                  out_valid && out_trial && (ctx_wr_slot_o == out_slot)
+                  && !tk_syndrome.drain_valid)
     `TK_FV_ASSERT(StageThreeJob_I, stage_valid[3], (stage_job[3] == stage_three_job)
                   && ((JOB_W + 1)'(stage_age[3]) < job_held))
     `TK_FV_ASSERT(StageTwoJob_I, stage_valid[2], (stage_job[2] == stage_two_job)
@@ -451,19 +503,29 @@ module tk_syndrome_fv
                   !last_held[drain_q])
 
     for (genvar k = 0; k < JOBS; k++) begin : g_job
-      `TK_FV_ASSERT(JobOfFrame_I, held[k], live[meta_tag[k]]
+      logic syn_job;
+      logic trial_job;
+
+      assign syn_job   = held[k] && !meta_trial[k];
+      assign trial_job = held[k] && meta_trial[k];
+
+      `TK_FV_ASSERT(JobOfFrame_I, syn_job, live[meta_tag[k]]
                     && (drained[meta_tag[k]] || (draining && (meta_tag[k] == drain_q))))
-      `TK_FV_ASSERT(JobSlot_I, held[k], meta_slot[k] == entry[meta_tag[k]].desc.slot)
-      `TK_FV_ASSERT(JobOfDrain_I, held[k], !meta_trial[k])
-      `TK_FV_ASSERT(JobLastFollows_I, held[k] && !meta_last[k],
+      `TK_FV_ASSERT(JobSlot_I, syn_job, meta_slot[k] == entry[meta_tag[k]].desc.slot)
+      `TK_FV_ASSERT(JobLastFollows_I, syn_job && !meta_last[k],
                     last_held[meta_tag[k]] || (drain_open && (meta_tag[k] == drain_q)))
-      `TK_FV_ASSERT(JobAfterFirstRow_I, held[k] && draining && (meta_tag[k] == drain_q),
+      `TK_FV_ASSERT(JobAfterFirstRow_I, syn_job && draining && (meta_tag[k] == drain_q),
                     drain_rows && (drain_row_q != '0))
+      `TK_FV_ASSERT(TrialJobSlot_I, trial_job, trial_slot_q[meta_slot[k]])
+      `TK_FV_ASSERT(TrialLastClosed_I, trial_job && meta_last[k], !trial_open_q[meta_slot[k]])
 
       for (genvar m = 0; m < JOBS; m++) begin : g_younger
         if (m != k) begin : g_pair
-          `TK_FV_ASSERT(JobLastYoungest_I, held[k] && held[m] && meta_last[k]
+          `TK_FV_ASSERT(JobLastYoungest_I, syn_job && held[m] && !meta_trial[m] && meta_last[k]
                         && (meta_tag[k] == meta_tag[m]), job_age[m] < job_age[k])
+          `TK_FV_ASSERT(TrialLastYoungest_I, trial_job && held[m] && meta_trial[m]
+                        && meta_last[k] && (meta_slot[k] == meta_slot[m]),
+                        job_age[m] < job_age[k])
         end
       end
     end
@@ -494,8 +556,7 @@ module tk_syndrome_fv
 
   // Read by the proof only
   logic unused_proof;
-  assign unused_proof = ^{ERASURE_EN, row_count, last_erased_row, rows_in_scope,
-                          trial_row_valid_i};
+  assign unused_proof = ^{ERASURE_EN, row_count, last_erased_row, rows_in_scope};
 `else
   logic unused_fire;
   assign unused_fire = write_fire;
