@@ -283,7 +283,7 @@ TB_OPTION_HDR_TESTS := hdr_random hdr_correct hdr_rules hdr_short hdr_bad_then_g
                        hdr_disabled hdr_cap hdr_switch hdr_slots hdr_reset hdr_rows_past \
                        hdr_cfg_fields hdr_cfg_mid hdr_priority hdr_header_flags hdr_reset_wait \
                        hdr_egress_gapless hdr_ingress_b2b hdr_ring_full hdr_irq
-TB_OPTION_TESTS   := build_options commit_live random store_wrap $(TB_OPTION_HDR_TESTS)
+TB_OPTION_TESTS   := build_options commit_live random store_wrap trial_random $(TB_OPTION_HDR_TESTS)
 TB_OPTION_TESTS_enc1_era0 := enc_loopback enc_length enc_header enc_reuse hdr_enc_corner \
                              enc_hdr_wait
 TB_OPTION_BIN      = $(TB_BUILD)/obj_$(1)/tb_top

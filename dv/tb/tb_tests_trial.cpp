@@ -160,9 +160,9 @@ void test_trial_galois(Env& env, const TrialOptions& options) {
 
 // Random profiles with random trial words, errors from none to well past the
 // cap, REL ideal or uninformative, flags on the profiles with erasures, and
-// header frames with a valid HDR_TRIAL or one that breaks rule e
+// header frames with a valid HDR_TRIAL or one that breaks rule d. In a build
+// without erasures every trial word must be ignored.
 void test_trial_random(Env& env, const TrialOptions& options) {
-  require(env, env.erasure_built, "trial tests need a build with erasures");
   const int frames = options.count > 0 ? options.count : 300;
   std::vector<tkm::Profile> profs;
   for (int id = 0; id < 8; ++id) {
@@ -207,7 +207,11 @@ void test_trial_random(Env& env, const TrialOptions& options) {
   }
   env.drain();
   print_trials(env, "trial_random");
-  require(env, env.tally.frames_trial > 0, "no frame was corrected by a trial");
+  if (env.erasure_built) {
+    require(env, env.tally.frames_trial > 0, "no frame was corrected by a trial");
+  } else {
+    require(env, env.tally.trials_run == 0, "a trial ran in a build without erasures");
+  }
   env.check_stats();
 }
 
