@@ -204,6 +204,7 @@ void Env::flush() {
   hdr_trial_due_ = false;
   hdr_trial_[0] = hdr_trial_[1] = 0;
   staged_trial_[0] = staged_trial_[1] = 0;
+  trial_staged_ = false;
   for (bool& flag : committed_) flag = false;
   model_ = tkm::Model(field_poly, tkm::Build{erasure_built, encoder_built});
   tally = Tally{};
@@ -350,6 +351,9 @@ void Env::observe() {
       }
       if (op.write && op.addr == TK_IRS_STAGE_TRIAL0) staged_trial_[0] = op.data;
       if (op.write && op.addr == TK_IRS_STAGE_TRIAL1) staged_trial_[1] = op.data;
+      if (op.write && (op.addr == TK_IRS_STAGE_TRIAL0 || op.addr == TK_IRS_STAGE_TRIAL1)) {
+        trial_staged_ = true;
+      }
       apb_ops_.pop_front();
       apb_phase_ = 0;
       ++apb_done_count_;
@@ -983,7 +987,7 @@ int Env::commit(int id, const tkm::Profile& prof) {
     fail("PROF(" + std::to_string(id) + ") reads " + hex32(cfg) + " " + hex32(dim0) + " " +
          hex32(dim1) + " after commit of " + hex32(cfg_word(taken)));
   }
-  if (!model_only && (staged_trial_[0] != 0 || staged_trial_[1] != 0)) {
+  if (!model_only && trial_staged_) {
     const uint32_t trial0 = read(TK_IRS_PROF_TRIAL0(id));
     const uint32_t trial1 = read(TK_IRS_PROF_TRIAL1(id));
     const uint32_t want0 = trial_word(taken.trial, 0);

@@ -161,7 +161,8 @@ class Env {
   // Stages and commits prof, trial word included. STAGE_TRIAL0/1 are written
   // only when prof.trial differs from the staged words, which the monitor
   // follows on every APB write, so a profile without trials writes nothing
-  // new. PROF_TRIAL0/1 are read back whenever the staged words are not 0.
+  // new. PROF_TRIAL0/1 are read back after every commit once STAGE_TRIAL0
+  // or STAGE_TRIAL1 has been written since the reset.
   int      commit(int id, const tkm::Profile& prof);
   // HDR_CFG write, taken by the model for frames that start after its access
   void     write_hdr_cfg(const tkm::HdrCfg& cfg);
@@ -247,6 +248,7 @@ class Env {
   bool              hdr_trial_due_ = false;
   uint32_t          hdr_trial_[2] = {0, 0};
   uint32_t          staged_trial_[2] = {0, 0};
+  bool              trial_staged_ = false;
 
   void drive_inputs();
   void observe();
