@@ -527,8 +527,18 @@ $(TB_TRIAL_MISS_DIR)/%.log: $(TB_BIN)
 	  --reliability uninformative --count $(TB_TRIAL_MISS_COUNT) --seed $(call TB_TRIAL_SEED,$*) \
 	  $(call TB_PLUSARGS,$(call TB_TRIAL_SEED,$*))
 
+# The model's own figures for the same frames, without a clock of the block,
+# in about a minute and a half for the whole miscorrection set
+TB_TRIAL_MODEL_DIR    := $(TB_BUILD)/trial_model
+TB_TRIAL_MODEL_SHARDS := $(patsubst $(TB_TRIAL_MISS_DIR)/%,$(TB_TRIAL_MODEL_DIR)/%,$(TB_TRIAL_MISS_SHARDS))
+
+$(TB_TRIAL_MODEL_DIR)/%.log: $(TB_BIN)
+	-@$(TB_RUN) measure_trial_decode_$* 600 $@ $(TB_BIN) --test measure_trial_decode --model-fast \
+	  --name measure_trial_decode_$* --rows $(call TB_TRIAL_ROWS,$*) --t $(call TB_TRIAL_T,$*) \
+	  --reliability uninformative --count $(TB_TRIAL_MISS_COUNT) --seed $(call TB_TRIAL_SEED,$*)
+
 .PHONY: measure-trial-rate measure-trial-period measure-trial-decode-l1 measure-trial-decode-l4 \
-        measure-trial-miscorrect
+        measure-trial-miscorrect measure-trial-miscorrect-model
 
 measure-trial-rate: $(TB_BIN)
 	@$(foreach r,$(TB_TRIAL_RATES),$(TB_RUN) measure_trial_rate_$(r) $(TB_TIMEOUT) \
@@ -548,6 +558,9 @@ measure-trial-decode-l4: $(TB_TRIAL_SHARDS_l4)
 
 measure-trial-miscorrect: $(TB_TRIAL_MISS_SHARDS)
 	@$(TB_TRIAL_SUMMARY) miscorrect $^
+
+measure-trial-miscorrect-model: $(TB_TRIAL_MODEL_SHARDS)
+	@$(TB_TRIAL_SUMMARY) miscorrect-model $^
 
 TB_TRIAL_MEASURES := $(foreach r,$(TB_TRIAL_RATES),test-measure-trial-rate-$(r)) \
                      $(foreach r,$(TB_TRIAL_RATES),test-measure-trial-period-$(r)) \

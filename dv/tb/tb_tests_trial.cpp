@@ -38,6 +38,7 @@ struct TrialOptions {
   int         deep_latency_max = 0;
   double      rate_min = 0.0;
   bool        formula = false;
+  bool        model_fast = false;
   Reliability reliability = Reliability::kIdeal;
   std::vector<std::string> gen_files;
 };
@@ -453,21 +454,7 @@ void measure_trial_rate(Env& env, const TrialOptions& options) {
   }
 }
 
-// RS(255,223) frames at l with the target trial word and t column errors.
-// The TRIAL_DECODE line is summed by trial_summary.sh.
-void measure_trial_decode(Env& env, const TrialOptions& options) {
-  require(env, env.erasure_built, "trial measurements need a build with erasures");
-  require(env, options.t >= 0, "--t missing");
-  const tkm::Profile prof = target_profile(options.rows);
-  require(env, prof.trial.count == 3, "no target trial word for l = " + std::to_string(options.rows));
-  commit_ok(env, 1, prof);
-  const int frames = options.count > 0 ? options.count : 200;
-  for (int i = 0; i < frames; ++i) {
-    env.send(trial_frame(env.rng, 1, prof, options.t, options.reliability));
-    if (env.queued() > 24) env.wait_for([&env] { return env.queued() < 8; }, 500000, "ingress");
-  }
-  env.drain(20000000);
-  const Tally& tally = env.tally;
+void print_decode(const TrialOptions& options, const Tally& tally) {
   std::printf("TRIAL_DECODE l %d t %d rel %s seed %llu frames %llu decoded %llu failed %llu "
               "miscorrected %llu trial0 %llu trial1 %llu trial2 %llu trial3 %llu\n",
               options.rows, options.t, reliability_name(options.reliability),
@@ -477,6 +464,54 @@ void measure_trial_decode(Env& env, const TrialOptions& options) {
               (unsigned long long)tally.decoded_by_trial[1],
               (unsigned long long)tally.decoded_by_trial[2],
               (unsigned long long)tally.decoded_by_trial[3]);
+}
+
+// The same frames decoded by the model alone, without a clock of the block,
+// for a quick figure of the model at the full counts
+void model_decode(Env& env, const TrialOptions& options, const tkm::Profile& prof, int frames) {
+  std::printf("model-only run: frames decoded by the model alone, the block is not used\n");
+  tkm::Model model(env.field_poly, tkm::Build{true, env.encoder_built});
+  require(env, model.commit(1, prof) == 0, "the model refuses the profile");
+  Tally tally;
+  for (int i = 0; i < frames; ++i) {
+    const Frame frame = trial_frame(env.rng, 1, prof, options.t, options.reliability);
+    const tkm::FrameOut out = model.frame(frame.beats);
+    const tkm::Status st = tkm::unpack_status(out.status);
+    ++tally.with_truth;
+    if (st.outcome == tkm::kOutClean || st.outcome == tkm::kOutCorrected) {
+      if (unpack_info(prof, out.beats) == frame.info) {
+        ++tally.decoded;
+        ++tally.decoded_by_trial[st.trial & 3];
+      } else {
+        ++tally.miscorrected;
+      }
+    } else {
+      ++tally.declared_failed;
+    }
+  }
+  print_decode(options, tally);
+}
+
+// RS(255,223) frames at l with the target trial word and t column errors.
+// The TRIAL_DECODE line is summed by trial_summary.sh. --model-fast gives the
+// model's figure instead.
+void measure_trial_decode(Env& env, const TrialOptions& options) {
+  require(env, env.erasure_built, "trial measurements need a build with erasures");
+  require(env, options.t >= 0, "--t missing");
+  const tkm::Profile prof = target_profile(options.rows);
+  require(env, prof.trial.count == 3, "no target trial word for l = " + std::to_string(options.rows));
+  const int frames = options.count > 0 ? options.count : 200;
+  if (options.model_fast) {
+    model_decode(env, options, prof, frames);
+    return;
+  }
+  commit_ok(env, 1, prof);
+  for (int i = 0; i < frames; ++i) {
+    env.send(trial_frame(env.rng, 1, prof, options.t, options.reliability));
+    if (env.queued() > 24) env.wait_for([&env] { return env.queued() < 8; }, 500000, "ingress");
+  }
+  env.drain(20000000);
+  print_decode(options, env.tally);
 }
 
 // -----------------------------------------------------------------------------
@@ -529,6 +564,8 @@ int run_trial_test(int argc, char** argv) {
       options.rate_min = std::atof(value().c_str());
     } else if (arg == "--formula") {
       options.formula = true;
+    } else if (arg == "--model-fast") {
+      options.model_fast = true;
     } else if (arg == "--reliability") {
       options.reliability =
           value() == "uninformative" ? Reliability::kUninformative : Reliability::kIdeal;

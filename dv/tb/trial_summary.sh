@@ -2,26 +2,30 @@
 # =============================================================================
 # trial_summary.sh : sum trial decode shards and check the targets
 # =============================================================================
-# usage: trial_summary.sh decode|miscorrect LOG...
+# usage: trial_summary.sh decode|miscorrect[-model] LOG...
 # decode: at least 99 % decoded at every l and t. miscorrect: fewer than one
-# miscorrection in 20,000 frames at every l and t. A shard run with
-# --model-only fails the summary.
-mode=$1
+# miscorrection in 20,000 frames at every l and t. A shard that ran on the
+# model alone fails the summary, unless the mode ends in -model, which takes
+# only such shards and gives the model's figures.
+mode=${1%-model}
+source=rtl
+[ "$mode" != "$1" ] && source=model
 shift
 case "$mode" in
   decode|miscorrect) ;;
-  *) echo "trial_summary.sh: mode must be decode or miscorrect"; exit 1 ;;
+  *) echo "trial_summary.sh: mode must be decode or miscorrect, optionally with -model"; exit 1 ;;
 esac
 [ $# -gt 0 ] || { echo "trial_summary.sh: no shard logs"; exit 1; }
 for log in "$@"; do
   [ -f "$log" ] || { echo "trial_summary.sh: missing $log"; exit 1; }
 done
-cat "$@" | awk -v mode="$mode" '
+cat "$@" | awk -v mode="$mode" -v source="$source" '
   /^TRIAL_DECODE / {
     key = $3 " " $5
     frames[key] += $11; decoded[key] += $13; failed[key] += $15; wrong[key] += $17
     for (k = 0; k < 4; k++) by[key, k] += $(19 + 2 * k)
     seen[key] = 1
+    lines++
   }
   /^TEST .*: FAIL/ { broken = broken " " $2 }
   /^model-only run/ { model = model + 1 }
@@ -52,6 +56,12 @@ cat "$@" | awk -v mode="$mode" '
     }
     if (count == 0) { print "no TRIAL_DECODE lines"; bad = 1 }
     if (broken != "") { print "shards failed:" broken; bad = 1 }
-    if (model > 0) { print model " shards ran on the model alone and give no figure of the RTL"; bad = 1 }
+    if (source == "rtl" && model > 0) {
+      print model " shards ran on the model alone and give no figure of the RTL"; bad = 1
+    }
+    if (source == "model" && model != lines) {
+      print lines - model " shards ran on the block, not on the model alone"; bad = 1
+    }
+    if (source == "model") print "figures of the model alone, not of the RTL"
     exit bad
   }'
