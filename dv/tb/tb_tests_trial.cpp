@@ -238,13 +238,14 @@ struct TrialCost {
 };
 
 // Fixed part of D_k: packing 6, erasure pipeline 6, engine 8, dispatch and
-// root search 12 and 16 at l = 8, 4 and 12 at l = 1, in between by l
+// root search 8 and 16 at l = 8, 4 and 12 at l = 1, in between by l
 int trial_overhead(int rows) {
   if (rows <= 1) return 36;
   if (rows >= 8) return 44;
   return 36 + (8 * (rows - 1) + 6) / 7;
 }
 
+// Frames without flags, which every trial measurement sends
 TrialCost trial_cost(const tkm::Profile& prof, int trials_run) {
   TrialCost cost;
   const int rows = prof.rows;
