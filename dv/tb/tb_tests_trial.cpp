@@ -161,8 +161,9 @@ void test_trial_galois(Env& env, const TrialOptions& options) {
 
 // Random profiles with random trial words, errors from none to well past the
 // cap, REL ideal or uninformative, flags on the profiles with erasures, and
-// header frames with a valid HDR_TRIAL or one that breaks rule d. In a build
-// without erasures every trial word must be ignored.
+// header frames with a valid HDR_TRIAL or one that breaks rule d, written
+// while frames flow. In a build without erasures every trial word must be
+// ignored.
 void test_trial_random(Env& env, const TrialOptions& options) {
   const int frames = options.count > 0 ? options.count : 300;
   std::vector<tkm::Profile> profs;
@@ -185,10 +186,8 @@ void test_trial_random(Env& env, const TrialOptions& options) {
 
   for (int i = 0; i < frames; ++i) {
     const bool header = i % 10 == 9;
-    if (header && i % 20 == 19) {
-      env.drain();
-      env.write_hdr_trial(i % 40 == 39 ? broken : header_code.trial);
-    }
+    // HDR_TRIAL changes while earlier frames are still going in
+    if (header && i % 20 == 19) env.write_hdr_trial(i % 40 == 39 ? broken : header_code.trial);
     const int id = header ? 0 : uniform(env.rng, 0, int(profs.size()) - 1);
     const tkm::Profile& prof = header ? header_code : profs[size_t(id)];
     const int t = uniform(env.rng, 0, std::min(prof.length / 2, t_max(prof) + 10));
