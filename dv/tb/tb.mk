@@ -118,7 +118,7 @@ TB_COMMA     := ,
 TB_HETERO    := h1 h2 h3 h4 h5 h6
 TB_ERASED    := e1 e2 e3 e4
 TB_HEADER    := hg1 hg2 hg3 hg4
-TB_TRIAL     := t1 t2 t3 t4 t5 t6
+TB_TRIAL     := t1 t2 t3 t4 t5 t6 t7
 TB_GALOIS_FILES := $(foreach set,$(TB_GALOIS),$(TB_CASE_DIR)/tb_galois_$(set).txt)
 TB_BEYOND_FILES := $(foreach set,$(TB_BEYOND),$(TB_CASE_DIR)/tb_beyond_$(set).txt)
 TB_HETERO_FILES := $(foreach set,$(TB_HETERO),$(TB_CASE_DIR)/tb_hetero_$(set).txt)
@@ -177,12 +177,14 @@ TB_GEN_hg4 := --seed 64 --count 8 --rows 5 --length 181 --dims 149 150 160 155 1
 
 # Trial erasures with REL per symbol. The l = 1 sets carry the result of
 # the decoder's schedule run with reedsolo (tdec and dec lines): t1 decodes
-# in trial 2 or 3, t2 has uninformative REL, t3 adds 8 flags per frame. The
-# deeper sets carry the trial columns alone.
+# in trial 2 and t7 in trial 3, t2 has uninformative REL and fails, t3 adds
+# 8 flags per frame and decodes in trial 1. The deeper sets carry the trial
+# columns alone.
 TB_TRIAL_L1  := --rows 1 --length 255 --dims 223 --trials 8 8 16 4 24 0 --cap 16
 TB_GEN_t1 := --seed 71 --count 12 $(TB_TRIAL_L1) --errors 20 --reliability ideal
 TB_GEN_t2 := --seed 72 --count 12 $(TB_TRIAL_L1) --errors 24 --reliability uninformative
 TB_GEN_t3 := --seed 73 --count 12 $(TB_TRIAL_L1) --errors 18 --erasures 8 --reliability ideal
+TB_GEN_t7 := --seed 77 --count 12 $(TB_TRIAL_L1) --errors 23 --reliability ideal
 TB_GEN_t4 := --seed 74 --count 8 --rows 4 --length 255 --dims 223 --cap 25 --errors 28 \
              --trials 8 19 16 12 24 6 --reliability ideal
 TB_GEN_t5 := --seed 75 --count 6 --rows 8 --length 255 --dims 223 --errors 31 \
