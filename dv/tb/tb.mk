@@ -123,7 +123,7 @@ TB_COMMA     := ,
 TB_HETERO    := h1 h2 h3 h4 h5 h6
 TB_ERASED    := e1 e2 e3 e4
 TB_HEADER    := hg1 hg2 hg3 hg4
-TB_TRIAL     := t1 t2 t3 t4 t5 t6
+TB_TRIAL     := t1 t2 t3 t4 t5 t6 t7
 TB_GALOIS_FILES := $(foreach set,$(TB_GALOIS),$(TB_CASE_DIR)/tb_galois_$(set).txt)
 TB_BEYOND_FILES := $(foreach set,$(TB_BEYOND),$(TB_CASE_DIR)/tb_beyond_$(set).txt)
 TB_HETERO_FILES := $(foreach set,$(TB_HETERO),$(TB_CASE_DIR)/tb_hetero_$(set).txt)
@@ -182,12 +182,14 @@ TB_GEN_hg4 := --seed 64 --count 8 --rows 5 --length 181 --dims 149 150 160 155 1
 
 # Trial erasures with REL per symbol. The l = 1 sets carry the result of
 # the decoder's schedule run with reedsolo (tdec and dec lines): t1 decodes
-# in trial 2 or 3, t2 has uninformative REL, t3 adds 8 flags per frame. The
-# deeper sets carry the trial columns alone.
+# in trial 2 and t7 in trial 3, t2 has uninformative REL and fails, t3 adds
+# 8 flags per frame and decodes in trial 1. The deeper sets carry the trial
+# columns alone.
 TB_TRIAL_L1  := --rows 1 --length 255 --dims 223 --trials 8 8 16 4 24 0 --cap 16
 TB_GEN_t1 := --seed 71 --count 12 $(TB_TRIAL_L1) --errors 20 --reliability ideal
 TB_GEN_t2 := --seed 72 --count 12 $(TB_TRIAL_L1) --errors 24 --reliability uninformative
 TB_GEN_t3 := --seed 73 --count 12 $(TB_TRIAL_L1) --errors 18 --erasures 8 --reliability ideal
+TB_GEN_t7 := --seed 77 --count 12 $(TB_TRIAL_L1) --errors 23 --reliability ideal
 TB_GEN_t4 := --seed 74 --count 8 --rows 4 --length 255 --dims 223 --cap 25 --errors 28 \
              --trials 8 19 16 12 24 6 --reliability ideal
 TB_GEN_t5 := --seed 75 --count 6 --rows 8 --length 255 --dims 223 --errors 31 \
@@ -288,7 +290,8 @@ TB_OPTION_HDR_TESTS := hdr_random hdr_correct hdr_rules hdr_short hdr_bad_then_g
                        hdr_disabled hdr_cap hdr_switch hdr_slots hdr_reset hdr_rows_past \
                        hdr_cfg_fields hdr_cfg_mid hdr_priority hdr_header_flags hdr_reset_wait \
                        hdr_egress_gapless hdr_ingress_b2b hdr_ring_full hdr_irq
-TB_OPTION_TESTS   := build_options commit_live random store_wrap trial_options $(TB_OPTION_HDR_TESTS)
+TB_OPTION_TESTS   := build_options commit_live random store_wrap trial_random trial_options \
+                     $(TB_OPTION_HDR_TESTS)
 TB_OPTION_TESTS_enc1_era0 := enc_loopback enc_length enc_header enc_reuse hdr_enc_corner \
                              enc_hdr_wait
 TB_OPTION_BIN      = $(TB_BUILD)/obj_$(1)/tb_top
@@ -532,8 +535,18 @@ $(TB_TRIAL_MISS_DIR)/%.log: $(TB_BIN)
 	  --reliability uninformative --count $(TB_TRIAL_MISS_COUNT) --seed $(call TB_TRIAL_SEED,$*) \
 	  $(call TB_PLUSARGS,$(call TB_TRIAL_SEED,$*))
 
+# The model's own figures for the same frames, without a clock of the block,
+# in about a minute and a half for the whole miscorrection set
+TB_TRIAL_MODEL_DIR    := $(TB_BUILD)/trial_model
+TB_TRIAL_MODEL_SHARDS := $(patsubst $(TB_TRIAL_MISS_DIR)/%,$(TB_TRIAL_MODEL_DIR)/%,$(TB_TRIAL_MISS_SHARDS))
+
+$(TB_TRIAL_MODEL_DIR)/%.log: $(TB_BIN)
+	-@$(TB_RUN) measure_trial_decode_$* 600 $@ $(TB_BIN) --test measure_trial_decode --model-fast \
+	  --name measure_trial_decode_$* --rows $(call TB_TRIAL_ROWS,$*) --t $(call TB_TRIAL_T,$*) \
+	  --reliability uninformative --count $(TB_TRIAL_MISS_COUNT) --seed $(call TB_TRIAL_SEED,$*)
+
 .PHONY: measure-trial-rate measure-trial-period measure-trial-decode-l1 measure-trial-decode-l4 \
-        measure-trial-miscorrect
+        measure-trial-miscorrect measure-trial-miscorrect-model
 
 measure-trial-rate: $(TB_BIN)
 	@$(foreach r,$(TB_TRIAL_RATES),$(TB_RUN) measure_trial_rate_$(r) $(TB_TIMEOUT) \
@@ -553,6 +566,9 @@ measure-trial-decode-l4: $(TB_TRIAL_SHARDS_l4)
 
 measure-trial-miscorrect: $(TB_TRIAL_MISS_SHARDS)
 	@$(TB_TRIAL_SUMMARY) miscorrect $^
+
+measure-trial-miscorrect-model: $(TB_TRIAL_MODEL_SHARDS)
+	@$(TB_TRIAL_SUMMARY) miscorrect-model $^
 
 TB_TRIAL_MEASURES := $(foreach r,$(TB_TRIAL_RATES),test-measure-trial-rate-$(r)) \
                      $(foreach r,$(TB_TRIAL_RATES),test-measure-trial-period-$(r)) \
