@@ -645,6 +645,8 @@ module tk_ingress_delay
              send && head.first && frame_header |-> (start_rows != '0)
                                                     && (start_length >= COL_W'(MIN_LENGTH)))
   `TK_ASSERT(BeatsInsideMax_A, send |-> frame_count < BEATS_W'(MAX_BEATS))
+  `TK_ASSERT(HeaderTrialChecked_A, send && head.first && frame_header
+                                   |-> trial_rules_ok(desc_d.trial, desc_d.prof))
   `TK_ASSERT_KNOWN(ControlKnown_A, {beat_valid_o, beat_first_o, close_valid_o, room_o})
   `TK_ASSERT(HeadKnown_A, head_valid |-> !$isunknown({head.first, head.beat, head.last}))
   `TK_ASSERT(ResultCountSane_A, 32'(result_count) <= FRAME_DEPTH)

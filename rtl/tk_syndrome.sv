@@ -752,7 +752,6 @@ module tk_syndrome
   // Lists come in close order and pair up with the queue entries. A list is
   // written as two CTX_TRIAL words, rows 0 and 1 of its slot, and taken with
   // the second write. An empty list is taken at once without a write.
-
   if (ERASURE_EN) begin : g_lists
 
     assign list_empty    = (list_i.taken == '0);
