@@ -132,6 +132,13 @@ module tk_root_search
   logic                                     slack_ambiguous_q;
   logic        [     LEN_W-1:0]             slack_cap_q;
   logic                                     slack_trial_q;
+  logic        [   BOUND_W-1:0]             slack_weight_q;
+  logic        [     SUM_W-1:0]             left_sum_d;
+  logic        [     SUM_W-1:0]             left_sum_q;
+  logic        [       LEN_W:0]             left_min_d;
+  logic        [       LEN_W:0]             left_min_q;
+  logic        [   BOUND_W-1:0]             left_weight_q;
+  logic                                     left_trial_q;
   logic                                     radius_fail_d;
   cause_e                                   early_d;
 
@@ -223,6 +230,7 @@ module tk_root_search
     slack_capacity_q  <= locate_i.capacity;
     slack_cap_q       <= locate_i.cap;
     slack_trial_q     <= (locate_i.pass != '0);
+    slack_weight_q    <= BOUND_W'(locate_i.len) * (BOUND_W'(locate_i.sd.desc.prof.rows) + BOUND_W'(1));
     slack_ambiguous_q <= locate_i.ambiguous;
   end
 
@@ -237,28 +245,30 @@ module tk_root_search
 
   // Radius of the pass. A trial is bounded by t_f as well as by its cap,
   // min(floor(sum of left / (l + 1)), smallest left), with left the syndromes
-  // each row keeps. The floor is taken as L * (l + 1) > sum, without a divide.
+  // each row keeps. The floor is taken as L * (l + 1) > sum, without a
+  // divide. The sum and the minimum are registered with the excess, and the
+  // compare joins the other checks in the third stage.
   always_comb begin
-    logic [SUM_W-1:0]   left_sum;
-    logic [LEN_W:0]     left_min;
-    logic [BOUND_W-1:0] weighted;
-    left_sum = '0;
-    left_min = (LEN_W + 1)'(MAX_PARITY);
+    left_sum_d = '0;
+    left_min_d = (LEN_W + 1)'(MAX_PARITY);
     for (int r = 0; r < MAX_ROWS; r++) begin
       if (ROWS_W'(r) < slack_rows_q) begin
         if (slack_q[r] > 0) begin
-          left_sum = left_sum + SUM_W'(slack_q[r]);
-          if ((LEN_W + 1)'(slack_q[r]) < left_min) begin
-            left_min = (LEN_W + 1)'(slack_q[r]);
+          left_sum_d = left_sum_d + SUM_W'(slack_q[r]);
+          if ((LEN_W + 1)'(slack_q[r]) < left_min_d) begin
+            left_min_d = (LEN_W + 1)'(slack_q[r]);
           end
         end else begin
-          left_min = '0;
+          left_min_d = '0;
         end
       end
     end
-    weighted      = BOUND_W'(slack_len_q) * (BOUND_W'(slack_rows_q) + BOUND_W'(1));
-    radius_fail_d = (slack_len_q > slack_cap_q);
-    if (slack_trial_q && ((weighted > BOUND_W'(left_sum)) || ((LEN_W + 1)'(slack_len_q) > left_min))) begin
+  end
+
+  always_comb begin
+    radius_fail_d = radius_fail_q;
+    if (left_trial_q && ((left_weight_q > BOUND_W'(left_sum_q))
+                         || ((LEN_W + 1)'(excess_len_q) > left_min_q))) begin
       radius_fail_d = 1'b1;
     end
   end
@@ -283,7 +293,11 @@ module tk_root_search
     excess_len_q     <= slack_len_q;
     excess_exact_q   <= exact_d;
     capacity_fail_q  <= slack_capacity_q;
-    radius_fail_q    <= radius_fail_d;
+    radius_fail_q    <= (slack_len_q > slack_cap_q);
+    left_sum_q       <= left_sum_d;
+    left_min_q       <= left_min_d;
+    left_weight_q    <= slack_weight_q;
+    left_trial_q     <= slack_trial_q;
     ambiguous_fail_q <= slack_ambiguous_q;
     degree_fail_q    <= degree_fail_d;
   end
@@ -301,7 +315,7 @@ module tk_root_search
   always_comb begin
     if (capacity_fail_q) begin
       early_d = CAUSE_CAPACITY;
-    end else if (radius_fail_q) begin
+    end else if (radius_fail_d) begin
       early_d = CAUSE_RADIUS;
     end else if (equation_fail_d) begin
       early_d = CAUSE_EQUATION;

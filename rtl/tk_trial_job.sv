@@ -55,7 +55,8 @@ module tk_trial_job
     TAKE_SYN    = 3'd2,
     TAKE_FLAGS  = 3'd3,
     TAKE_BUILD  = 3'd4,
-    TAKE_END    = 3'd5
+    TAKE_END    = 3'd5,
+    TAKE_PACK   = 3'd6
   } take_e;
 
   // ---------------------------------------------------------------------------
@@ -70,6 +71,7 @@ module tk_trial_job
   logic      [MAX_ROWS-1:0][LEN_W-1:0]   flags_q;
   logic      [       LEN_W-1:0]          erase_q;
   syn_word_t                             list_cols_q;
+  syn_word_t                             levels_q;
   col_t      [  MAX_PARITY-1:0]          packed_d;
   col_t      [  MAX_PARITY-1:0]          packed_q;
   syn_word_t                             syn_q;
@@ -192,18 +194,27 @@ module tk_trial_job
   // Trial columns
   // ---------------------------------------------------------------------------
   // Entries whose level is 1 to the pass are packed from entry 0 in list
-  // order by a prefix count over the 32 levels.
+  // order, by a prefix count in five doubling levels over the 32 levels.
+  // The level word is registered first, so the count starts from a flop.
   always_comb begin
     logic [WORD_W-1:0]                  levels;
     logic [MAX_PARITY-1:0]              taken;
+    logic [MAX_PARITY-1:0][INDEX_W-1:0] prefix;
+    logic [MAX_PARITY-1:0][INDEX_W-1:0] level;
     logic [MAX_PARITY-1:0][INDEX_W-1:0] index;
-    logic [INDEX_W-1:0]                 running;
-    levels  = WORD_W'(word);
-    running = '0;
+    levels = WORD_W'(levels_q);
     for (int i = 0; i < MAX_PARITY; i++) begin
-      taken[i] = (levels[2*i+:2] != '0) && (levels[2*i+:2] <= pass_q);
-      index[i] = running;
-      running  = running + INDEX_W'(taken[i]);
+      taken[i]  = (levels[2*i+:2] != '0) && (levels[2*i+:2] <= pass_q);
+      prefix[i] = INDEX_W'(taken[i]);
+    end
+    for (int step = 1; step < MAX_PARITY; step = step * 2) begin
+      level = prefix;
+      for (int i = step; i < MAX_PARITY; i++) begin
+        prefix[i] = level[i] + level[i-step];
+      end
+    end
+    for (int i = 0; i < MAX_PARITY; i++) begin
+      index[i] = prefix[i] - INDEX_W'(taken[i]);
     end
     for (int s = 0; s < MAX_PARITY; s++) begin
       packed_d[s] = '0;
@@ -252,7 +263,10 @@ module tk_trial_job
       end
       TAKE_LEVELS: begin
         word_pop = word_valid;
-        if (word_valid) take_d = TAKE_SYN;
+        if (word_valid) take_d = TAKE_PACK;
+      end
+      TAKE_PACK: begin
+        take_d = TAKE_SYN;
       end
       TAKE_SYN: begin
         word_pop = word_valid;
@@ -293,10 +307,13 @@ module tk_trial_job
     if (word_pop) begin
       unique case (take_q)
         TAKE_COLS:   list_cols_q <= word;
-        TAKE_LEVELS: packed_q    <= packed_d;
+        TAKE_LEVELS: levels_q    <= word;
         TAKE_SYN:    syn_q       <= word;
         default:     flag_word_q <= word;
       endcase
+    end
+    if (take_q == TAKE_PACK) begin
+      packed_q <= packed_d;
     end
     if ((take_q == TAKE_BUILD) && (!row_valid_q || row_ready_i)) begin
       row_out_q <= row_next;
