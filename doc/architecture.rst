@@ -1825,18 +1825,20 @@ The built loop settles the following details.
   flag of trial ``k + 1``.
 - The root search forms the radius of a trial itself from ``cap`` and
   ``erase`` of the job. Every row keeps ``N - K_r - f_r - e_k`` syndromes
-  in the first check stage, and the second stage fails the radius when
-  ``L > c_k``, when ``L * (l + 1)`` exceeds the sum of these counts, or
-  when ``L`` exceeds the smallest of them. Pass 0 keeps the radius ``cap`` and the checks of
+  in the first check stage, the second stage registers their sum and which
+  rows keep fewer than ``L``, and the third fails the radius when
+  ``L > c_k``, when ``L * (l + 1)`` exceeds the sum, or when a row keeps
+  fewer than ``L``. Pass 0 keeps the radius ``cap`` and the checks of
   Section 3.4. The unit still holds two jobs, which it offers in acceptance
   order.
 - The trial job keeps its job until the erasure unit reports the last row
   and the engine job has entered the dispatch queue, so the next trial job
   starts after the done pulse. Its reads go out back to back into a buffer
-  of four words. A row is given to the erasure unit every two clocks, or
-  three for a row with flags, and ``test-tracker`` measures at best 8
-  clocks at l = 1 and 23 at l = 8 from the first CTX_TRIAL read to the last
-  row.
+  of four words. The trial's columns are packed in two clocks after the
+  second list word, and a row is then given to the erasure unit every two
+  clocks, or three for a row with flags. ``test-tracker`` measures at best
+  10 clocks at l = 1 and 25 at l = 8 from the first CTX_TRIAL read to the
+  last row.
 - The engine job of a trial enters the dispatch queue in a clock without a
   pass 0 job from a new descriptor.
 - On the tracker's port of the context store the engine loads go ahead of

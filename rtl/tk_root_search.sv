@@ -135,8 +135,8 @@ module tk_root_search
   logic        [   BOUND_W-1:0]             slack_weight_q;
   logic        [     SUM_W-1:0]             left_sum_d;
   logic        [     SUM_W-1:0]             left_sum_q;
-  logic        [       LEN_W:0]             left_min_d;
-  logic        [       LEN_W:0]             left_min_q;
+  logic        [  MAX_ROWS-1:0]             left_short_d;
+  logic        [  MAX_ROWS-1:0]             left_short_q;
   logic        [   BOUND_W-1:0]             left_weight_q;
   logic                                     left_trial_q;
   logic                                     radius_fail_d;
@@ -246,20 +246,19 @@ module tk_root_search
   // Radius of the pass. A trial is bounded by t_f as well as by its cap,
   // min(floor(sum of left / (l + 1)), smallest left), with left the syndromes
   // each row keeps. The floor is taken as L * (l + 1) > sum, without a
-  // divide. The sum and the minimum are registered with the excess, and the
-  // compare joins the other checks in the third stage.
+  // divide, and the smallest row as any row with fewer than L left. The sum
+  // and the row flags are registered with the excess, and the compare joins
+  // the other checks in the third stage.
   always_comb begin
-    left_sum_d = '0;
-    left_min_d = (LEN_W + 1)'(MAX_PARITY);
+    left_sum_d   = '0;
+    left_short_d = '0;
     for (int r = 0; r < MAX_ROWS; r++) begin
       if (ROWS_W'(r) < slack_rows_q) begin
         if (slack_q[r] > 0) begin
-          left_sum_d = left_sum_d + SUM_W'(slack_q[r]);
-          if ((LEN_W + 1)'(slack_q[r]) < left_min_d) begin
-            left_min_d = (LEN_W + 1)'(slack_q[r]);
-          end
+          left_sum_d      = left_sum_d + SUM_W'(slack_q[r]);
+          left_short_d[r] = (slack_q[r] < slack_t'(slack_len_q));
         end else begin
-          left_min_d = '0;
+          left_short_d[r] = (slack_len_q != '0);
         end
       end
     end
@@ -267,8 +266,7 @@ module tk_root_search
 
   always_comb begin
     radius_fail_d = radius_fail_q;
-    if (left_trial_q && ((left_weight_q > BOUND_W'(left_sum_q))
-                         || ((LEN_W + 1)'(excess_len_q) > left_min_q))) begin
+    if (left_trial_q && ((left_weight_q > BOUND_W'(left_sum_q)) || (left_short_q != '0))) begin
       radius_fail_d = 1'b1;
     end
   end
@@ -295,7 +293,7 @@ module tk_root_search
     capacity_fail_q  <= slack_capacity_q;
     radius_fail_q    <= (slack_len_q > slack_cap_q);
     left_sum_q       <= left_sum_d;
-    left_min_q       <= left_min_d;
+    left_short_q     <= left_short_d;
     left_weight_q    <= slack_weight_q;
     left_trial_q     <= slack_trial_q;
     ambiguous_fail_q <= slack_ambiguous_q;

@@ -56,7 +56,8 @@ module tk_trial_job
     TAKE_FLAGS  = 3'd3,
     TAKE_BUILD  = 3'd4,
     TAKE_END    = 3'd5,
-    TAKE_PACK   = 3'd6
+    TAKE_COUNT  = 3'd6,
+    TAKE_PACK   = 3'd7
   } take_e;
 
   // ---------------------------------------------------------------------------
@@ -72,6 +73,10 @@ module tk_trial_job
   logic      [       LEN_W-1:0]          erase_q;
   syn_word_t                             list_cols_q;
   syn_word_t                             levels_q;
+  logic      [  MAX_PARITY-1:0]          taken_d;
+  logic      [  MAX_PARITY-1:0]          taken_q;
+  logic      [MAX_PARITY-1:0][INDEX_W-1:0] index_d;
+  logic      [MAX_PARITY-1:0][INDEX_W-1:0] index_q;
   col_t      [  MAX_PARITY-1:0]          packed_d;
   col_t      [  MAX_PARITY-1:0]          packed_q;
   syn_word_t                             syn_q;
@@ -194,18 +199,17 @@ module tk_trial_job
   // Trial columns
   // ---------------------------------------------------------------------------
   // Entries whose level is 1 to the pass are packed from entry 0 in list
-  // order, by a prefix count in five doubling levels over the 32 levels.
-  // The level word is registered first, so the count starts from a flop.
+  // order. The level word is registered, the next clock forms each entry's
+  // place by a prefix count in five doubling levels, and the clock after
+  // moves the entries to their places.
   always_comb begin
     logic [WORD_W-1:0]                  levels;
-    logic [MAX_PARITY-1:0]              taken;
     logic [MAX_PARITY-1:0][INDEX_W-1:0] prefix;
     logic [MAX_PARITY-1:0][INDEX_W-1:0] level;
-    logic [MAX_PARITY-1:0][INDEX_W-1:0] index;
     levels = WORD_W'(levels_q);
     for (int i = 0; i < MAX_PARITY; i++) begin
-      taken[i]  = (levels[2*i+:2] != '0) && (levels[2*i+:2] <= pass_q);
-      prefix[i] = INDEX_W'(taken[i]);
+      taken_d[i] = (levels[2*i+:2] != '0) && (levels[2*i+:2] <= pass_q);
+      prefix[i]  = INDEX_W'(taken_d[i]);
     end
     for (int step = 1; step < MAX_PARITY; step = step * 2) begin
       level = prefix;
@@ -214,12 +218,15 @@ module tk_trial_job
       end
     end
     for (int i = 0; i < MAX_PARITY; i++) begin
-      index[i] = prefix[i] - INDEX_W'(taken[i]);
+      index_d[i] = prefix[i] - INDEX_W'(taken_d[i]);
     end
+  end
+
+  always_comb begin
     for (int s = 0; s < MAX_PARITY; s++) begin
       packed_d[s] = '0;
       for (int i = 0; i < MAX_PARITY; i++) begin
-        if (taken[i] && (index[i] == INDEX_W'(s))) begin
+        if (taken_q[i] && (index_q[i] == INDEX_W'(s))) begin
           packed_d[s] = packed_d[s] | list_cols_q[i];
         end
       end
@@ -263,7 +270,10 @@ module tk_trial_job
       end
       TAKE_LEVELS: begin
         word_pop = word_valid;
-        if (word_valid) take_d = TAKE_PACK;
+        if (word_valid) take_d = TAKE_COUNT;
+      end
+      TAKE_COUNT: begin
+        take_d = TAKE_PACK;
       end
       TAKE_PACK: begin
         take_d = TAKE_SYN;
@@ -311,6 +321,10 @@ module tk_trial_job
         TAKE_SYN:    syn_q       <= word;
         default:     flag_word_q <= word;
       endcase
+    end
+    if (take_q == TAKE_COUNT) begin
+      taken_q <= taken_d;
+      index_q <= index_d;
     end
     if (take_q == TAKE_PACK) begin
       packed_q <= packed_d;
