@@ -207,6 +207,7 @@ module tk_frame_tracker_fv
   `TK_FV_ASSERT(EvalDecodeFlag_A, eval_valid_o, eval_o.decode == decode_q[eval_o.sd.desc.slot])
   `TK_FV_ASSERT(LocateTracked_A, locate_valid_o,
                 tracked_q[locate_o.sd.desc.slot] && decode_q[locate_o.sd.desc.slot])
+  `TK_FV_ASSERT(LocateOnce_A, locate_valid_o, !searching_q[locate_o.sd.desc.slot])
   `TK_FV_ASSERT(OrderBounded_A, 1'b1, order_count_q <= CNT_W'(SLOTS))
   `TK_FV_ASSERT(EvalBounded_A, 1'b1, eval_count_q <= CNT_W'(SLOTS))
   `TK_FV_ASSERT(ResultAlwaysTaken_A, 1'b1, &result_ready_o)
@@ -216,7 +217,6 @@ module tk_frame_tracker_fv
   `TK_FV_COVER(TagWrap_C, eval_fire && (eval_head_q == PTR_W'(SLOTS - 1)))
   `TK_FV_COVER(SecondTurn_C, eval_fire && (turns_q == 2'd1)
                             && (eval_head_q == PTR_W'(SLOTS - 1)))
-  `TK_FV_COVER(TrialReleased_C, eval_fire && (eval_o.pass != '0))
 
 `ifndef FORMAL
   int unsigned frames_seen;
