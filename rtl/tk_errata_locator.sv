@@ -24,10 +24,10 @@ module tk_errata_locator
   input  logic                   ctx_rsp_valid_i,
   input  syn_word_t              ctx_rsp_word_i,
 
-  output logic                                  row_valid_o,
-  input  logic                                  row_ready_i,
-  output errata_row_t                           row_o,
-  output eval_job_t                             frame_o,
+  output logic                               row_valid_o,
+  input  logic                               row_ready_i,
+  output errata_row_t                        row_o,
+  output eval_job_t                          frame_o,
   output logic [MAX_PARITY-1:0][PLACE_W-1:0] located_place_o,
   output logic [MAX_PARITY-1:0][PLACE_W-1:0] trial_place_o
 );
@@ -347,29 +347,29 @@ module tk_errata_locator
   assign pack_load        = split_active && split_trial && !split_skip && !pack_done_q
                          && !pack_busy_q && (fifo_count_q >= CREDIT_W'(2));
 
+  // Each prefix count is a tree of its own, to keep a chain of 32 adders out
+  // of the load clock
   always_comb begin
     col_t [MAX_PARITY-1:0]              list_col;
     logic [MAX_PARITY-1:0][TRIAL_W-1:0] list_level;
-    logic [LEN_W-1:0]                   placed;
+    logic [MAX_PARITY-1:0][LEN_W-1:0]   placed;
 
     list_col   = fifo_first;
     list_level = fifo_second[MAX_PARITY*TRIAL_W/SYM_W-1:0];
 
-    // Prefix count over the levels
     for (int i = 0; i < MAX_PARITY; i++) begin
       pack_taken[i] = (list_level[i] != '0) && (list_level[i] <= split_pass);
     end
+    for (int i = 0; i < MAX_PARITY; i++) begin
+      placed[i] = LEN_W'($countones(pack_taken & ((MAX_PARITY'(1) << i) - MAX_PARITY'(1))));
+    end
     for (int k = 0; k < MAX_PARITY; k++) begin
       pack_col_d[k] = '0;
-    end
-    placed = '0;
-    for (int i = 0; i < MAX_PARITY; i++) begin
-      for (int k = 0; k <= i; k++) begin
-        if (pack_taken[i] && (placed == LEN_W'(k)) && (LEN_W'(k) < split_trial_count)) begin
+      for (int i = k; i < MAX_PARITY; i++) begin
+        if (pack_taken[i] && (placed[i] == LEN_W'(k)) && (LEN_W'(k) < split_trial_count)) begin
           pack_col_d[k] = pack_col_d[k] | list_col[i];
         end
       end
-      placed = placed + LEN_W'(pack_taken[i]);
     end
   end
 
@@ -387,11 +387,13 @@ module tk_errata_locator
       located_valid[k] = (LEN_W'(k) < split_found);
       trial_valid[k]   = (LEN_W'(k) < split_trial_count);
     end
+    // One magnitude comparator per pair serves both lists
     for (int j = 0; j < MAX_PARITY; j++) begin
       for (int i = 0; i < MAX_PARITY; i++) begin
         same[j][i]          = located_valid[j] && trial_valid[i] && (split_cols[j] == pack_col[i]);
         trial_above[j][i]   = located_valid[j] && trial_valid[i] && (pack_col[i] > split_cols[j]);
-        located_above[i][j] = located_valid[j] && trial_valid[i] && (split_cols[j] > pack_col[i]);
+        located_above[i][j] = located_valid[j] && trial_valid[i] && !same[j][i]
+                           && !trial_above[j][i];
       end
     end
     for (int i = 0; i < MAX_PARITY; i++) begin
