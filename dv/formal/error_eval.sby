@@ -42,10 +42,12 @@ delete -output w:verdict_o w:ctx_req_slot_o w:ctx_req_row_o w:ctx_req_kind_o
 rows: delete -output w:verdict_valid_o
 rows: cutpoint w:row_ready
 verdict: delete -output w:eval_ready_o w:ctx_req_valid_o
-verdict: cutpoint w:row_valid w:row w:frame
+verdict: cutpoint w:row_valid w:row w:frame w:located_place w:trial_place
 cutpoint w:u_locator.fifo_q w:u_locator.root_q w:u_locator.pair_sum_q w:u_locator.pair_product_q
 cutpoint w:u_locator.quad_q w:u_locator.build_quad_q w:u_locator.gamma_q w:u_locator.omega_half_q
 cutpoint w:u_values.located_erased_q
+cutpoint w:u_locator.trial_col_q w:u_locator.trial_root_q w:u_locator.trial_located_q
+cutpoint w:u_locator.located_place_q w:u_locator.trial_place_q
 opt_clean
 splitcells
 opt_clean
