@@ -1847,6 +1847,25 @@ lists. The egress applies the list as today. At l = 8 with ``e_3 = 24`` and
 ``L <= 7`` a row takes 9 clocks in the value unit, 72 for the frame, within
 the 100 clocks of Section 6.
 
+The locator takes ``e_k`` from ``taken[k-1]`` of the descriptor. It packs
+the trial columns in the clock that takes both CTX_TRIAL words from its
+response FIFO, and compares them with the located columns in the next clock,
+which gives the factor roots of the trial columns, the located columns that
+are trial columns and the places of both lists. The rows of a trial frame
+therefore start two clocks later than those of a frame decoded on pass 0.
+The places are kept with each of the two frames of the locator and copied
+by the value unit with the first row. The value unit writes every value
+with its column into its place, so an entry is filled by the rows in which
+its column is not erased. A located column erased in every row leaves its
+entry empty, which is harmless because the frame fails the zero check. A
+corrected frame has ``L + e_k`` entries, which is the count of its verdict,
+and the verdict carries the frame's last pass.
+
+``test-eval`` serves the CTX_TRIAL words from its own context store and
+checks every trial frame against ``tkm::decide_trial``. At l = 8, N = 255,
+K = 223 in trial 3 with ``e_3 = 24`` and ``L = 7`` it measures 94 clocks
+from job to verdict, and a frame every 78 clocks back to back.
+
 10.6 Outcomes and statistics
 ----------------------------
 
