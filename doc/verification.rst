@@ -102,7 +102,8 @@ test-engine            tk_synth_engine                  2,000 random jobs agains
                                                         to 8, lengths 0 to 32, two contexts, out
                                                         of order results, completion bound
 test-eval              tk_error_eval                    3,000 jobs against the model, every
-                                                        verdict field, bypass outcomes, budget
+                                                        verdict field, bypass outcomes, frames
+                                                        whose last pass is a trial, budgets
 test-engine-smoke      tk_synth_engine                  designer test against a software copy of
                                                         the algorithm
 test-ingress           tk_ingress, tk_ingress_delay,    steering of every lane, length errors,
