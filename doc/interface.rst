@@ -21,7 +21,8 @@ frame, whose roots ``alpha^(-c)`` give the columns ``c`` in error, so a frame
 whose errors share their columns is corrected up to the profile's radius cap,
 which can exceed half the minimum distance of the rows. A frame takes its code
 from one of 16 profiles committed through the registers (Section 7.5), or from
-a header of its own (Section 9).
+a header of its own (Section 9). A frame that fails can be decoded again with
+its least reliable columns erased (Section 10).
 
 The block has one clock, ``clk_i`` (425 MHz), and one active-low asynchronous
 reset, ``rst_ni``.
@@ -42,7 +43,8 @@ rst_ni                 in     1       asynchronous reset, active low
 dec_in_tvalid_i        in     1       decoder ingress valid
 dec_in_tready_o        out    1       decoder ingress ready
 dec_in_tdata_i         in     128     16 received symbols
-dec_in_tuser_i         in     21      erasure flags, profile, header (Section 3.2)
+dec_in_tuser_i         in     69      erasure flags, profile, header, reliability
+                                       (Section 3.2)
 dec_in_tlast_i         in     1       last beat of a frame
 dec_out_tvalid_o       out    1       decoder egress valid
 dec_out_tready_i       in     1       decoder egress ready
@@ -71,7 +73,7 @@ enc_in_tlast_i         in     1       last beat of an encoder frame
 enc_out_tvalid_o       out    1       encoder egress valid
 enc_out_tready_i       in     1       encoder egress ready
 enc_out_tdata_o        out    128     16 code symbols in the decoder ingress format
-enc_out_tuser_o        out    21      decoder ingress tuser layout (Section 3.2)
+enc_out_tuser_o        out    69      decoder ingress tuser layout (Section 3.2)
 enc_out_tlast_o        out    1       last beat of an encoded frame
 =====================  =====  ======  ===============================================
 
@@ -122,7 +124,13 @@ Bits      Name      Description
 19:16     PROFILE   profile number, sampled on the first beat of a frame only
 20        HEADER    1 for a header frame (Section 9.1), sampled on the first
                     beat of a frame only
+68:21     REL       reliability of lane k in bits ``3k+23:3k+21``, 0 least
+                    reliable, 7 most reliable, valid on every beat
 ========  ========  ==========================================================
+
+REL is used for trial erasures only (Section 10). It is ignored in padding
+lanes, on the two header beats of a header frame, and in a build without
+erasures. With every REL equal, the ranking of Section 10.1 is the stream order.
 
 A frame ends at the beat with ``tlast``. Its length is checked against the
 ``ceil(l*N/16)`` beats of its profile, and a header frame against two beats
@@ -177,7 +185,8 @@ Bits      Name      Description
 ========  ========  ==========================================================
 15:0      ERASE     received erasure flag of the symbol in lane k, for a failed
                     frame forwarded under the raw or marked policy (Section 8),
-                    else 0, and 0 in padding lanes
+                    else 0, and 0 in padding lanes. Trial erasures (Section
+                    10) are never marked.
 16        MARK      1 on every beat of a failed frame under the marked policy
 17        HEADER    1 on the profile beat that leads the data of a header
                     frame (Section 9.5), else 0
@@ -222,8 +231,9 @@ are padding, and their content is ignored. Row ``r``'s information fills its
 first ``K_r`` columns, in the order the decoder egress gives them, and its
 parity fills its last ``N - K_r`` columns, so every row is a codeword of its
 code. The output tuser has the decoder ingress layout of Section 3.2. ERASE is
-0, PROFILE is ``p`` on every beat of the frame, and HEADER is 1 on the first
-header beat of a header frame and 0 on every other beat. Padding lanes of the
+0, PROFILE is ``p`` on every beat of the frame, HEADER is 1 on the first
+header beat of a header frame and 0 on every other beat, and REL is 7 in
+every lane of every beat. Padding lanes of the
 last output beat are 0. The encoder gives 16 output symbols per clock whenever
 the source and the sink keep up, at every profile. Frames are output in the
 order they arrive.
@@ -296,7 +306,7 @@ Code   Cause       Condition
 0      none        not a failed frame
 9      overflow    a row has more erasures than ``N - K_r`` (Section 8)
 1      capacity    the locator length would pass 32
-2      radius      ``L`` exceeds the profile's radius cap
+2      radius      ``L`` exceeds the radius cap of the pass (Section 10.2)
 3      equations   the sum over rows of ``max(0, len_r - L)`` is below ``L``
 10     ambiguous   another locator of degree at most ``L`` generates the sequences
 4      degree      the degree of the locator is not ``L``
@@ -330,16 +340,20 @@ Bits      Field        Description
 33:28     T            locator length ``L`` of a corrected frame, or of a failed
                        frame other than overflow (33 for capacity), else 0
 35:34     reserved
-44:36     ERASURES     erasures taken by the decoder (Section 8) for outcomes
-                       clean, corrected and failed, else 0, and 0 when the
-                       build or the profile disables erasures
+44:36     ERASURES     erasures taken by the decoder for outcomes clean,
+                       corrected and failed, else 0: the flags taken (Section 8)
+                       and the trial erasures of the last pass (Section 10.3)
 47:45     reserved
 56:48     CORRECTED    symbols changed by the correction, parity included, for
                        outcome corrected, else 0
 60:57     HDR_FIXED    header symbols changed by the header correction, 0 to 12
                        (Section 9.4), 0 for a frame without HEADER
-63:61     reserved
+62:61     TRIAL        the last pass of the frame (Section 10.3), 0 for a frame
+                       decided by its first decode
+63        reserved
 ========  ===========  ===========================================================
+
+CAUSE, T, ERASURES and CORRECTED are those of the frame's last pass.
 
 6. Reset
 ========
@@ -386,16 +400,27 @@ Offset         Name             Access  Reset       Description
 0x00C          STATUS           RO      0x0         commit state
 0x010          IRQ_STATUS       W1C     0x0         interrupt status
 0x014          IRQ_ENABLE       RW      0x0         interrupt enable
+0x018          STAGE_TRIAL0     RW      0x0         staged TRIALS and erasure counts
+0x01C          STAGE_TRIAL1     RW      0x0         staged trial radius caps
 0x020          STAGE_CFG        RW      0x0         staged profile configuration
 0x024          STAGE_DIM0       RW      0x0         staged K of rows 0 to 3
 0x028          STAGE_DIM1       RW      0x0         staged K of rows 4 to 7
 0x02C          COMMIT           WO      --          commit the staged profile
 0x030          HDR_CFG          RW      0x0         header frame settings
+0x034          HDR_TRIAL0       RW      0x0         TRIALS and erasure counts, header
+                                                    frames
+0x038          HDR_TRIAL1       RW      0x0         trial radius caps, header frames
 0x100+16p      PROF_CFG(p)      RO      0x0         committed profile p, p = 0 to 15
 0x104+16p      PROF_DIM0(p)     RO      0x0         committed K of rows 0 to 3
 0x108+16p      PROF_DIM1(p)     RO      0x0         committed K of rows 4 to 7
 0x200..0x3FC   statistics       RO      0x0         counters (Section 7.6)
+0x400+16p      PROF_TRIAL0(p)   RO      0x0         committed TRIALS and erasure counts
+0x404+16p      PROF_TRIAL1(p)   RO      0x0         committed trial radius caps
 =============  ===============  ======  ==========  ================================
+
+The profile number is address bits 7:4 in both profile pages, and words
+``0x10C + 16p``, ``0x408 + 16p`` and ``0x40C + 16p`` are unmapped. In a build
+without erasures the six trial registers read 0 and ignore writes.
 
 7.3 Identification and control
 ------------------------------
@@ -452,7 +477,8 @@ holds that beat.
 Software writes a profile into STAGE_CFG, STAGE_DIM0 and STAGE_DIM1 and
 commits it by writing the profile number to COMMIT. The fields of STAGE_CFG
 and PROF_CFG are listed in the next table. STAGE_DIMn and PROF_DIMn hold K of
-row ``4n + i`` in bits ``8i+7:8i``.
+row ``4n + i`` in bits ``8i+7:8i``. The trial word of the profile (Section 10)
+is staged in STAGE_TRIAL0 and STAGE_TRIAL1 and committed with it.
 
 ======  ===========  ==============================================================
 Bits    Field        Description
@@ -481,7 +507,44 @@ Reason  Check that failed
 6       CAP exceeds ``N - max K``
 7       POLICY is 3
 8       a commit was still running (STATUS.COMMIT_BUSY) when COMMIT was written
+9       the trial word breaks a rule of the trial table below
 ======  =========================================================================
+
+The trial words are laid out as in the next table, the same for the staged
+(STAGE_TRIALn), committed (PROF_TRIALn) and header (HDR_TRIALn) registers.
+The other bits are reserved and read 0.
+
+=========  ======  ======  ====================================================
+Word       Bits    Field   Description
+=========  ======  ======  ====================================================
+TRIAL0     1:0     TRIALS  trials in use, 0 to 3
+TRIAL0     13:8    E1      ``e_1``, columns erased by trial 1
+TRIAL0     21:16   E2      ``e_2``, columns erased by trial 2
+TRIAL0     29:24   E3      ``e_3``, columns erased by trial 3
+TRIAL1     5:0     C1      ``c_1``, radius cap of trial 1
+TRIAL1     13:8    C2      ``c_2``, radius cap of trial 2
+TRIAL1     21:16   C3      ``c_3``, radius cap of trial 3
+=========  ======  ======  ====================================================
+
+A commit is refused with reason 9 when a rule of the next table fails for a
+trial ``k`` from 1 to TRIALS and a row ``r`` below ``l``. The fields of
+trials past TRIALS are not checked and are stored as written. Rules d and e
+together bound ``c_k`` by the largest radius of the trial,
+``t_max_k = min(floor(sum over r of (N - K_r - e_k) / (l + 1)),
+min over r of (N - K_r - e_k))``.
+
+=====  =========================================================================
+Rule   Check
+=====  =========================================================================
+a      ``e_1 > 0``, and ``e_k > e_(k-1)`` for ``k > 1``
+b      ``e_k <= 32``
+c      ``e_k <= N - K_r``
+d      ``c_k * (l + 1) <= sum over rows of (N - K_r - e_k)``
+e      ``c_k <= N - K_r - e_k``
+=====  =========================================================================
+
+In a build without erasures the staged word reads 0, so a commit takes
+TRIALS as 0 and is never refused with reason 9.
 
 The write to COMMIT copies the staging registers, and the commit validates,
 expands and switches from that copy, so staging writes that follow it never
@@ -511,8 +574,8 @@ write. VALID is cleared by reset only, and a later commit of the same profile
 number replaces the entry.
 
 A committed profile is taken over by the decoder and the encoder in one
-clock. A frame captures its profile entry with its first beat, and keeps it
-to the end. A frame whose first beat is accepted in the same clock as the
+clock. A frame captures its profile entry and trial word with its first beat,
+and keeps them to the end, trials included. A frame whose first beat is accepted in the same clock as the
 switch takes the old entry, and a frame starting later takes the new one.
 
 7.6 Statistics
@@ -538,6 +601,8 @@ Offset         Name                   Counts
 0x220          ENC_FRAMES             encoder frames completed
 0x224          ENC_LEN_ERR            encoder frames with the wrong length
 0x228          FRAMES_HEADER          frames with outcome header
+0x22C          FRAMES_TRIAL           frames with outcome corrected and TRIAL above 0
+0x230          TRIALS_RUN             sum of TRIAL over status records
 0x240+4c       FAIL_CAUSE(c)          failed frames with cause c, c = 1 to 11
 0x280+4t       HIST_T(t)              corrected frames with T = t, t = 0 to 32
 =============  =====================  =============================================
@@ -560,6 +625,10 @@ Bits    Field        Description
 26:25   POLICY       failure policy of header frames (Section 4)
 ======  ===========  ==============================================================
 
+HDR_TRIAL0 and HDR_TRIAL1 hold the trial word of header frames, in the layout
+of Section 7.5. A header frame captures them with HDR_CFG, and they are
+checked against the code of each header frame (Section 10.4).
+
 8. Erasures
 ===========
 
@@ -577,8 +646,8 @@ by its policy like any failed frame.
 A frame whose raw syndromes are all zero and that has no overflow is clean,
 whatever its flags. The ERASURES field of the status record is the sum over
 rows of the flags counted above, each row counting at most ``N - K_r``, for
-every frame that reaches the decoder, clean and overflow frames included. A
-failed frame forwarded under the raw or marked policy carries the received
+every frame that reaches the decoder, clean and overflow frames included,
+plus the trial erasures of Section 10.3. A failed frame forwarded under the raw or marked policy carries the received
 flags of its information symbols in the egress ERASE bits, whatever its
 ERASURE_EN. In a build without erasure support the flags are not stored,
 ERASURES is 0, and ERASE is 0.
@@ -720,3 +789,105 @@ that the frame captured, with 0 in the fields of rows at and past ``l`` and
 in every spare bit, and sent in the two output beats of Section 3.5. Header
 frames keep the encoder at one output beat per clock while the source and the sink
 keep up.
+
+10. Trial Erasures
+==================
+
+A frame that fails its first decode can often be decoded once its least
+reliable columns are erased. The decoder ranks the columns of every frame by
+the reliability REL of their symbols (Section 3.2) and decodes a failed frame
+again with its lowest-ranked columns erased in every row. This first decode is
+pass 0, and up to three trials follow it, each erasing more columns than the
+one before. The first pass that decodes gives the frame's result. The trials
+of a committed-profile frame are set by the trial word of its profile
+(Section 7.5), and those of a header frame by HDR_TRIAL0 and HDR_TRIAL1
+(Section 7.7). A frame with TRIALS at 0, and every frame of a build without
+erasures, is decoded by pass 0 alone.
+
+10.1 Ranking
+------------
+
+Column ``c`` of a frame is a candidate unless one of its rows has a flag that
+the decoder takes (Section 8). With the erasure enable of the frame at 0,
+every column is a candidate, so trial erasures and flags never fall on the
+same symbol. The score of a column is the sum of REL over its ``l`` rows. The
+candidates are ranked by score, lowest first, and a tie goes to the column
+sent first, which is the higher column. Trial ``k`` erases the first ``e_k``
+candidates of the ranking in every row, so every column of trial ``k`` is
+erased by the later trials too.
+
+For example, at l = 2 with candidate columns 9, 8, 7 and 6 scoring 3, 1, 3
+and 0, the ranking is 6, 8, 9, 7. With ``e_1 = 2`` trial 1 erases columns 6
+and 8, and with ``e_2 = 3`` trial 2 also erases column 9, which is sent
+before column 7 at the same score.
+
+10.2 Trials
+-----------
+
+Trial ``k`` decodes the frame as in Section 4, with the ``f_r`` flagged
+columns of row ``r`` and the ``e_k`` columns of the trial erased in the row.
+The quantities that change are listed in the next table.
+
+==================  ===========================================================
+Quantity            Trial ``k``
+==================  ===========================================================
+erasures of row r   ``e_r = f_r + e_k``
+sequence length     ``len_r = N - K_r - f_r - e_k``
+radius cap          ``min(c_k, t_f)``, where ``t_f`` is
+                    ``min(floor(sum over r of len_r / (l + 1)),
+                    min over r of len_r)``
+==================  ===========================================================
+
+Trial ``k + 1`` runs when all of the following hold, and otherwise pass ``k``
+is final.
+
+- Pass ``k`` failed with cause capacity, radius, equations, ambiguous,
+  degree, beyond or roots.
+- ``k + 1`` is at most TRIALS.
+- Every row keeps ``f_r + e_(k+1) <= N - K_r``.
+- The frame has at least ``e_(k+1)`` candidates.
+
+A failure with cause errata, consistent or zero is final. Frames of outcome
+clean, short, long, profile and header, and frames failed with cause
+overflow, run no trial.
+
+The commit rules bound ``c_k`` by the radius of the trial without flags.
+With flags, the radius ``t_f`` can fall to half of the syndromes that the
+trial leaves, and the trial then decodes up to the full capability of those
+syndromes, which raises the chance of a miscorrection. Profiles that take
+both flags and trials should therefore keep ``c_k`` below ``t_max_k``.
+
+A frame in its trials keeps its decode slot and its beats in the frame store
+until its last pass. Frames still leave the egress in arrival order, so the
+frames behind it wait, and the ingress stalls once the slots or the store
+are taken.
+
+10.3 Results
+------------
+
+The status record of a frame reports its last pass. TRIAL is the trial that
+decoded a corrected frame, the last trial run by a failed frame, and 0 for a
+frame decided by pass 0, so it is also the number of trials the frame ran.
+OUTCOME, CAUSE and T are those of the last pass. CORRECTED counts the nonzero
+values at located symbols that are not erased, at flagged symbols and at the
+symbols of the trial columns. ERASURES is the flags taken plus ``l * e_k``
+for the last pass ``k`` (``e_0 = 0``), also when the erasure enable of the
+frame is 0, and the ERASURES counter (Section 7.6) sums it. A failed frame
+forwarded under the raw or marked policy carries its received flags in
+ERASE, never the trial columns.
+
+FRAMES_TRIAL counts the corrected frames with TRIAL above 0, and TRIALS_RUN
+sums TRIAL over the status records, so it counts every trial run.
+IRQ_STATUS.SATURATED covers both counters, and trials raise no interrupt of
+their own.
+
+10.4 Header frames
+------------------
+
+A header frame captures HDR_TRIAL0 and HDR_TRIAL1 with HDR_CFG at its first
+beat, and the word is checked with rules a to e of Section 7.5 against the
+``l``, ``N`` and ``K_r`` of the header. A word that breaks a rule runs no
+trial for that frame. The frame is then decoded by pass 0 alone with TRIAL at
+0, and the failure is not a header cause, raises no interrupt and changes no
+outcome. HDR_CFG.CAP does not bound ``c_k``. The profile beat that leads the
+egress data of a header frame (Section 9.5) carries no trial word.
