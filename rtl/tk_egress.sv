@@ -533,6 +533,7 @@ module tk_egress
   // slot release and the event both follow the verdict take by one clock and
   // share its valid register.
   typedef struct packed {
+    logic [TRIAL_W-1:0]     trial;
     logic [HDR_FIXED_W-1:0] hdr_fixed;
     logic [CNT9_W-1:0]      corrected;
     logic [CNT9_W-1:0]      erasures;
@@ -557,6 +558,7 @@ module tk_egress
     record.corrected = entry.corrected;
     record.header    = entry.header;
     record.hdr_fixed = entry.hdr_fixed;
+    record.trial     = entry.trial;
     return record;
   endfunction
 
@@ -569,6 +571,23 @@ module tk_egress
   logic                 sts_pop;
   status_entry_t        event_q;
 
+  // ERASURES adds l e_k of the last pass to the flags taken, even when the
+  // profile's erasure enable is off.
+  logic [TRIAL_W-1:0] last_pass;
+  logic [LEN_W-1:0]   last_erase;
+  logic [CNT9_W-1:0]  trial_erasures;
+
+  always_comb begin
+    last_pass  = ERASURE_EN ? verdict_i.pass : '0;
+    last_erase = '0;
+    for (int k = 1; k <= MAX_TRIALS; k++) begin
+      if (last_pass == TRIAL_W'(k)) begin
+        last_erase = verdict_i.sd.desc.trial.erase[k-1];
+      end
+    end
+    trial_erasures = CNT9_W'(last_erase) * CNT9_W'(verdict_i.sd.desc.prof.rows);
+  end
+
   always_comb begin
     take_entry.seq       = verdict_i.sd.desc.seq;
     take_entry.profile   = verdict_i.sd.desc.profile_id;
@@ -576,9 +595,10 @@ module tk_egress
     take_entry.header    = verdict_i.sd.desc.header;
     take_entry.cause     = verdict_i.cause;
     take_entry.t         = verdict_i.t;
-    take_entry.erasures  = verdict_i.sd.erasures;
+    take_entry.erasures  = verdict_i.sd.erasures + trial_erasures;
     take_entry.corrected = verdict_i.corrected;
     take_entry.hdr_fixed = verdict_i.sd.desc.hdr_fixed;
+    take_entry.trial     = last_pass;
   end
 
   // Entries are written in verdict order, so the write pointer is the low
@@ -732,6 +752,7 @@ module tk_egress
              verdict_take |=> slot_release_valid_o
                               && (slot_release_o == $past(verdict_i.sd.desc.slot)))
   `TK_ASSERT(SlotReleaseOnlyAfterVerdict_A, slot_release_valid_o |-> $past(verdict_take))
+  `TK_ASSERT(TrialInUse_A, verdict_take |-> verdict_i.pass <= verdict_i.sd.desc.trial.count)
 
 `ifdef TK_SVA_ON
   // Slots held between order and slot release, frames between order and

@@ -63,7 +63,7 @@ module tk_egress_fv
   input logic [3:0]                          tag_count_q,
   input logic [SLOT_W-1:0]                   slot_release_q,
   // Status entries without the reserved fields, sequence number lowest
-  input logic [55:0]                         sts_mem_q[STATUS_DEPTH],
+  input logic [57:0]                         sts_mem_q[STATUS_DEPTH],
   input logic [$clog2(STATUS_DEPTH)-1:0]     sts_wr_ptr,
   input logic [$clog2(STATUS_DEPTH)-1:0]     sts_rd_ptr_q,
   input logic [$clog2(STATUS_DEPTH + 1)-1:0] sts_count_q
@@ -137,12 +137,13 @@ module tk_egress_fv
   localparam int unsigned CFG_VALID_BIT   = 31;
   localparam int unsigned DIM_LSB         = 32;
   // Status record fields of header frames
-  localparam int unsigned RECORD_HEADER_BIT = 23;
-  localparam int unsigned RECORD_FIXED_LSB  = 57;
-  localparam int unsigned RECORD_FIXED_W    = 7;
+  localparam int unsigned RECORD_HEADER_BIT   = 23;
+  localparam int unsigned RECORD_FIXED_LSB    = 57;
+  localparam int unsigned RECORD_FIXED_W      = 4;
+  localparam int unsigned RECORD_RESERVED_BIT = 63;
   // The same fields in a status entry, which leaves the reserved fields out
-  localparam int unsigned ENTRY_HEADER_BIT  = 23;
-  localparam int unsigned ENTRY_FIXED_LSB   = 52;
+  localparam int unsigned ENTRY_HEADER_BIT    = 23;
+  localparam int unsigned ENTRY_FIXED_LSB     = 52;
 `ifdef FORMAL
   // The proof reads two rows, and restricts the frames to them
   localparam int unsigned CHECK_ROWS = 2;
@@ -644,7 +645,8 @@ module tk_egress_fv
   `TK_FV_ASSERT(StatusInOrder_A, sts_tvalid_o, status_record.seq[NUMBER_W-1:0] == records_q)
   `TK_FV_ASSERT(RecordHeader_A, sts_tvalid_o,
                 (record_header == record_header_q[record_head])
-                && (record_fixed == RECORD_FIXED_W'(record_fixed_q[record_head])))
+                && (record_fixed == RECORD_FIXED_W'(record_fixed_q[record_head]))
+                && !sts_tdata_o[RECORD_RESERVED_BIT])
 
   // ---------------------------------------------------------------------------
   // Invariants

@@ -10,6 +10,7 @@ LANES = 16
 MAX_ROWS = 8
 MAX_FIXES = 32
 MAX_BEATS = 128
+MAX_TRIALS = 3
 
 OUT_CLEAN, OUT_CORRECTED, OUT_FAILED, OUT_SHORT, OUT_LONG, OUT_PROFILE = range(6)
 ING_OK, ING_SHORT, ING_LONG, ING_PROFILE = range(4)
@@ -135,6 +136,26 @@ def make_frame(rng, index, seq, profile_id, outcome, full_rate):
     frame["fixes"] = fixes
     frame["count"] = count
 
+    # Trial word and last pass. A frame that ran trials adds l e_k of its last
+    # pass to ERASURES, whatever its erasure enable.
+    frame["trial_count"] = 0
+    frame["trial_erase"] = [rng.randrange(64) for _ in range(MAX_TRIALS)]
+    frame["trial_cap"] = [rng.randrange(64) for _ in range(MAX_TRIALS)]
+    frame["pass"] = 0
+    if rng.random() < 0.5:
+        least = min(length - k for k in dims_used)
+        frame["trial_count"] = min(rng.choice([1, 2, 3, 3]), least)
+        erase = sorted(rng.sample(range(1, min(least, MAX_FIXES) + 1), frame["trial_count"]))
+        frame["trial_erase"][:len(erase)] = erase
+        tried = outcome in (OUT_CORRECTED, OUT_FAILED) and frame["ingress"] == ING_OK \
+            and not frame["overflow"]
+        if tried and rng.random() < 0.8:
+            frame["pass"] = rng.choice([rng.randrange(1, frame["trial_count"] + 1),
+                                        frame["trial_count"]])
+    erasures = frame["erasures"]
+    if frame["pass"]:
+        erasures += rows * frame["trial_erase"][frame["pass"] - 1]
+
     # Expected egress
     beats = []
     info_beats = 0
@@ -179,10 +200,12 @@ def make_frame(rng, index, seq, profile_id, outcome, full_rate):
     status.add(frame["cause"], 4)
     status.add(frame["t"], 6)
     status.add(0, 2)
-    status.add(frame["erasures"], 9)
+    status.add(erasures, 9)
     status.add(0, 3)
     status.add(frame["corrected"], 9)
-    status.add(0, 7)
+    status.add(0, 4)
+    status.add(frame["pass"], 2)
+    status.add(0, 1)
     frame["status"] = status.value
     return frame
 
@@ -223,7 +246,8 @@ def write(folder, frames):
     os.makedirs(folder, exist_ok=True)
     with open(os.path.join(folder, "info.hex"), "w") as info, \
             open(os.path.join(folder, "dims.hex"), "w") as dims, \
-            open(os.path.join(folder, "status.hex"), "w") as status:
+            open(os.path.join(folder, "status.hex"), "w") as status, \
+            open(os.path.join(folder, "trial.hex"), "w") as trial:
         for frame in frames:
             word = Field()
             word.add(frame["rows"], 4)
@@ -255,6 +279,14 @@ def write(folder, frames):
                 packed |= k << (8 * row)
             dims.write(hexline(packed, 64) + "\n")
             status.write(hexline(frame["status"], 64) + "\n")
+            word = Field()
+            word.add(frame["pass"], 2)
+            word.add(frame["trial_count"], 2)
+            for value in frame["trial_erase"]:
+                word.add(value, 6)
+            for value in frame["trial_cap"]:
+                word.add(value, 6)
+            trial.write(hexline(word.value, 40) + "\n")
     with open(os.path.join(folder, "fixes.hex"), "w") as out:
         for frame in frames:
             for column, values in frame["fixes"]:

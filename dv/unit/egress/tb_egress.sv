@@ -106,6 +106,7 @@ module tb_egress;
   logic [127:0] info_mem[MAX_FRAMES];
   logic [63:0]  dims_mem[MAX_FRAMES];
   logic [63:0]  status_mem[MAX_FRAMES];
+  logic [39:0]  trial_mem[MAX_FRAMES];
   logic [71:0]  fix_mem[MAX_FRAMES*MAX_PARITY];
   logic [255:0] erasure_mem[MAX_FRAMES*MAX_ROWS];
   logic [143:0] store_mem[MAX_FRAMES*MAX_BEATS];
@@ -141,6 +142,7 @@ module tb_egress;
     sd.desc.prof.erasure_en = 1'(field(f, F_ERASURE_EN, 1));
     sd.desc.prof.policy     = policy_e'(field(f, F_POLICY, 2));
     sd.desc.prof.dim        = dims_mem[f];
+    sd.desc.trial           = trial_cfg_t'(trial_mem[f][39:2]);
     return sd;
   endfunction
 
@@ -154,6 +156,7 @@ module tb_egress;
     v.t         = LEN_W'(field(f, F_T, 6));
     v.corrected = CNT9_W'(field(f, F_CORRECTED, 9));
     v.count     = LEN_W'(field(f, F_COUNT, 6));
+    v.pass      = trial_mem[f][1:0];
     for (int i = 0; i < MAX_PARITY; i++) begin
       v.fixes[i] = fix_t'(fix_mem[f*MAX_PARITY+i]);
     end
@@ -260,6 +263,7 @@ module tb_egress;
     $readmemh({dir, "/info.hex"}, info_mem);
     $readmemh({dir, "/dims.hex"}, dims_mem);
     $readmemh({dir, "/status.hex"}, status_mem);
+    $readmemh({dir, "/trial.hex"}, trial_mem);
     $readmemh({dir, "/fixes.hex"}, fix_mem);
     $readmemh({dir, "/erasure_values.hex"}, erasure_mem);
     $readmemh({dir, "/store.hex"}, store_mem);
