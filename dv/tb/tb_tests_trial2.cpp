@@ -1222,6 +1222,70 @@ void test_trial_busy(Env& env, const TrialOptions& options) {
   }
 }
 
+// Frames with flags in both rows fill all 16 slots with the data egress held,
+// then trial frames without flags in row 0 take the same slots, whose CTX_ERASED
+// words of row 0 still hold the earlier frames' flags
+void test_trial_stale_erased(Env& env, const TrialOptions& options) {
+  const tkm::Profile prof = profile_l2();
+  commit_ok(env, 1, prof);
+  const Setup setup = committed(1, prof);
+  Tracker tracker;
+  tracker.attach(env);
+  const int rounds = options.count > 0 ? options.count : 2;
+  const int extra[2][3] = {{7, 5, 2}, {7, 4, 2}};
+
+  // A model-only run ends frames at their last beat, so the block needs time
+  // to give back its slots
+  auto settle = [&env] {
+    env.run(200);
+    env.dec_out_ready.release();
+    env.drain();
+    if (env.model_only) env.run(3000);
+  };
+  for (int round = 0; round < rounds; ++round) {
+    env.dec_out_ready.hold(false);
+    for (int i = 0; i < 16; ++i) {
+      Frame frame = clean_frame(env.rng, 1, prof);
+      for (int r = 0; r < 2; ++r) add_row_erasures(env.rng, frame, r, uniform(env.rng, 4, 8), 0.7);
+      add_errors(env.rng, frame, pick_columns(env.rng, 64, uniform(env.rng, 0, 2)));
+      rel_fill(env.rng, frame, 0, tkm::kRelMax);
+      frame.name = "flags in both rows";
+      build_beats(env.rng, frame);
+      const Verdict v = judge(env, setup, frame);
+      send(env, tracker, frame, &v);
+    }
+    env.wait_for([&env] { return env.queued() == 0; }, 20000, "16 frames with flags to go in");
+    settle();
+    env.dec_out_ready.hold(false);
+    for (int i = 0; i < 16; ++i) {
+      const int k = 1 + i % 3;
+      const bool row1 = i % 2 == 1;
+      Verdict v;
+      Frame frame = search(env, setup, std::string("trial ") + std::to_string(k) +
+                                           (row1 ? ", flags in row 1 alone" : ", no flags"),
+                           500,
+                           [&](Rng& rng) {
+                             Frame f = weak_error_frame(rng, 1, prof, prof.trial.erase[k - 1],
+                                                        extra[row1 ? 1 : 0][k - 1]);
+                             if (row1) {
+                               const std::vector<int> flags = pick_columns(rng, 64, 2);
+                               flag_columns(rng, f, 1, flags, true);
+                               rel_columns(rng, f, flags, 2, tkm::kRelMax);
+                             }
+                             return f;
+                           },
+                           [&](const Verdict& d) {
+                             return pass0_failed(d) && corrected_by(d, k) && d.flags(0) == 0;
+                           },
+                           &v);
+      send(env, tracker, frame, &v);
+    }
+    env.wait_for([&env] { return env.queued() == 0; }, 20000, "16 trial frames to go in");
+    settle();
+  }
+  finish(env, tracker, options.name);
+}
+
 // Closes without beats, closes that are not ok and frames with TRIALS = 0
 // among frames with trials, each list paired with its own frame
 void test_trial_empty_lists(Env& env, const TrialOptions& options) {
@@ -1636,6 +1700,7 @@ const std::map<std::string, TrialTestFn>& trial_registry() {
       {"trial_never", test_trial_never},
       {"trial_queue", test_trial_queue},
       {"trial_busy", test_trial_busy},
+      {"trial_stale_erased", test_trial_stale_erased},
       {"trial_empty_lists", test_trial_empty_lists},
       {"trial_commit_live", test_trial_commit_live},
       {"trial_header", test_trial_header},
