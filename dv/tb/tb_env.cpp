@@ -722,6 +722,11 @@ void Env::complete(Pending& pending) {
       if (erasures_on && unpack_info_flags(prof, data) != flags) {
         fail("ERASE bits of a forwarded failed frame differ from the received flags, " + where);
       }
+      if (!erasures_on && st.trial > 0) {
+        for (const auto& beat : data) {
+          if (beat.flags) fail("ERASE set on a failed trial frame without erasures, " + where);
+        }
+      }
     }
   } else {
     fail("outcome " + std::to_string(st.outcome) + " on a good frame, " + where);
@@ -890,6 +895,7 @@ void Env::check_locate() {
   bool within = errata.within;
   if (job.pass > 0) {
     trial_cols = ranked_trial_columns(pending->frame, prof, erasures_on, job.pass);
+    if (trial_cols.empty()) fail(where + " is a trial with fewer candidates than e_k");
     within = trial_errata_of(pending->frame, prof, erasures_on, trial_cols, job.pass).within;
     any_erased = true;
   }
@@ -977,7 +983,7 @@ int Env::commit(int id, const tkm::Profile& prof) {
     fail("PROF(" + std::to_string(id) + ") reads " + hex32(cfg) + " " + hex32(dim0) + " " +
          hex32(dim1) + " after commit of " + hex32(cfg_word(taken)));
   }
-  if (staged_trial_[0] != 0 || staged_trial_[1] != 0) {
+  if (!model_only && (staged_trial_[0] != 0 || staged_trial_[1] != 0)) {
     const uint32_t trial0 = read(TK_IRS_PROF_TRIAL0(id));
     const uint32_t trial1 = read(TK_IRS_PROF_TRIAL1(id));
     const uint32_t want0 = trial_word(taken.trial, 0);
