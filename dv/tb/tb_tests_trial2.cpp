@@ -531,7 +531,7 @@ void test_trial_equal_rel(Env& env, const TrialOptions& options) {
 // =============================================================================
 // l = 8, N = 40: flags in most columns leave fewer candidates than e_k while
 // every row still has room for the trial
-void test_trial_few_candidates(Env& env, const TrialOptions& options) {
+void test_trial_candidates(Env& env, const TrialOptions& options) {
   const tkm::Profile prof = trial_profile(8, 40, {24}, -1, {{4, 10}, {8, 7}, {12, 3}});
   commit_ok(env, 1, prof);
   const Setup setup = committed(1, prof);
@@ -1167,9 +1167,12 @@ void test_trial_queue(Env& env, const TrialOptions& options) {
   finish(env, tracker, options.name);
 }
 
-// Trial jobs while new frames keep the erasure unit busy and the engines and
-// the evaluator keep the context store busy (DR-28)
-void test_trial_busy(Env& env, const TrialOptions& options) {
+// Trial frames of l = 2, each followed by frames that keep a unit busy while
+// its trial job runs (DR-28): l = 8 frames with flags in every row for the
+// erasure unit, or l = 1, N = 32 frames with trials in use, whose syndrome,
+// CTX_TRIAL, engine load and evaluator accesses come every few clocks, for the
+// context store
+void run_busy(Env& env, const TrialOptions& options, bool erasure_load) {
   const tkm::Profile trial = profile_l2();
   tkm::Profile flagged = make_profile(8, 48, {32}, -1, 0);
   flagged.erasure_en = 1;
@@ -1194,7 +1197,7 @@ void test_trial_busy(Env& env, const TrialOptions& options) {
     send(env, tracker, frame, &v);
 
     // Erasure jobs of every row
-    for (int i = 0; i < 3; ++i) {
+    for (int i = 0; erasure_load && i < 4; ++i) {
       Frame busy = clean_frame(env.rng, 2, flagged);
       for (int r = 0; r < 8; ++r) add_row_erasures(env.rng, busy, r, uniform(env.rng, 8, 16), 0.5);
       add_errors(env.rng, busy, pick_columns(env.rng, 48, uniform(env.rng, 0, 3)));
@@ -1204,12 +1207,12 @@ void test_trial_busy(Env& env, const TrialOptions& options) {
       send(env, tracker, busy, &w);
     }
 
-    // Engine loads and evaluator reads of short frames
-    for (int i = 0; i < 3; ++i) {
+    // Context store accesses of short frames, some with trials of their own
+    for (int i = 0; !erasure_load && i < 24; ++i) {
       Frame quick = clean_frame(env.rng, 3, small);
-      add_errors(env.rng, quick, pick_columns(env.rng, 32, uniform(env.rng, 1, 6)));
+      add_errors(env.rng, quick, pick_columns(env.rng, 32, uniform(env.rng, 0, 7)));
       rel_ideal(env.rng, quick);
-      quick.name = "short frame";
+      quick.name = "l = 1, N = 32 frame";
       build_beats(env.rng, quick);
       const Verdict w = judge(env, committed(3, small), quick);
       send(env, tracker, quick, &w);
@@ -1221,6 +1224,10 @@ void test_trial_busy(Env& env, const TrialOptions& options) {
             "too few frames corrected by trial " + std::to_string(k));
   }
 }
+
+void test_trial_erasure_busy(Env& env, const TrialOptions& options) { run_busy(env, options, true); }
+
+void test_trial_store_busy(Env& env, const TrialOptions& options) { run_busy(env, options, false); }
 
 // Frames with flags in both rows fill all 16 slots with the data egress held,
 // then trial frames without flags in row 0 take the same slots, whose CTX_ERASED
@@ -1388,7 +1395,7 @@ void test_trial_commit_live(Env& env, const TrialOptions& options) {
 // =============================================================================
 // HDR_TRIAL valid for the header's code, and breaking each rule, which runs
 // no trial and is no header cause (DR-29)
-void test_trial_header(Env& env, const TrialOptions& options) {
+void test_hdr_trial(Env& env, const TrialOptions& options) {
   const tkm::Profile narrow = make_profile(1, 64, {48}, -1, 0);
   const tkm::Profile hetero = make_profile(2, 64, {48, 60}, -1, 0);
   tkm::HdrCfg cfg;
@@ -1559,7 +1566,7 @@ void test_trial_reset(Env& env, const TrialOptions& options) {
   const uint64_t last_beat = env.cycles;
   env.drain();
   const int span = std::max(60, int(env.cycles - last_beat));
-  const int step = options.count > 0 ? options.count : std::max(1, span / 60);
+  const int step = options.count > 0 ? options.count : std::max(1, span / 120);
   std::printf("%s: frame decoded %d clocks after its last beat, resets every %d clocks\n",
               options.name.c_str(), int(env.cycles - last_beat), step);
 
@@ -1688,7 +1695,7 @@ const std::map<std::string, TrialTestFn>& trial_registry() {
   static const std::map<std::string, TrialTestFn> tests = {
       {"trial_ties", test_trial_ties},
       {"trial_equal_rel", test_trial_equal_rel},
-      {"trial_few_candidates", test_trial_few_candidates},
+      {"trial_candidates", test_trial_candidates},
       {"trial_no_fit", test_trial_no_fit},
       {"trial_hetero", test_trial_hetero},
       {"trial_full_row", test_trial_full_row},
@@ -1699,11 +1706,12 @@ const std::map<std::string, TrialTestFn>& trial_registry() {
       {"trial_flag_radius", test_trial_flag_radius},
       {"trial_never", test_trial_never},
       {"trial_queue", test_trial_queue},
-      {"trial_busy", test_trial_busy},
+      {"trial_erasure_busy", test_trial_erasure_busy},
+      {"trial_store_busy", test_trial_store_busy},
       {"trial_stale_erased", test_trial_stale_erased},
       {"trial_empty_lists", test_trial_empty_lists},
       {"trial_commit_live", test_trial_commit_live},
-      {"trial_header", test_trial_header},
+      {"hdr_trial", test_hdr_trial},
       {"trial_erasures_off", test_trial_erasures_off},
       {"trial_reset", test_trial_reset},
       {"trial_options", test_trial_options},
