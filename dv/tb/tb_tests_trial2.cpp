@@ -1551,30 +1551,47 @@ void test_trial_reset(Env& env, const TrialOptions& options) {
   auto probe = [&](int k) {
     const int extra[3] = {5, 4, 2};
     Verdict v;
-    Frame frame = search(env, setup, "trial " + std::to_string(k) + " around resets", 200,
+    Frame frame = search(env, setup, "pass " + std::to_string(k) + " around resets", 200,
                          [&](Rng& rng) {
-                           return weak_error_frame(rng, 1, prof, prof.trial.erase[k - 1], extra[k - 1]);
+                           return k == 0 ? weak_error_frame(rng, 1, prof, 0, 5)
+                                         : weak_error_frame(rng, 1, prof, prof.trial.erase[k - 1],
+                                                            extra[k - 1]);
                          },
-                         [&](const Verdict& d) { return pass0_failed(d) && corrected_by(d, k); }, &v);
+                         [&](const Verdict& d) {
+                           return (k == 0) != pass0_failed(d) && corrected_by(d, k);
+                         },
+                         &v);
     send(env, tracker, frame, &v);
   };
 
-  // Decode time of the frame, from its last beat to its record
+  // Clocks from the last beat to the last egress beat of frames decided by
+  // each pass. Trial k runs between spans k - 1 and k, shifted by the
+  // evaluator and the egress, which every pass shares.
   commit_ok(env, 1, prof);
-  probe(3);
-  env.wait_for([&env] { return env.queued() == 0; }, 2000, "the probe frame to go in");
-  const uint64_t last_beat = env.cycles;
-  env.drain();
-  const int span = std::max(60, int(env.cycles - last_beat));
+  int spans[4] = {};
+  for (int k = 0; k <= 3; ++k) {
+    probe(k);
+    env.wait_for([&env] { return env.queued() == 0; }, 2000, "the probe frame to go in");
+    const uint64_t last_beat = env.cycles;
+    env.drain();
+    spans[k] = int(env.cycles - last_beat);
+  }
+  std::printf("%s: decoded %d, %d, %d and %d clocks after the last beat by passes 0 to 3\n",
+              options.name.c_str(), spans[0], spans[1], spans[2], spans[3]);
+  if (!env.model_only) {
+    require(env, spans[0] < spans[1] && spans[1] < spans[2] && spans[2] < spans[3],
+            "each trial must add to the decode time");
+  }
+  const int span = std::max(60, spans[3]);
   const int step = options.count > 0 ? options.count : std::max(1, span / 120);
-  std::printf("%s: frame decoded %d clocks after its last beat, resets every %d clocks\n",
-              options.name.c_str(), int(env.cycles - last_beat), step);
+  int in_trial[4] = {};
 
   int resets = 0;
   for (int delay = 0; delay <= span + 8; delay += step) {
     probe(3);
     env.wait_for([&env] { return env.queued() == 0; }, 2000, "the probe frame to go in");
     env.run(uint64_t(delay));
+    for (int k = 1; k <= 3; ++k) in_trial[k] += delay >= spans[k - 1] && delay < spans[k];
 
     env.assert_reset();
     tracker.wants.clear();
@@ -1608,7 +1625,14 @@ void test_trial_reset(Env& env, const TrialOptions& options) {
     probe(1);
     env.drain();
   }
-  std::printf("%s: %d resets\n", options.name.c_str(), resets);
+  std::printf("%s: %d resets, every %d clocks, %d, %d and %d between the spans of trials 1 to 3\n",
+              options.name.c_str(), resets, step, in_trial[1], in_trial[2], in_trial[3]);
+  if (!env.model_only) {
+    for (int k = 1; k <= 3; ++k) {
+      require(env, in_trial[k] >= 5, "only " + std::to_string(in_trial[k]) +
+                                         " resets fell in the time of trial " + std::to_string(k));
+    }
+  }
   finish(env, tracker, options.name);
 }
 
