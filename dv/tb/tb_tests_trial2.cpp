@@ -1485,6 +1485,61 @@ void test_hdr_trial(Env& env, const TrialOptions& options) {
   finish(env, tracker, options.name);
 }
 
+// Header frames and committed-profile frames in random order at full rate,
+// then with gaps, every frame decided by a trial. A header frame's beats wait
+// in the delay buffer, and the frames behind it take their REL through it.
+void test_hdr_trial_mix(Env& env, const TrialOptions& options) {
+  const tkm::Profile committed_code = profile_l2();
+  const tkm::Profile header_code = make_profile(1, 64, {48}, -1, 0);
+  commit_ok(env, 1, committed_code);
+  tkm::HdrCfg cfg;
+  cfg.enable = 1;
+  cfg.cap = 8;
+  cfg.erasure_en = 1;
+  env.write_hdr_cfg(cfg);
+  const tkm::TrialCfg trial = make_trials({{4, 6}, {8, 4}, {12, 2}});
+  env.write_hdr_trial(trial);
+  Setup header;
+  header.header = true;
+  header.hdr = cfg;
+  header.hdr_trial = trial;
+  const Setup committed_setup = committed(1, committed_code);
+  Tracker tracker;
+  tracker.attach(env);
+
+  const int frames = options.count > 0 ? options.count : 40;
+  const int extra[2][3] = {{5, 4, 2}, {7, 5, 2}};
+  for (int phase = 0; phase < 2; ++phase) {
+    env.dec_in_gaps = phase == 0 ? GapShape{} : GapShape{0.3, 6};
+    for (int i = 0; i < frames; ++i) {
+      const bool is_header = chance(env.rng, 0.5);
+      const int k = uniform(env.rng, 1, 3);
+      const tkm::Profile& code = is_header ? header_code : committed_code;
+      const int e = (is_header ? trial : committed_code.trial).erase[k - 1];
+      Verdict v;
+      Frame frame = search(env, is_header ? header : committed_setup,
+                           std::string(is_header ? "header" : "committed") + " frame, trial " +
+                               std::to_string(k),
+                           500,
+                           [&](Rng& rng) {
+                             Frame f = weak_error_frame(rng, is_header ? 0 : 1, code, e,
+                                                        extra[is_header ? 0 : 1][k - 1]);
+                             if (is_header) {
+                               set_header(rng, f, uniform(rng, 0, 4));
+                               f.profile = uniform(rng, 0, 15);
+                             }
+                             build_beats(rng, f);
+                             return f;
+                           },
+                           [&](const Verdict& d) { return pass0_failed(d) && corrected_by(d, k); }, &v);
+      send(env, tracker, frame, &v);
+    }
+    env.drain();
+  }
+  env.dec_in_gaps = GapShape{};
+  finish(env, tracker, options.name);
+}
+
 // =============================================================================
 // Statistics
 // =============================================================================
@@ -1736,6 +1791,7 @@ const std::map<std::string, TrialTestFn>& trial_registry() {
       {"trial_empty_lists", test_trial_empty_lists},
       {"trial_commit_live", test_trial_commit_live},
       {"hdr_trial", test_hdr_trial},
+      {"hdr_trial_mix", test_hdr_trial_mix},
       {"trial_erasures_off", test_trial_erasures_off},
       {"trial_reset", test_trial_reset},
       {"trial_options", test_trial_options},
