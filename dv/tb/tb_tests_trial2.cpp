@@ -878,6 +878,28 @@ void test_trial_causes(Env& env, const TrialOptions& options) {
     }
   }
 
+  // The same causes on trial 1 start trial 2. Equations cannot fail a trial,
+  // whose radius leaves enough equations, and ambiguous was not found on one.
+  const std::pair<int, const char*> trial_causes[] = {{tkm::kCauseRadius, "radius"},
+                                                      {tkm::kCauseDegree, "degree"},
+                                                      {tkm::kCauseBeyond, "beyond"},
+                                                      {tkm::kCauseRoots, "roots"}};
+  for (const auto& item : trial_causes) {
+    for (int i = 0; i < per_case; ++i) {
+      const std::string what = std::string("trial 1 ") + item.second + ", a later trial decodes";
+      tkm::Decision first;
+      Verdict v;
+      Frame frame = search(env, committed(2, wide), what, 200000, random_frame(2, wide, 9, 14, 3),
+                           [&](const Verdict& d) {
+                             if (d.last.trial < 2 || !corrected_by(d, d.last.trial)) return false;
+                             first = tkm::decide_trial(d.prof, d.syn, d.erasures, d.list, 1);
+                             return first.cause == item.first;
+                           },
+                           &v);
+      send(env, tracker, frame, &v);
+    }
+  }
+
   // Evaluator causes on pass 0 are final although trial 1 fits
   for (int i = 0; i < per_case; ++i) {
     Verdict v;
