@@ -1504,6 +1504,43 @@ void test_hdr_trial(Env& env, const TrialOptions& options) {
       send(env, tracker, frame, &v);
     }
   }
+
+  // One word, valid for the l = 1 code and breaking rule c in row 1 of the
+  // l = 2 code, on both codes in turn
+  env.wait_for([&env] { return env.queued() == 0; }, 20000, "the header frames to go in");
+  const tkm::TrialCfg shared = make_trials({{4, 6}, {8, 4}, {12, 2}});
+  env.write_hdr_trial(shared);
+  Setup setup;
+  setup.header = true;
+  setup.hdr = cfg;
+  setup.hdr_trial = shared;
+  Setup hetero_valid = setup;
+  hetero_valid.hdr_trial = make_trials({{2, 2}});
+  for (int i = 0; i < 2 * per_case; ++i) {
+    const bool on_narrow = i % 2 == 0;
+    auto make = [&](Rng& rng) {
+      Frame frame = on_narrow ? weak_error_frame(rng, 0, narrow, 4, 5)
+                              : weak_error_frame(rng, 0, hetero, 2, uniform(rng, 3, 6));
+      set_header(rng, frame, uniform(rng, 0, tkm::kHdrT));
+      frame.profile = uniform(rng, 0, 15);
+      build_beats(rng, frame);
+      return frame;
+    };
+    Verdict v;
+    Frame frame = search(env, on_narrow ? setup : hetero_valid,
+                         on_narrow ? "shared word, l = 1 code" : "shared word, l = 2 code", 500, make,
+                         [&](const Verdict& d) {
+                           return pass0_failed(d) && d.last.trial == 1 &&
+                                  (!on_narrow || corrected_by(d, 1));
+                         },
+                         &v);
+    if (!on_narrow) {
+      v = judge(env, setup, frame);
+      expect_case(env, v, v.last.trial == 0 && v.last.outcome == tkm::kOutFailed,
+                  "shared word breaking rule c on the l = 2 code");
+    }
+    send(env, tracker, frame, &v);
+  }
   finish(env, tracker, options.name);
 }
 
