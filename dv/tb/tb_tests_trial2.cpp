@@ -1568,8 +1568,16 @@ void test_hdr_trial_mix(Env& env, const TrialOptions& options) {
 
   const int frames = options.count > 0 ? options.count : 40;
   const int extra[2][3] = {{5, 4, 2}, {7, 5, 2}};
-  for (int phase = 0; phase < 2; ++phase) {
-    env.dec_in_gaps = phase == 0 ? GapShape{} : GapShape{0.3, 6};
+  for (int phase = 0; phase < 3; ++phase) {
+    env.dec_in_gaps = phase == 1 ? GapShape{0.3, 6} : GapShape{};
+
+    // Last, HDR_CFG without erasures, so header frames take no flags and
+    // their flagged columns stay candidates
+    if (phase == 2) {
+      cfg.erasure_en = 0;
+      env.write_hdr_cfg(cfg);
+      header.hdr = cfg;
+    }
     for (int i = 0; i < frames; ++i) {
       const bool is_header = chance(env.rng, 0.5);
       const int k = uniform(env.rng, 1, 3);
@@ -1583,6 +1591,12 @@ void test_hdr_trial_mix(Env& env, const TrialOptions& options) {
                            [&](Rng& rng) {
                              Frame f = weak_error_frame(rng, is_header ? 0 : 1, code, e,
                                                         extra[is_header ? 0 : 1][k - 1]);
+                             if (is_header && phase == 2) {
+                               for (int c = 0; c < code.length; ++c) {
+                                 const bool weak = f.rel[0][size_t(c)] <= 1;
+                                 if (chance(rng, weak ? 0.5 : 0.1)) f.flags[0][size_t(c)] = 1;
+                               }
+                             }
                              if (is_header) {
                                set_header(rng, f, uniform(rng, 0, 4));
                                f.profile = uniform(rng, 0, 15);
