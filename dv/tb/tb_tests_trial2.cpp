@@ -4,6 +4,7 @@
 #include "tb_tests_trial2.h"
 
 #include <algorithm>
+#include <array>
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
@@ -1671,19 +1672,18 @@ void test_trial_erasures_off(Env& env, const TrialOptions& options) {
 // Resets swept over the life of a frame that runs all three trials, each
 // followed by a register write and a frame in the first clock after it, then
 // decodes that need every trial
-void test_trial_reset(Env& env, const TrialOptions& options) {
-  const tkm::Profile prof = profile_l1();
+// other[k] error columns beside the e_k weak ones make a frame decided by pass k
+void run_reset(Env& env, const TrialOptions& options, const tkm::Profile& prof,
+               const std::array<int, 4>& other, int per_trial) {
   const Setup setup = committed(1, prof);
   Tracker tracker;
   tracker.attach(env);
   auto probe = [&](int k) {
-    const int extra[3] = {5, 4, 2};
     Verdict v;
     Frame frame = search(env, setup, "pass " + std::to_string(k) + " around resets", 200,
                          [&](Rng& rng) {
-                           return k == 0 ? weak_error_frame(rng, 1, prof, 0, 5)
-                                         : weak_error_frame(rng, 1, prof, prof.trial.erase[k - 1],
-                                                            extra[k - 1]);
+                           return weak_error_frame(rng, 1, prof, k == 0 ? 0 : prof.trial.erase[k - 1],
+                                                   other[size_t(k)]);
                          },
                          [&](const Verdict& d) {
                            return (k == 0) != pass0_failed(d) && corrected_by(d, k);
@@ -1711,7 +1711,7 @@ void test_trial_reset(Env& env, const TrialOptions& options) {
             "each trial must add to the decode time");
   }
   const int span = std::max(60, spans[3]);
-  const int step = options.count > 0 ? options.count : std::max(1, span / 120);
+  const int step = options.count > 0 ? options.count : std::max(1, span / per_trial);
   int in_trial[4] = {};
 
   int resets = 0;
@@ -1762,6 +1762,15 @@ void test_trial_reset(Env& env, const TrialOptions& options) {
     }
   }
   finish(env, tracker, options.name);
+}
+
+void test_trial_reset(Env& env, const TrialOptions& options) {
+  run_reset(env, options, profile_l1(), {5, 5, 4, 2}, 120);
+}
+
+// l = 4, N = 64 with trial radii 9, 6 and 3, where each trial job has four rows
+void test_trial_reset_l4(Env& env, const TrialOptions& options) {
+  run_reset(env, options, trial_profile(4, 64, {48}, -1, {{4, 9}, {8, 6}, {12, 3}}), {8, 9, 6, 3}, 100);
 }
 
 // =============================================================================
@@ -1867,6 +1876,7 @@ const std::map<std::string, TrialTestFn>& trial_registry() {
       {"hdr_trial_mix", test_hdr_trial_mix},
       {"trial_erasures_off", test_trial_erasures_off},
       {"trial_reset", test_trial_reset},
+      {"trial_reset_l4", test_trial_reset_l4},
       {"trial_options", test_trial_options},
   };
   return tests;
