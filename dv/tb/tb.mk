@@ -95,11 +95,15 @@ TB_HDR_TESTS := hdr_random hdr_correct hdr_rules hdr_short hdr_bad_then_good hdr
                 hdr_irq hdr_enc_corner enc_hdr_wait
 
 # Trial erasures (architecture specification, Section 10)
-TB_TRIAL_TESTS := trial_galois trial_random \
-                  trial_ties trial_equal_rel trial_few_candidates trial_no_fit trial_hetero \
-                  trial_full_row trial_dr27 trial_causes trial_ambiguous trial_located \
-                  trial_flag_radius trial_never trial_queue trial_busy trial_empty_lists \
-                  trial_commit_live trial_header trial_erasures_off trial_reset trial_options
+TB_TRIAL_TESTS := trial_galois trial_random
+
+# Trial erasure corner cases (architecture specification, Section 10.9)
+TB_TRIAL_CORNER_TESTS := trial_ties trial_equal_rel trial_candidates trial_no_fit trial_hetero \
+                         trial_full_row trial_dr27 trial_causes trial_ambiguous trial_located \
+                         trial_flag_radius trial_never trial_queue trial_erasure_busy \
+                         trial_store_busy trial_stale_erased trial_empty_lists trial_commit_live \
+                         hdr_trial hdr_trial_mix trial_erasures_off trial_reset trial_reset_l4 \
+                         trial_options
 
 TB_TESTS     := regs_reset regs_rw regs_commit irq clean below_tg galois galois_hetero \
                 galois_erasures beyond_root beyond_tg reorder contention above_cap proportional \
@@ -110,7 +114,7 @@ TB_TESTS     := regs_reset regs_rw regs_commit irq clean below_tg galois galois_
                 enc_codeword enc_loopback enc_rate enc_backpressure enc_length enc_reset enc_reuse \
                 regs_fields regs_refuse regs_staging commit_live stats_model stats_clear \
                 irq_all build_options enc_selfcheck commit_at_end commit_at_start parity_one \
-                $(TB_HDR_TESTS) $(TB_TRIAL_TESTS)
+                $(TB_HDR_TESTS) $(TB_TRIAL_TESTS) $(TB_TRIAL_CORNER_TESTS)
 
 # Frame sets from the generator, kept in dv/tests/cases because the generator
 # takes about half a minute per set. tb-cases-refresh writes them again.
@@ -123,7 +127,7 @@ TB_COMMA     := ,
 TB_HETERO    := h1 h2 h3 h4 h5 h6
 TB_ERASED    := e1 e2 e3 e4
 TB_HEADER    := hg1 hg2 hg3 hg4
-TB_TRIAL     := t1 t2 t3 t4 t5 t6 t7
+TB_TRIAL     := t1 t2 t3 t4 t5 t6
 TB_GALOIS_FILES := $(foreach set,$(TB_GALOIS),$(TB_CASE_DIR)/tb_galois_$(set).txt)
 TB_BEYOND_FILES := $(foreach set,$(TB_BEYOND),$(TB_CASE_DIR)/tb_beyond_$(set).txt)
 TB_HETERO_FILES := $(foreach set,$(TB_HETERO),$(TB_CASE_DIR)/tb_hetero_$(set).txt)
@@ -182,14 +186,12 @@ TB_GEN_hg4 := --seed 64 --count 8 --rows 5 --length 181 --dims 149 150 160 155 1
 
 # Trial erasures with REL per symbol. The l = 1 sets carry the result of
 # the decoder's schedule run with reedsolo (tdec and dec lines): t1 decodes
-# in trial 2 and t7 in trial 3, t2 has uninformative REL and fails, t3 adds
-# 8 flags per frame and decodes in trial 1. The deeper sets carry the trial
-# columns alone.
+# in trial 2 or 3, t2 has uninformative REL, t3 adds 8 flags per frame. The
+# deeper sets carry the trial columns alone.
 TB_TRIAL_L1  := --rows 1 --length 255 --dims 223 --trials 8 8 16 4 24 0 --cap 16
 TB_GEN_t1 := --seed 71 --count 12 $(TB_TRIAL_L1) --errors 20 --reliability ideal
 TB_GEN_t2 := --seed 72 --count 12 $(TB_TRIAL_L1) --errors 24 --reliability uninformative
 TB_GEN_t3 := --seed 73 --count 12 $(TB_TRIAL_L1) --errors 18 --erasures 8 --reliability ideal
-TB_GEN_t7 := --seed 77 --count 12 $(TB_TRIAL_L1) --errors 23 --reliability ideal
 TB_GEN_t4 := --seed 74 --count 8 --rows 4 --length 255 --dims 223 --cap 25 --errors 28 \
              --trials 8 19 16 12 24 6 --reliability ideal
 TB_GEN_t5 := --seed 75 --count 6 --rows 8 --length 255 --dims 223 --errors 31 \
@@ -290,8 +292,7 @@ TB_OPTION_HDR_TESTS := hdr_random hdr_correct hdr_rules hdr_short hdr_bad_then_g
                        hdr_disabled hdr_cap hdr_switch hdr_slots hdr_reset hdr_rows_past \
                        hdr_cfg_fields hdr_cfg_mid hdr_priority hdr_header_flags hdr_reset_wait \
                        hdr_egress_gapless hdr_ingress_b2b hdr_ring_full hdr_irq
-TB_OPTION_TESTS   := build_options commit_live random store_wrap trial_random trial_options \
-                     $(TB_OPTION_HDR_TESTS)
+TB_OPTION_TESTS   := build_options commit_live random store_wrap trial_random trial_options $(TB_OPTION_HDR_TESTS)
 TB_OPTION_TESTS_enc1_era0 := enc_loopback enc_length enc_header enc_reuse hdr_enc_corner \
                              enc_hdr_wait
 TB_OPTION_BIN      = $(TB_BUILD)/obj_$(1)/tb_top

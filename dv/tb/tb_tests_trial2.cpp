@@ -4,6 +4,7 @@
 #include "tb_tests_trial2.h"
 
 #include <algorithm>
+#include <array>
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
@@ -531,7 +532,7 @@ void test_trial_equal_rel(Env& env, const TrialOptions& options) {
 // =============================================================================
 // l = 8, N = 40: flags in most columns leave fewer candidates than e_k while
 // every row still has room for the trial
-void test_trial_few_candidates(Env& env, const TrialOptions& options) {
+void test_trial_candidates(Env& env, const TrialOptions& options) {
   const tkm::Profile prof = trial_profile(8, 40, {24}, -1, {{4, 10}, {8, 7}, {12, 3}});
   commit_ok(env, 1, prof);
   const Setup setup = committed(1, prof);
@@ -878,6 +879,28 @@ void test_trial_causes(Env& env, const TrialOptions& options) {
     }
   }
 
+  // The same causes on trial 1 start trial 2. Equations cannot fail a trial,
+  // whose radius leaves enough equations, and ambiguous was not found on one.
+  const std::pair<int, const char*> trial_causes[] = {{tkm::kCauseRadius, "radius"},
+                                                      {tkm::kCauseDegree, "degree"},
+                                                      {tkm::kCauseBeyond, "beyond"},
+                                                      {tkm::kCauseRoots, "roots"}};
+  for (const auto& item : trial_causes) {
+    for (int i = 0; i < per_case; ++i) {
+      const std::string what = std::string("trial 1 ") + item.second + ", a later trial decodes";
+      tkm::Decision first;
+      Verdict v;
+      Frame frame = search(env, committed(2, wide), what, 200000, random_frame(2, wide, 9, 14, 3),
+                           [&](const Verdict& d) {
+                             if (d.last.trial < 2 || !corrected_by(d, d.last.trial)) return false;
+                             first = tkm::decide_trial(d.prof, d.syn, d.erasures, d.list, 1);
+                             return first.cause == item.first;
+                           },
+                           &v);
+      send(env, tracker, frame, &v);
+    }
+  }
+
   // Evaluator causes on pass 0 are final although trial 1 fits
   for (int i = 0; i < per_case; ++i) {
     Verdict v;
@@ -1167,9 +1190,12 @@ void test_trial_queue(Env& env, const TrialOptions& options) {
   finish(env, tracker, options.name);
 }
 
-// Trial jobs while new frames keep the erasure unit busy and the engines and
-// the evaluator keep the context store busy (DR-28)
-void test_trial_busy(Env& env, const TrialOptions& options) {
+// Trial frames of l = 2, each followed by frames that keep a unit busy while
+// its trial job runs (DR-28): l = 8 frames with flags in every row for the
+// erasure unit, or l = 1, N = 32 frames with trials in use, whose syndrome,
+// CTX_TRIAL, engine load and evaluator accesses come every few clocks, for the
+// context store
+void run_busy(Env& env, const TrialOptions& options, bool erasure_load) {
   const tkm::Profile trial = profile_l2();
   tkm::Profile flagged = make_profile(8, 48, {32}, -1, 0);
   flagged.erasure_en = 1;
@@ -1194,7 +1220,7 @@ void test_trial_busy(Env& env, const TrialOptions& options) {
     send(env, tracker, frame, &v);
 
     // Erasure jobs of every row
-    for (int i = 0; i < 3; ++i) {
+    for (int i = 0; erasure_load && i < 4; ++i) {
       Frame busy = clean_frame(env.rng, 2, flagged);
       for (int r = 0; r < 8; ++r) add_row_erasures(env.rng, busy, r, uniform(env.rng, 8, 16), 0.5);
       add_errors(env.rng, busy, pick_columns(env.rng, 48, uniform(env.rng, 0, 3)));
@@ -1204,12 +1230,12 @@ void test_trial_busy(Env& env, const TrialOptions& options) {
       send(env, tracker, busy, &w);
     }
 
-    // Engine loads and evaluator reads of short frames
-    for (int i = 0; i < 3; ++i) {
+    // Context store accesses of short frames, some with trials of their own
+    for (int i = 0; !erasure_load && i < 24; ++i) {
       Frame quick = clean_frame(env.rng, 3, small);
-      add_errors(env.rng, quick, pick_columns(env.rng, 32, uniform(env.rng, 1, 6)));
+      add_errors(env.rng, quick, pick_columns(env.rng, 32, uniform(env.rng, 0, 7)));
       rel_ideal(env.rng, quick);
-      quick.name = "short frame";
+      quick.name = "l = 1, N = 32 frame";
       build_beats(env.rng, quick);
       const Verdict w = judge(env, committed(3, small), quick);
       send(env, tracker, quick, &w);
@@ -1220,6 +1246,74 @@ void test_trial_busy(Env& env, const TrialOptions& options) {
     require(env, tracker.decided_by_trial[k] >= uint64_t(rounds / 3),
             "too few frames corrected by trial " + std::to_string(k));
   }
+}
+
+void test_trial_erasure_busy(Env& env, const TrialOptions& options) { run_busy(env, options, true); }
+
+void test_trial_store_busy(Env& env, const TrialOptions& options) { run_busy(env, options, false); }
+
+// Frames with flags in both rows fill all 16 slots with the data egress held,
+// then trial frames without flags in row 0 take the same slots, whose CTX_ERASED
+// words of row 0 still hold the earlier frames' flags
+void test_trial_stale_erased(Env& env, const TrialOptions& options) {
+  const tkm::Profile prof = profile_l2();
+  commit_ok(env, 1, prof);
+  const Setup setup = committed(1, prof);
+  Tracker tracker;
+  tracker.attach(env);
+  const int rounds = options.count > 0 ? options.count : 2;
+  const int extra[2][3] = {{7, 5, 2}, {7, 4, 2}};
+
+  // A model-only run ends frames at their last beat, so the block needs time
+  // to give back its slots
+  auto settle = [&env] {
+    env.run(200);
+    env.dec_out_ready.release();
+    env.drain();
+    if (env.model_only) env.run(3000);
+  };
+  for (int round = 0; round < rounds; ++round) {
+    env.dec_out_ready.hold(false);
+    for (int i = 0; i < 16; ++i) {
+      Frame frame = clean_frame(env.rng, 1, prof);
+      for (int r = 0; r < 2; ++r) add_row_erasures(env.rng, frame, r, uniform(env.rng, 4, 8), 0.7);
+      add_errors(env.rng, frame, pick_columns(env.rng, 64, uniform(env.rng, 0, 2)));
+      rel_fill(env.rng, frame, 0, tkm::kRelMax);
+      frame.name = "flags in both rows";
+      build_beats(env.rng, frame);
+      const Verdict v = judge(env, setup, frame);
+      send(env, tracker, frame, &v);
+    }
+    env.wait_for([&env] { return env.queued() == 0; }, 20000, "16 frames with flags to go in");
+    settle();
+    env.dec_out_ready.hold(false);
+    for (int i = 0; i < 16; ++i) {
+      const int k = 1 + i % 3;
+      const bool row1 = i % 2 == 1;
+      Verdict v;
+      Frame frame = search(env, setup, std::string("trial ") + std::to_string(k) +
+                                           (row1 ? ", flags in row 1 alone" : ", no flags"),
+                           500,
+                           [&](Rng& rng) {
+                             Frame f = weak_error_frame(rng, 1, prof, prof.trial.erase[k - 1],
+                                                        extra[row1 ? 1 : 0][k - 1]);
+                             if (row1) {
+                               const std::vector<int> flags = pick_columns(rng, 64, 2);
+                               flag_columns(rng, f, 1, flags, true);
+                               rel_columns(rng, f, flags, 2, tkm::kRelMax);
+                             }
+                             return f;
+                           },
+                           [&](const Verdict& d) {
+                             return pass0_failed(d) && corrected_by(d, k) && d.flags(0) == 0;
+                           },
+                           &v);
+      send(env, tracker, frame, &v);
+    }
+    env.wait_for([&env] { return env.queued() == 0; }, 20000, "16 trial frames to go in");
+    settle();
+  }
+  finish(env, tracker, options.name);
 }
 
 // Closes without beats, closes that are not ok and frames with TRIALS = 0
@@ -1324,7 +1418,7 @@ void test_trial_commit_live(Env& env, const TrialOptions& options) {
 // =============================================================================
 // HDR_TRIAL valid for the header's code, and breaking each rule, which runs
 // no trial and is no header cause (DR-29)
-void test_trial_header(Env& env, const TrialOptions& options) {
+void test_hdr_trial(Env& env, const TrialOptions& options) {
   const tkm::Profile narrow = make_profile(1, 64, {48}, -1, 0);
   const tkm::Profile hetero = make_profile(2, 64, {48, 60}, -1, 0);
   tkm::HdrCfg cfg;
@@ -1411,6 +1505,112 @@ void test_trial_header(Env& env, const TrialOptions& options) {
       send(env, tracker, frame, &v);
     }
   }
+
+  // One word, valid for the l = 1 code and breaking rule c in row 1 of the
+  // l = 2 code, on both codes in turn
+  env.wait_for([&env] { return env.queued() == 0; }, 20000, "the header frames to go in");
+  const tkm::TrialCfg shared = make_trials({{4, 6}, {8, 4}, {12, 2}});
+  env.write_hdr_trial(shared);
+  Setup setup;
+  setup.header = true;
+  setup.hdr = cfg;
+  setup.hdr_trial = shared;
+  Setup hetero_valid = setup;
+  hetero_valid.hdr_trial = make_trials({{2, 2}});
+  for (int i = 0; i < 2 * per_case; ++i) {
+    const bool on_narrow = i % 2 == 0;
+    auto make = [&](Rng& rng) {
+      Frame frame = on_narrow ? weak_error_frame(rng, 0, narrow, 4, 5)
+                              : weak_error_frame(rng, 0, hetero, 2, uniform(rng, 3, 6));
+      set_header(rng, frame, uniform(rng, 0, tkm::kHdrT));
+      frame.profile = uniform(rng, 0, 15);
+      build_beats(rng, frame);
+      return frame;
+    };
+    Verdict v;
+    Frame frame = search(env, on_narrow ? setup : hetero_valid,
+                         on_narrow ? "shared word, l = 1 code" : "shared word, l = 2 code", 500, make,
+                         [&](const Verdict& d) {
+                           return pass0_failed(d) && d.last.trial == 1 &&
+                                  (!on_narrow || corrected_by(d, 1));
+                         },
+                         &v);
+    if (!on_narrow) {
+      v = judge(env, setup, frame);
+      expect_case(env, v, v.last.trial == 0 && v.last.outcome == tkm::kOutFailed,
+                  "shared word breaking rule c on the l = 2 code");
+    }
+    send(env, tracker, frame, &v);
+  }
+  finish(env, tracker, options.name);
+}
+
+// Header frames and committed-profile frames in random order at full rate,
+// then with gaps, every frame decided by a trial. A header frame's beats wait
+// in the delay buffer, and the frames behind it take their REL through it.
+void test_hdr_trial_mix(Env& env, const TrialOptions& options) {
+  const tkm::Profile committed_code = profile_l2();
+  const tkm::Profile header_code = make_profile(1, 64, {48}, -1, 0);
+  commit_ok(env, 1, committed_code);
+  tkm::HdrCfg cfg;
+  cfg.enable = 1;
+  cfg.cap = 8;
+  cfg.erasure_en = 1;
+  env.write_hdr_cfg(cfg);
+  const tkm::TrialCfg trial = make_trials({{4, 6}, {8, 4}, {12, 2}});
+  env.write_hdr_trial(trial);
+  Setup header;
+  header.header = true;
+  header.hdr = cfg;
+  header.hdr_trial = trial;
+  const Setup committed_setup = committed(1, committed_code);
+  Tracker tracker;
+  tracker.attach(env);
+
+  const int frames = options.count > 0 ? options.count : 40;
+  const int extra[2][3] = {{5, 4, 2}, {7, 5, 2}};
+  for (int phase = 0; phase < 3; ++phase) {
+    env.dec_in_gaps = phase == 1 ? GapShape{0.3, 6} : GapShape{};
+
+    // Last, HDR_CFG without erasures, so header frames take no flags and
+    // their flagged columns stay candidates
+    if (phase == 2) {
+      cfg.erasure_en = 0;
+      env.write_hdr_cfg(cfg);
+      header.hdr = cfg;
+    }
+    for (int i = 0; i < frames; ++i) {
+      const bool is_header = chance(env.rng, 0.5);
+      const int k = uniform(env.rng, 1, 3);
+      const tkm::Profile& code = is_header ? header_code : committed_code;
+      const int e = (is_header ? trial : committed_code.trial).erase[k - 1];
+      Verdict v;
+      Frame frame = search(env, is_header ? header : committed_setup,
+                           std::string(is_header ? "header" : "committed") + " frame, trial " +
+                               std::to_string(k),
+                           500,
+                           [&](Rng& rng) {
+                             Frame f = weak_error_frame(rng, is_header ? 0 : 1, code, e,
+                                                        extra[is_header ? 0 : 1][k - 1]);
+                             if (is_header && phase == 2) {
+                               for (int c = 0; c < code.length; ++c) {
+                                 const bool weak = f.rel[0][size_t(c)] <= 1;
+                                 if (chance(rng, weak ? 0.5 : 0.1)) f.flags[0][size_t(c)] = 1;
+                               }
+                             }
+                             if (is_header) {
+                               set_header(rng, f, uniform(rng, 0, 4));
+                               f.profile = uniform(rng, 0, 15);
+                             }
+                             build_beats(rng, f);
+                             return f;
+                           },
+                           [&](const Verdict& d) { return pass0_failed(d) && corrected_by(d, k); }, &v);
+      send(env, tracker, frame, &v);
+    }
+    env.drain();
+  }
+  env.dec_in_gaps = GapShape{};
   finish(env, tracker, options.name);
 }
 
@@ -1472,38 +1672,54 @@ void test_trial_erasures_off(Env& env, const TrialOptions& options) {
 // Resets swept over the life of a frame that runs all three trials, each
 // followed by a register write and a frame in the first clock after it, then
 // decodes that need every trial
-void test_trial_reset(Env& env, const TrialOptions& options) {
-  const tkm::Profile prof = profile_l1();
+// other[k] error columns beside the e_k weak ones make a frame decided by pass k
+void run_reset(Env& env, const TrialOptions& options, const tkm::Profile& prof,
+               const std::array<int, 4>& other, int per_trial) {
   const Setup setup = committed(1, prof);
   Tracker tracker;
   tracker.attach(env);
   auto probe = [&](int k) {
-    const int extra[3] = {5, 4, 2};
     Verdict v;
-    Frame frame = search(env, setup, "trial " + std::to_string(k) + " around resets", 200,
+    Frame frame = search(env, setup, "pass " + std::to_string(k) + " around resets", 200,
                          [&](Rng& rng) {
-                           return weak_error_frame(rng, 1, prof, prof.trial.erase[k - 1], extra[k - 1]);
+                           return weak_error_frame(rng, 1, prof, k == 0 ? 0 : prof.trial.erase[k - 1],
+                                                   other[size_t(k)]);
                          },
-                         [&](const Verdict& d) { return pass0_failed(d) && corrected_by(d, k); }, &v);
+                         [&](const Verdict& d) {
+                           return (k == 0) != pass0_failed(d) && corrected_by(d, k);
+                         },
+                         &v);
     send(env, tracker, frame, &v);
   };
 
-  // Decode time of the frame, from its last beat to its record
+  // Clocks from the last beat to the last egress beat of frames decided by
+  // each pass. Trial k runs between spans k - 1 and k, shifted by the
+  // evaluator and the egress, which every pass shares.
   commit_ok(env, 1, prof);
-  probe(3);
-  env.wait_for([&env] { return env.queued() == 0; }, 2000, "the probe frame to go in");
-  const uint64_t last_beat = env.cycles;
-  env.drain();
-  const int span = std::max(60, int(env.cycles - last_beat));
-  const int step = options.count > 0 ? options.count : std::max(1, span / 60);
-  std::printf("%s: frame decoded %d clocks after its last beat, resets every %d clocks\n",
-              options.name.c_str(), int(env.cycles - last_beat), step);
+  int spans[4] = {};
+  for (int k = 0; k <= 3; ++k) {
+    probe(k);
+    env.wait_for([&env] { return env.queued() == 0; }, 2000, "the probe frame to go in");
+    const uint64_t last_beat = env.cycles;
+    env.drain();
+    spans[k] = int(env.cycles - last_beat);
+  }
+  std::printf("%s: decoded %d, %d, %d and %d clocks after the last beat by passes 0 to 3\n",
+              options.name.c_str(), spans[0], spans[1], spans[2], spans[3]);
+  if (!env.model_only) {
+    require(env, spans[0] < spans[1] && spans[1] < spans[2] && spans[2] < spans[3],
+            "each trial must add to the decode time");
+  }
+  const int span = std::max(60, spans[3]);
+  const int step = options.count > 0 ? options.count : std::max(1, span / per_trial);
+  int in_trial[4] = {};
 
   int resets = 0;
   for (int delay = 0; delay <= span + 8; delay += step) {
     probe(3);
     env.wait_for([&env] { return env.queued() == 0; }, 2000, "the probe frame to go in");
     env.run(uint64_t(delay));
+    for (int k = 1; k <= 3; ++k) in_trial[k] += delay >= spans[k - 1] && delay < spans[k];
 
     env.assert_reset();
     tracker.wants.clear();
@@ -1537,8 +1753,24 @@ void test_trial_reset(Env& env, const TrialOptions& options) {
     probe(1);
     env.drain();
   }
-  std::printf("%s: %d resets\n", options.name.c_str(), resets);
+  std::printf("%s: %d resets, every %d clocks, %d, %d and %d between the spans of trials 1 to 3\n",
+              options.name.c_str(), resets, step, in_trial[1], in_trial[2], in_trial[3]);
+  if (!env.model_only) {
+    for (int k = 1; k <= 3; ++k) {
+      require(env, in_trial[k] >= 5, "only " + std::to_string(in_trial[k]) +
+                                         " resets fell in the time of trial " + std::to_string(k));
+    }
+  }
   finish(env, tracker, options.name);
+}
+
+void test_trial_reset(Env& env, const TrialOptions& options) {
+  run_reset(env, options, profile_l1(), {5, 5, 4, 2}, 120);
+}
+
+// l = 4, N = 64 with trial radii 9, 6 and 3, where each trial job has four rows
+void test_trial_reset_l4(Env& env, const TrialOptions& options) {
+  run_reset(env, options, trial_profile(4, 64, {48}, -1, {{4, 9}, {8, 6}, {12, 3}}), {8, 9, 6, 3}, 100);
 }
 
 // =============================================================================
@@ -1624,7 +1856,7 @@ const std::map<std::string, TrialTestFn>& trial_registry() {
   static const std::map<std::string, TrialTestFn> tests = {
       {"trial_ties", test_trial_ties},
       {"trial_equal_rel", test_trial_equal_rel},
-      {"trial_few_candidates", test_trial_few_candidates},
+      {"trial_candidates", test_trial_candidates},
       {"trial_no_fit", test_trial_no_fit},
       {"trial_hetero", test_trial_hetero},
       {"trial_full_row", test_trial_full_row},
@@ -1635,12 +1867,16 @@ const std::map<std::string, TrialTestFn>& trial_registry() {
       {"trial_flag_radius", test_trial_flag_radius},
       {"trial_never", test_trial_never},
       {"trial_queue", test_trial_queue},
-      {"trial_busy", test_trial_busy},
+      {"trial_erasure_busy", test_trial_erasure_busy},
+      {"trial_store_busy", test_trial_store_busy},
+      {"trial_stale_erased", test_trial_stale_erased},
       {"trial_empty_lists", test_trial_empty_lists},
       {"trial_commit_live", test_trial_commit_live},
-      {"trial_header", test_trial_header},
+      {"hdr_trial", test_hdr_trial},
+      {"hdr_trial_mix", test_hdr_trial_mix},
       {"trial_erasures_off", test_trial_erasures_off},
       {"trial_reset", test_trial_reset},
+      {"trial_reset_l4", test_trial_reset_l4},
       {"trial_options", test_trial_options},
   };
   return tests;
