@@ -23,7 +23,7 @@ PNR_JOBS     ?= 2
 # They are listed largest first, so that make -j starts the long runs first.
 PNR_MODE     ?= units
 PNR_UNITS    := tk_encoder tk_syndrome tk_error_eval tk_egress tk_synth_engine \
-  tk_frame_tracker tk_root_search tk_regs tk_stats tk_frame_store tk_ingress \
+  tk_frame_tracker tk_root_search tk_trial_select tk_regs tk_stats tk_frame_store tk_ingress \
   tk_ctx_store tk_gen_table tk_reset_sync
 PNR_LAYOUTS   = $(if $(filter units,$(PNR_MODE)),$(PNR_UNITS),$(TOP))
 

@@ -28,7 +28,7 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # Units kept as their own modules, one per top-level instance u_*
 SYNTH_KEEP := tk_reset_sync tk_regs tk_stats tk_ingress tk_frame_store \
-  tk_syndrome tk_ctx_store tk_frame_tracker tk_synth_engine tk_root_search \
+  tk_syndrome tk_trial_select tk_ctx_store tk_frame_tracker tk_synth_engine tk_root_search \
   tk_error_eval tk_egress tk_gen_table tk_encoder
 
 # -----------------------------------------------------------------------------
