@@ -124,6 +124,7 @@ module tk_errata_locator
   // Trial columns of each frame, and the place of every located and trial
   // column in the column list. A frame without trial columns keeps the
   // located columns in their own order.
+  logic [FRAMES-1:0][LEN_W-1:0]                   trial_count_q;
   col_t [FRAMES-1:0][MAX_PARITY-1:0]              trial_col_q;
   logic [FRAMES-1:0][MAX_PARITY-1:0][PLACE_W-1:0] located_place_q;
   logic [FRAMES-1:0][MAX_PARITY-1:0][PLACE_W-1:0] trial_place_q;
@@ -136,7 +137,8 @@ module tk_errata_locator
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      frame_q[accept_ptr_q] <= eval_i;
+      frame_q[accept_ptr_q]       <= eval_i;
+      trial_count_q[accept_ptr_q] <= trial_erase(eval_i.pass, eval_i.sd.taken);
       for (int r = 0; r < MAX_ROWS; r++) begin
         for (int k = 0; k < MAX_PARITY; k++) begin
           erased_mask_q[accept_ptr_q][r][k] <= (LEN_W'(k) < eval_i.sd.erased[r]);
@@ -313,7 +315,7 @@ module tk_errata_locator
   assign split_found = frame_q[split_frame_q].found;
   assign split_pass = frame_q[split_frame_q].pass;
   assign split_trial = (split_pass != '0);
-  assign split_trial_count = trial_erase(split_pass, frame_q[split_frame_q].sd.taken);
+  assign split_trial_count = trial_count_q[split_frame_q];
   assign split_active = split_pending_q[split_frame_q];
   assign split_skip = frame_skip(frame_q[split_frame_q].decode, frame_q[split_frame_q].cause);
   assign split_erasures = split_erased[split_row_q[ROW_W-1:0]];
