@@ -968,12 +968,12 @@ formal-root-search         each job leaves once, in acceptance order, with     u
                            jobs, at most two jobs held (TwoJobsHeld_A),
                            offered within 21 clocks of its acceptance or of
                            the leave of the job ahead (OfferInBudget_A)
-formal-error-eval-rows     every row item belongs to the oldest unfinished     unbounded (PDR)  289 s
+formal-error-eval-rows     every row item belongs to the oldest unfinished     unbounded (PDR)  238 s
                            frame, with its slot (RowInOrder_A), at most two
                            frames in the locator (LocatorBounded_A), first
                            and skip rows well formed (RowFirstOpens_A,
                            RowSkipAlone_A)
-formal-error-eval-verdict  each verdict carries the slot of its frame's first  unbounded (PDR)  53 s
+formal-error-eval-verdict  each verdict carries the slot of its frame's first  unbounded (PDR)  38 s
                            row, one frame at a time (VerdictInOrder_A,
                            ValuesBounded_A)
 formal-egress              one status record per frame of the order port,      k-induction,     35 s
