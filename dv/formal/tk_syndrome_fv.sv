@@ -21,9 +21,14 @@ module tk_syndrome_fv
   input logic                                  close_valid_i,
   input frame_desc_t                           close_desc_i,
   input logic                                  list_valid_i,
+  input logic                                  list_ready_o,
+  input logic        [SLOT_W-1:0]              list_slot_i,
+  input trial_list_t                           list_i,
   input logic                                  ctx_wr_valid_o,
   input logic                                  ctx_wr_ready_i,
   input logic        [SLOT_W-1:0]              ctx_wr_slot_o,
+  input logic        [ROW_W-1:0]               ctx_wr_row_o,
+  input ctx_kind_e                             ctx_wr_kind_o,
   input logic                                  desc_valid_o,
   input logic                                  desc_ready_i,
   input syn_desc_t                             desc_o,
@@ -48,6 +53,10 @@ module tk_syndrome_fv
   input logic        [SLOT_W:0]                queue_count_q,
   input logic        [SLOTS-1:0]               written_q,
   input logic        [SLOTS-1:0]               pending_q,
+  input logic        [SLOTS-1:0]               listed_q,
+  input logic        [SLOT_W-1:0]              list_q,
+  input logic        [SLOT_W:0]                unlisted_q,
+  input logic                                  list_word_q,
   input logic        [SLOT_W-1:0]              drain_q,
   input logic        [SLOT_W:0]                undrained_q,
   input logic        [ROW_W-1:0]               drain_row_q,
@@ -148,8 +157,6 @@ module tk_syndrome_fv
     end
   end
 
-  // No trial lists, so these proofs cover frames with TRIALS = 0 only
-  `TK_FV_ASSUME(NoLists_M, 1'b1, !list_valid_i)
   `TK_FV_ASSUME(StartWhenReady_M, frame_start, start_ready_o)
   `TK_FV_ASSUME(StartWhenClosed_M, frame_start, !started_q)
   `TK_FV_ASSUME(BeatInFrame_M, beat_valid_i && !beat_first_i, started_q)
@@ -162,6 +169,102 @@ module tk_syndrome_fv
   // The store offers only free slots and takes a slot back with the verdict
   `TK_FV_ASSUME(StartFreeSlot_M, frame_start, !owned_q[beat_desc_i.slot])
   `TK_FV_ASSUME(CloseFreeSlot_M, close_only, !owned_q[close_desc_i.slot])
+
+  // ---------------------------------------------------------------------------
+  // Trial lists
+  // ---------------------------------------------------------------------------
+  // The selection unit gives one list per close in close order and holds it
+  // until it is taken. A list has columns only for a frame with rows and
+  // trials in use, and a frame keeps its slot until its list is taken. A
+  // list belongs to the queue entry of its close, which no close overwrites
+  // while the list waits.
+  typedef struct packed {
+    frame_desc_t                    desc;
+    logic                           has_rows;
+    logic                           set;
+    logic [MAX_ROWS-1:0][LEN_W-1:0] parity;
+  } list_entry_t;
+
+  logic [COUNT_W-1:0] lists_due_q;
+  slot_t              list_head_q;
+  logic               list_held_q;
+  slot_t              held_slot_q;
+  trial_list_t        held_list_q;
+  logic               list_take;
+  list_entry_t        list_entry;
+  list_entry_t        order_entry;
+  logic               list_columns;
+  logic               head_waits;
+  logic [SLOTS-1:0]   slot_due;
+
+  assign list_take    = list_valid_i && list_ready_o;
+  assign list_entry   = list_entry_t'(queue_q[list_head_q]);
+  assign order_entry  = list_entry_t'(queue_q[order_head_q]);
+  assign list_columns = list_entry.has_rows && (list_entry.desc.trial.count != '0);
+  assign head_waits   = ERASURE_EN && order_entry.has_rows && (order_entry.desc.trial.count != '0);
+
+  // Entries from the list head on wait for their lists
+  logic [SLOTS-1:0] list_waits;
+
+  for (genvar i = 0; i < SLOTS; i++) begin : g_list_age
+    slot_t list_age;
+
+    assign list_age      = SLOT_W'(i) - list_head_q;
+    assign list_waits[i] = (COUNT_W'(list_age) < lists_due_q);
+  end
+
+  always_comb begin
+    slot_due = '0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (list_waits[i]) begin
+        slot_due[list_entry_t'(queue_q[i]).desc.slot] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lists_due_q <= '0;
+      list_head_q <= '0;
+      list_held_q <= 1'b0;
+    end else begin
+      lists_due_q <= lists_due_q + COUNT_W'(close_valid_i && ERASURE_EN) - COUNT_W'(list_take);
+      if (list_take) begin
+        list_head_q <= list_head_q + 1'b1;
+      end
+      list_held_q <= list_valid_i && !list_ready_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    held_slot_q <= list_slot_i;
+    held_list_q <= list_i;
+  end
+
+  if (ERASURE_EN) begin : g_list_source
+    `TK_FV_ASSUME(ListAfterClose_M, list_valid_i, lists_due_q != '0)
+    `TK_FV_ASSUME(ListSlot_M, list_valid_i, list_slot_i == list_entry.desc.slot)
+    `TK_FV_ASSUME(ListEmptyWithoutTrials_M, list_valid_i && !list_columns, list_i.taken == '0)
+    `TK_FV_ASSUME(ListHeld_M, list_held_q, list_valid_i && (list_slot_i == held_slot_q)
+                  && (list_i == held_list_q))
+    `TK_FV_ASSUME(CloseListRoom_M, close_valid_i, lists_due_q < COUNT_W'(SLOTS))
+    `TK_FV_ASSUME(StartListTaken_M, frame_start, !slot_due[beat_desc_i.slot])
+    `TK_FV_ASSUME(CloseListTaken_M, close_only, !slot_due[close_desc_i.slot])
+  end else begin : g_no_list_source
+    `TK_FV_ASSUME(NoLists_M, 1'b1, !list_valid_i)
+  end
+
+  // A CTX_TRIAL write carries a word of the list at the head, for a frame
+  // with trials, and a frame that waits for its list leaves after it
+  `TK_FV_ASSERT(TrialWriteOfList_A, ctx_wr_valid_o && (ctx_wr_kind_o == CTX_TRIAL),
+                (lists_due_q != '0) && list_valid_i && list_columns
+                && (ctx_wr_slot_o == list_entry.desc.slot)
+                && (ctx_wr_row_o == ROW_W'(list_word_q)))
+  `TK_FV_ASSERT(DescAfterList_A, desc_valid_o && head_waits, lists_due_q < waiting_q)
+  `TK_FV_ASSERT(TakenOnlyWithTrials_A, desc_valid_o && !head_waits, desc_o.taken == '0)
+  `TK_FV_COVER(TrialWordsWritten_C, ctx_wr_valid_o && (ctx_wr_kind_o == CTX_TRIAL)
+                                    && (ctx_wr_row_o == ROW_W'(1)))
+  `TK_FV_COVER(DescAfterItsList_C, desc_fire && head_waits)
 
   // ---------------------------------------------------------------------------
   // Scope of the proof
@@ -268,6 +371,16 @@ module tk_syndrome_fv
   `TK_FV_ASSERT(FlightIsQueueAndOpen_I, 1'b1, inflight_q == queue_count_q + COUNT_W'(open_q))
   `TK_FV_ASSERT(OpenSlotNotClosed_I, open_q, !closed_q[started_slot_q])
 
+  // Lists
+  `TK_FV_ASSERT(ListHeadAtUnit_I, 1'b1, list_q == list_head_q)
+  `TK_FV_ASSERT(ListsDueAtUnit_I, 1'b1, unlisted_q == lists_due_q)
+  `TK_FV_ASSERT(ListsBounded_I, 1'b1, lists_due_q <= COUNT_W'(SLOTS))
+  `TK_FV_ASSERT(ListHeadBehindTail_I, ERASURE_EN,
+                list_head_q == queue_tail_q - SLOT_W'(lists_due_q))
+  `TK_FV_ASSERT(ListWordOfHead_I, list_word_q, (lists_due_q != '0) && list_columns
+                && list_held_q)
+  `TK_FV_ASSERT(NoListsWithoutErasures_I, !ERASURE_EN, (lists_due_q == '0) && !list_word_q)
+
   for (genvar i = 0; i < SLOTS; i++) begin : g_entry
     logic [SLOT_W-1:0] age;
 
@@ -277,6 +390,10 @@ module tk_syndrome_fv
     assign drained[i] = (COUNT_W'(age) < drained_count);
 
     `TK_FV_ASSERT(OrderAtEntry_I, live[i], order_q[i] == entry[i].desc.slot)
+    `TK_FV_ASSERT(ListedWhenTaken_I, live[i] && ERASURE_EN,
+                  listed_q[i] == !list_waits[i])
+    `TK_FV_ASSERT(WaitingForListLive_I, list_waits[i] && entry[i].has_rows
+                  && (entry[i].desc.trial.count != '0), live[i])
     `TK_FV_ASSERT(WrittenWhenDrained_I, live[i], written_q[i] == drained[i])
     `TK_FV_ASSERT(RowsInEntry_I, live[i] && entry[i].has_rows,
                   (entry[i].desc.prof.rows != '0)
@@ -486,7 +603,8 @@ module tk_syndrome_fv
 
   // Read by the proof only
   logic unused_proof;
-  assign unused_proof = ^{ERASURE_EN, row_count, last_erased_row, rows_in_scope};
+  assign unused_proof = ^{ERASURE_EN, row_count, last_erased_row, rows_in_scope, list_q,
+                         unlisted_q, listed_q};
 `else
   logic unused_fire;
   assign unused_fire = write_fire;
