@@ -108,6 +108,7 @@ test-engine-smoke      tk_synth_engine                  designer test against a 
 test-ingress           tk_ingress, tk_ingress_delay,    steering of every lane, length errors,
                        tk_frame_store                   store writes, store close and
                                                         frame_event against the frame plan,
+                                                        REL and the trial word of every beat,
                                                         every beat in the ring by the clock it
                                                         reaches the syndrome unit, a model of
                                                         the two accumulator sets that fails a
@@ -115,8 +116,12 @@ test-ingress           tk_ingress, tk_ingress_delay,    steering of every lane, 
                                                         read-back, wrappers. The run must
                                                         reach held bank writes, waits for a
                                                         set and first beats refused for room.
-test-syndrome          tk_syndrome, tk_ctx_store        syndromes of every row at l 1 to 8, N 32,
-                                                        250, 255, against a direct evaluation
+test-syndrome          tk_syndrome, tk_ctx_store,       syndromes of every row at l 1 to 8, N 32,
+                       tk_trial_select                  250, 255, against a direct evaluation,
+                                                        trial lists against the model written to
+                                                        CTX_TRIAL ahead of the descriptor, taken
+                                                        counts, lists in close order, the
+                                                        descriptor delay Y at l 8 and 1
 test-root-search       tk_root_search                   roots, every cause, root beyond N,
                                                         offer within 16 clocks, 24 with an
                                                         outer pass
@@ -137,7 +142,8 @@ test-hdr_decoder       tk_hdr_decoder                   headers against galois a
                                                         up to and past 12 errors, miscorrected
                                                         headers, every check and cap, gaps
                                                         between beats, resets, the fixed latency
-                                                        and start_ready_o, both erasure builds
+                                                        and start_ready_o, HDR_TRIAL against the
+                                                        model's trial rules, both erasure builds
 test-trial_select      tk_trial_select                  trial lists against ``tkm::select_trials``
                                                         at every l and N, ties at each trial's
                                                         cut, flags with the erasure enable on
@@ -941,7 +947,10 @@ formal-syndrome            every context write, raw or from the erasure        k
                            (WriteOwnSlot_A) and closed there
                            (WriteClosedFrame_A), descriptors in close order
                            and never more than the closes
-                           (DescInCloseOrder_A)
+                           (DescInCloseOrder_A), CTX_TRIAL words only of the
+                           list at the head (TrialWriteOfList_A), and a
+                           frame with trials in use offered after its list
+                           (DescAfterList_A)
 formal-syndrome-era0       the same in the build without erasures              unbounded (PDR)  23 s
 formal-syndrome-bound      with the store and tracker always ready, the head   unbounded (PDR)  22 s
                            descriptor leaves within 5 clocks
