@@ -154,14 +154,14 @@ module tk_hdr_correct
 
   always_ff @(posedge clk_i) begin
     if (locate_valid_i) begin
-      root_q        <= root;
-      slope_q       <= slope;
-      numerator_q   <= numerator;
-      degree_ok_q   <= degree_ok;
-      search_len_q  <= locate_len_i;
-      search_long_q <= locate_long_i;
-      search_info_q <= locate_info_i;
-      search_cfg_q  <= locate_cfg_i;
+      root_q         <= root;
+      slope_q        <= slope;
+      numerator_q    <= numerator;
+      degree_ok_q    <= degree_ok;
+      search_len_q   <= locate_len_i;
+      search_long_q  <= locate_long_i;
+      search_info_q  <= locate_info_i;
+      search_cfg_q   <= locate_cfg_i;
       search_trial_q <= locate_trial_i;
     end
   end

@@ -148,7 +148,7 @@ module tk_hdr_decoder
       for (int i = 0; i < HDR_INFO; i++) begin
         context_q.info[i] <= beat_data_i[SYM_W*i+:SYM_W];
       end
-      context_q.cfg <= cfg_i;
+      context_q.cfg   <= cfg_i;
       context_q.trial <= trial_i;
     end
   end

@@ -184,10 +184,10 @@ module tk_hdr_profile
 
   always_ff @(posedge clk_i) begin
     if (sum_valid_q) begin
-      quotient_carry_q <= sum_carry_q;
-      quotient_cap_q   <= sum_cap_q;
-      quotient_q       <= quotient;
-      quotient_least_q <= sum_least_q;
+      quotient_carry_q    <= sum_carry_q;
+      quotient_cap_q      <= sum_cap_q;
+      quotient_q          <= quotient;
+      quotient_least_q    <= sum_least_q;
       // HDR_TRIAL is checked against the decoded code alone, HDR_CFG.CAP
       // does not bound the trial caps
       quotient_trial_ok_q <= trial_rules_ok(sum_trial_q, sum_carry_q.prof);
@@ -246,17 +246,17 @@ module tk_hdr_profile
 
   always_ff @(posedge clk_i) begin
     if (quotient_valid_q) begin
-      result_cause_q <= cause;
-      result_prof_q  <= (cause == HDR_CAUSE_NONE) ? prof : '0;
-      result_fixed_q <= quotient_carry_q.count;
+      result_cause_q    <= cause;
+      result_prof_q     <= (cause == HDR_CAUSE_NONE) ? prof : '0;
+      result_fixed_q    <= quotient_carry_q.count;
       result_trial_ok_q <= quotient_trial_ok_q;
     end
   end
 
   assign result_valid_o = result_valid_q;
-  assign result_cause_o = result_cause_q;
-  assign result_prof_o  = result_prof_q;
-  assign result_fixed_o = result_fixed_q;
+  assign result_cause_o    = result_cause_q;
+  assign result_prof_o     = result_prof_q;
+  assign result_fixed_o    = result_fixed_q;
   assign result_trial_ok_o = result_trial_ok_q;
 
   // ---------------------------------------------------------------------------
