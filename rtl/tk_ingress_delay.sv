@@ -135,10 +135,10 @@ module tk_ingress_delay
   logic [FRAME_COUNT_W-1:0] result_count;
 
   assign result_in.trial_ok = result_trial_ok_i;
-  assign result_in.beats = frame_beats(result_prof_i.rows, result_prof_i.length);
-  assign result_in.fixed = result_fixed_i;
-  assign result_in.prof  = result_prof_i;
-  assign result_in.cause = result_cause_i;
+  assign result_in.beats    = frame_beats(result_prof_i.rows, result_prof_i.length);
+  assign result_in.fixed    = result_fixed_i;
+  assign result_in.prof     = result_prof_i;
+  assign result_in.cause    = result_cause_i;
 
   tk_fifo #(
     .WIDTH($bits(result_t)),
