@@ -6,7 +6,8 @@
 module tk_frame_tracker
   import tk_pkg::*;
 #(
-  parameter int unsigned NUM_ENGINES = 1
+  parameter int unsigned NUM_ENGINES = 1,
+  parameter bit          ERASURE_EN  = 1
 ) (
   input  logic                                  clk_i,
   input  logic                                  rst_ni,
@@ -139,12 +140,13 @@ module tk_frame_tracker
   assign order_o       = order_q;
 
   // Fit of each trial, fixed by the descriptor: k within TRIALS, e_k
-  // candidates, and f_r + e_k <= N - K_r in every row
+  // candidates, and f_r + e_k <= N - K_r in every row. A build without
+  // erasures runs no trial, which leaves the trial job without work.
   always_comb begin
     logic [COL_W-1:0] parity;
     logic [COL_W-1:0] erased;
     for (int k = 0; k < MAX_TRIALS; k++) begin
-      desc_fit[k] = desc_decode && (TRIAL_W'(k) < desc_i.desc.trial.count)
+      desc_fit[k] = ERASURE_EN && desc_decode && (TRIAL_W'(k) < desc_i.desc.trial.count)
                  && (desc_i.taken[k] == desc_i.desc.trial.erase[k]);
       for (int r = 0; r < MAX_ROWS; r++) begin
         parity = desc_i.desc.prof.length - desc_i.desc.prof.dim[r];

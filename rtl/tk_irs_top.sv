@@ -388,7 +388,8 @@ module tk_irs_top
   // Tracker and synthesis engines
   // ---------------------------------------------------------------------------
   tk_frame_tracker #(
-    .NUM_ENGINES(NUM_ENGINES)
+    .NUM_ENGINES(NUM_ENGINES),
+    .ERASURE_EN (ERASURE_EN)
   ) u_frame_tracker (
     .clk_i          (clk_i),
     .rst_ni         (rst_n),
