@@ -1822,7 +1822,7 @@ The built loop settles the following details.
   head sits in a register of its own, as the head of the in-order queue does.
 - The fit test of each trial is formed when the descriptor is accepted and
   kept as three flags per slot. A failed outcome of pass ``k`` selects the
-  flag of trial ``k + 1``.
+  flag of trial ``k + 1``. In a build without erasures no trial fits.
 - The root search forms the radius of a trial itself from ``cap`` and
   ``erase`` of the job. Every row keeps ``N - K_r - f_r - e_k`` syndromes
   in the first check stage, the second stage registers their sum and which
