@@ -24,6 +24,8 @@ FORMAL_PROOFS  := store-slots:store.sby:slots store-ring:store.sby:ring \
                   engine:engine.sby:prove engine-cover:engine.sby:cover \
                   tracker:tracker.sby:prove tracker-bmc:tracker.sby:bmc \
                   tracker-cover:tracker.sby:cover \
+                  trial-select:trial_select.sby:prove trial-select-bound:trial_select.sby:bound \
+                  trial-select-cover:trial_select.sby:cover \
                   syndrome:syndrome.sby:prove syndrome-era0:syndrome.sby:prove_era0 \
                   syndrome-bound:syndrome.sby:live_era0 syndrome-cover:syndrome.sby:cover \
                   ingress:ingress.sby:prove ingress-wide:ingress.sby:wide \
