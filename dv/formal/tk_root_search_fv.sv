@@ -86,6 +86,13 @@ module tk_root_search_fv
   `TK_FV_ASSERT(LeaveInOrder_A, outcome_valid_o,
                 (count_q != '0) && (outcome_o.slot == slots_q[head_q]))
   `TK_FV_ASSERT(LeavePass_A, outcome_valid_o, outcome_o.pass == pass_q[head_q])
+  // Only the causes of the engine and the search, the ones the tracker's fit
+  // test reads
+  `TK_FV_ASSERT(LeaveCause_A, outcome_valid_o && decode_q[head_q],
+                (outcome_o.cause == CAUSE_NONE) || (outcome_o.cause == CAUSE_CAPACITY)
+                || (outcome_o.cause == CAUSE_RADIUS) || (outcome_o.cause == CAUSE_EQUATION)
+                || (outcome_o.cause == CAUSE_AMBIGUOUS) || (outcome_o.cause == CAUSE_DEGREE)
+                || (outcome_o.cause == CAUSE_BEYOND) || (outcome_o.cause == CAUSE_ROOTS))
   `TK_FV_ASSERT(TwoJobsHeld_A, 1'b1, count_q <= CNT_W'(HELD))
   `TK_FV_ASSERT(OfferInBudget_A, count_q != '0, wait_q < WAIT_W'(SEARCH_CLOCKS))
 
