@@ -59,7 +59,8 @@ $(foreach proof,$(FORMAL_PROOFS),$(eval $(call FORMAL_RULE,$(word 1,$(subst :, ,
 # The longest proofs by the run times of a cold CI run, which CI starts
 # ahead of every other check
 FORMAL_FIRST := formal-engine formal-egress-data formal-egress-cover formal-egress-header \
-                formal-error-eval-rows formal-root-search formal-ingress-wide
+                formal-error-eval-rows formal-root-search formal-ingress-wide \
+                formal-trial-select
 
 .PHONY: formal-first
 formal-first:
