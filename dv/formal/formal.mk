@@ -24,6 +24,8 @@ FORMAL_PROOFS  := store-slots:store.sby:slots store-ring:store.sby:ring \
                   engine:engine.sby:prove engine-cover:engine.sby:cover \
                   tracker:tracker.sby:prove tracker-bmc:tracker.sby:bmc \
                   tracker-cover:tracker.sby:cover \
+                  trial-select:trial_select.sby:prove trial-select-bound:trial_select.sby:bound \
+                  trial-select-cover:trial_select.sby:cover \
                   syndrome:syndrome.sby:prove syndrome-era0:syndrome.sby:prove_era0 \
                   syndrome-bound:syndrome.sby:live_era0 syndrome-cover:syndrome.sby:cover \
                   ingress:ingress.sby:prove ingress-wide:ingress.sby:wide \
@@ -57,7 +59,8 @@ $(foreach proof,$(FORMAL_PROOFS),$(eval $(call FORMAL_RULE,$(word 1,$(subst :, ,
 # The longest proofs by the run times of a cold CI run, which CI starts
 # ahead of every other check
 FORMAL_FIRST := formal-engine formal-egress-data formal-egress-cover formal-egress-header \
-                formal-error-eval-rows formal-root-search formal-ingress-wide
+                formal-error-eval-rows formal-root-search formal-ingress-wide \
+                formal-trial-select
 
 .PHONY: formal-first
 formal-first:
