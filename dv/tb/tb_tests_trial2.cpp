@@ -1252,6 +1252,52 @@ void test_trial_erasure_busy(Env& env, const TrialOptions& options) { run_busy(e
 
 void test_trial_store_busy(Env& env, const TrialOptions& options) { run_busy(env, options, false); }
 
+// Frames of three profiles decided by every pass or failing after the last
+// trial, with input gaps and both output streams stalling at random
+void test_trial_backpressure(Env& env, const TrialOptions& options) {
+  const tkm::Profile profs[3] = {profile_l1(), profile_l2(), profile_dr27()};
+  const int other[3][4] = {{5, 5, 4, 2}, {8, 7, 5, 2}, {20, 19, 12, 6}};
+  for (int p = 0; p < 3; ++p) commit_ok(env, 1 + p, profs[p]);
+  Tracker tracker;
+  tracker.attach(env);
+  env.watchdog_limit = 50000;
+  env.dec_in_gaps = GapShape{0.05, 8};
+  env.dec_out_ready.shape = ReadyShape{0.3, 0.01, 300};
+  env.sts_ready.shape = ReadyShape{0.3, 0.01, 300};
+
+  const int frames = options.count > 0 ? options.count : 150;
+  for (int i = 0; i < frames; ++i) {
+    const int p = uniform(env.rng, 0, 9) < 2 ? 2 : uniform(env.rng, 0, 1);
+    const tkm::Profile& prof = profs[p];
+    const bool fail = chance(env.rng, 0.2);
+    const int k = fail ? 3 : uniform(env.rng, 0, 3);
+    const int weak = k == 0 ? 0 : prof.trial.erase[k - 1];
+    const int strong = other[p][k] + (fail ? uniform(env.rng, 1, 3) : 0);
+    Verdict v;
+    Frame frame = search(env, committed(1 + p, prof), "backpressure, pass " + std::to_string(k), 500,
+                         [&](Rng& rng) {
+                           Frame f = weak_error_frame(rng, 1 + p, prof, weak, strong);
+                           if (chance(rng, 0.3)) add_row_erasures(rng, f, 0, 2, 1.0);
+                           return f;
+                         },
+                         [&](const Verdict& d) {
+                           return fail ? d.last.outcome == tkm::kOutFailed && d.last.trial == 3
+                                       : corrected_by(d, d.last.trial);
+                         },
+                         &v);
+    send(env, tracker, frame, &v);
+    if (env.queued() > 20) env.wait_for([&env] { return env.queued() < 10; }, 500000, "ingress");
+  }
+  finish(env, tracker, options.name);
+  env.dec_in_gaps = GapShape{};
+  env.dec_out_ready.shape = ReadyShape{};
+  env.sts_ready.shape = ReadyShape{};
+  for (int k = 0; k <= 3; ++k) {
+    require(env, tracker.by_trial[k] >= uint64_t(frames / 10),
+            "only " + std::to_string(tracker.by_trial[k]) + " frames with TRIAL " + std::to_string(k));
+  }
+}
+
 // Frames with flags in both rows fill all 16 slots with the data egress held,
 // then trial frames without flags in row 0 take the same slots, whose CTX_ERASED
 // words of row 0 still hold the earlier frames' flags
@@ -1869,6 +1915,7 @@ const std::map<std::string, TrialTestFn>& trial_registry() {
       {"trial_queue", test_trial_queue},
       {"trial_erasure_busy", test_trial_erasure_busy},
       {"trial_store_busy", test_trial_store_busy},
+      {"trial_backpressure", test_trial_backpressure},
       {"trial_stale_erased", test_trial_stale_erased},
       {"trial_empty_lists", test_trial_empty_lists},
       {"trial_commit_live", test_trial_commit_live},
