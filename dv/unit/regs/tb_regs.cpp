@@ -206,10 +206,14 @@ struct Switch {
 
 class Bench {
  public:
+  // The reset starts high and falls, so the random initial state sees an
+  // asserted reset before the first clock edge
   explicit Bench(uint32_t seed) : rng_(seed), field_(0x11D) {
     dut_.clk_i = 0;
-    dut_.rst_ni = 0;
+    dut_.rst_ni = 1;
     idle();
+    dut_.eval();
+    dut_.rst_ni = 0;
     dut_.eval();
   }
   ~Bench() { dut_.final(); }
