@@ -122,14 +122,19 @@ test-root-search       tk_root_search                   roots, every cause, root
                                                         outer pass
 test-eval-smoke        tk_error_eval                    known error patterns
 test-egress            tk_egress                        packing, fixes, policies, status order,
-                                                        backpressure, release rule
+                                                        backpressure, release rule, TRIAL and
+                                                        trial erasures in ERASURES
 test-tracker           tk_frame_tracker                 order and dispatch with one and three
                                                         engines, backpressure on every port
 test-stats             tk_stats                         every counter, clear against increment,
-                                                        saturation
+                                                        saturation, trial counter totals
 test-regs              tk_regs, tk_gen_table            every refusal reason, the staging copy,
                                                         generator words against a software
-                                                        expansion, the bank wait, no wait state
+                                                        expansion, the bank wait, no wait state,
+                                                        trial rules a to e each broken and at
+                                                        their edge, random trial words against
+                                                        the model, trial registers, with and
+                                                        without the encoder and erasures
 test-encoder-smoke     tk_encoder                       frames against a software systematic
                                                         encoder, every l, heterogeneous K, full
                                                         rate at l = 1 and 3, wrong lengths, reset
