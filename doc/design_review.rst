@@ -347,7 +347,7 @@ The design of the reliability-driven trial erasures was read by one
 reviewer who had no part in it, against the specifications of the built
 block, and the design was fixed before the retry loop was built (DR-27 to
 DR-31). Each finding, its fix and the test or run that covers it are listed
-in the next table. A test marked planned is not yet in the suite.
+in the next table.
 
 .. list-table::
    :header-rows: 1
@@ -373,7 +373,7 @@ in the next table. A test marked planned is not yet in the suite.
      - test-top-trial_dr27 (this frame, corrected with TRIAL 1),
        test-top-trial_causes (a frame for each cause that starts a trial,
        and for each evaluator cause, which does not) and the case in
-       test-model. Planned.
+       test-model.
    * - DR-28
      - Trials started early or side by side share the slot's one CTX_MOD
        word per row, Lambda entry and outcome entry. The erasure write of
@@ -386,11 +386,11 @@ in the next table. A test marked planned is not yet in the suite.
        the engine load and root search of pass k are done, so at most one
        pass of a slot is in flight, which also bounds the retry loop
        (architecture specification, Section 10.4).
-     - OnePassPerSlot_A in tk_frame_tracker in every top-level test,
+     - OnePass_A in tk_frame_tracker in every top-level test,
        test-top-trial_store_busy (a trial starts while the engine loads of
        other slots and the evaluator's reads keep the context store busy)
        and test-top-trial_erasure_busy (trial rows while new frames fill the
-       erasure unit). Planned.
+       erasure unit).
    * - DR-29
      - HDR_TRIAL was checked by no rule. With TRIALS = 2, e_1 = 16, e_2 = 8
        and c_2 = 21, every top-ranked column gets level 1, trial 2 erases 16
@@ -405,7 +405,7 @@ in the next table. A test marked planned is not yet in the suite.
      - test-top-hdr_trial (header frames with each rule broken, decoded on
        pass 0 alone with TRIAL 0, and with a valid word, decoded by their
        trials), the trial rules in test-hdr_decoder and reason 9 in
-       test-regs. Planned.
+       test-regs.
    * - DR-30
      - REL had no storage in the header delay buffer. Its 172 entries of 48
        bits (8,256 bits) on top of the buffer's flops break the 4,096-bit
@@ -414,9 +414,9 @@ in the next table. A test marked planned is not yet in the suite.
      - REL passes the delay buffer in two fakeram_256x128 of its own behind
        tk_ram_1p, written and read with the data banks (architecture
        specification, Section 10.2), and synthesis counts their area.
-     - test-measure-trial-hdr-rate-l8 and -l1 (header frames with trials at
-       l = 8 and l = 1, one frame in 32 running every trial) and make synth.
-       Planned.
+     - test-measure-trial-hdr-rate-l8 and -l1 (header frames with trials
+       at l = 8 and l = 1, one frame in 32 running every trial) and make
+       synth.
    * - DR-31
      - The context store figures left out the engine's reload of CTX_MOD in
        a trial (24 accesses a trial at l = 8, not 16), and the 338-bit list
@@ -427,7 +427,7 @@ in the next table. A test marked planned is not yet in the suite.
        specification, Sections 10.2 and 10.8). ERASURES and the erasure
        counter include the trial erasures whatever the profile's erasure
        enable (Section 10.6).
-     - test-measure-trial-rate-l8 (one frame in 32 running every trial,
+     - test-measure-trial-period-l8 (one frame in 32 running every trial,
        ingress rate and period against the formula) and
        test-top-trial_erasures_off (ERASURES against the model on trial
-       frames with the erasure enable off). Planned.
+       frames with the erasure enable off).
