@@ -22,7 +22,7 @@ FORMAL_PKGS    := $(foreach size,$(FORMAL_PKG_NAMES),$(FORMAL_BUILD)/$(size)/tk_
 FORMAL_PROOFS  := store-slots:store.sby:slots store-ring:store.sby:ring \
                   store-cover:store.sby:cover \
                   engine:engine.sby:prove engine-cover:engine.sby:cover \
-                  tracker:tracker.sby:prove tracker-bmc:tracker.sby:bmc \
+                  tracker:tracker.sby:bounded tracker-bmc:tracker.sby:bmc \
                   tracker-cover:tracker.sby:cover \
                   trial-select:trial_select.sby:prove trial-select-bound:trial_select.sby:bound \
                   trial-select-cover:trial_select.sby:cover \

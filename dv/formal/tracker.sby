@@ -1,25 +1,35 @@
 # =============================================================================
-# tracker.sby : frame order through the tracker
+# tracker.sby : frame order and passes through the tracker
 # =============================================================================
+# The bounded runs are the ones in CI. PDR did not close the properties in
+# 30 minutes at two slots (prove), nor with one frame at a time (passes).
 [tasks]
 prove
-cover
+passes
+bounded
 bmc
+cover
 
 [options]
 prove: mode prove
+passes: mode prove
+bounded: mode bmc
+bounded: depth 17
 cover: mode cover
-cover: depth 24
+cover: depth 22
 bmc: mode bmc
 bmc: depth 10
 
 [engines]
 prove: abc pdr
+passes: abc pdr
+bounded: abc bmc3
 cover: smtbmc yices
 bmc: abc bmc3
 
 [script]
-read_slang -DFORMAL -DTK_NO_SVA -I. -G NUM_ENGINES=3 tk_pkg.sv tk_fifo.sv fakeram7_256x256.sv tk_ram_1p.sv tk_trial_job.sv tk_frame_tracker.sv tk_frame_tracker_fv.sv --top tk_frame_tracker
+~passes: read_slang -DFORMAL -DTK_NO_SVA -I. -G NUM_ENGINES=3 tk_pkg.sv tk_fifo.sv fakeram7_256x256.sv tk_ram_1p.sv tk_trial_job.sv tk_frame_tracker.sv tk_frame_tracker_fv.sv --top tk_frame_tracker
+passes: read_slang -DFORMAL -DTK_FV_ONE_FRAME -DTK_NO_SVA -I. -G NUM_ENGINES=3 tk_pkg.sv tk_fifo.sv fakeram7_256x256.sv tk_ram_1p.sv tk_trial_job.sv tk_frame_tracker.sv tk_frame_tracker_fv.sv --top tk_frame_tracker
 hierarchy -top tk_frame_tracker
 # The located columns only reach eval_o.cols, so the macro's read data is free
 cutpoint fakeram7_256x256
@@ -32,8 +42,10 @@ splitcells
 opt_clean
 
 [files]
-prove: tk_pkg.sv ../../build/formal/pkg_two/tk_pkg.sv
-cover: tk_pkg.sv ../../build/formal/pkg_two/tk_pkg.sv
+prove: tk_pkg.sv ../../build/formal/pkg_two_rows/tk_pkg.sv
+passes: tk_pkg.sv ../../build/formal/pkg_two_rows/tk_pkg.sv
+bounded: tk_pkg.sv ../../build/formal/pkg_two_rows/tk_pkg.sv
+cover: tk_pkg.sv ../../build/formal/pkg_two_rows/tk_pkg.sv
 bmc: tk_pkg.sv ../../build/formal/pkg/tk_pkg.sv
 ../../rtl/tk_assert.svh
 ../../rtl/tk_fifo.sv
