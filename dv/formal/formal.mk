@@ -22,7 +22,8 @@ FORMAL_PKGS    := $(foreach size,$(FORMAL_PKG_NAMES),$(FORMAL_BUILD)/$(size)/tk_
 FORMAL_PROOFS  := store-slots:store.sby:slots store-ring:store.sby:ring \
                   store-cover:store.sby:cover \
                   engine:engine.sby:prove engine-cover:engine.sby:cover \
-                  tracker:tracker.sby:bounded tracker-bmc:tracker.sby:bmc \
+                  tracker:tracker.sby:prove tracker-bounded:tracker.sby:bounded \
+                  tracker-bmc:tracker.sby:bmc \
                   tracker-cover:tracker.sby:cover \
                   trial-select:trial_select.sby:prove trial-select-bound:trial_select.sby:bound \
                   trial-select-cover:trial_select.sby:cover \
@@ -60,7 +61,7 @@ $(foreach proof,$(FORMAL_PROOFS),$(eval $(call FORMAL_RULE,$(word 1,$(subst :, ,
 # ahead of every other check
 FORMAL_FIRST := formal-engine formal-egress-data formal-egress-cover formal-egress-header \
                 formal-error-eval-rows formal-root-search formal-ingress-wide \
-                formal-trial-select
+                formal-trial-select formal-tracker
 
 .PHONY: formal-first
 formal-first:

@@ -6,7 +6,8 @@
 module tk_frame_tracker_fv
   import tk_pkg::*;
 #(
-  parameter int unsigned NUM_ENGINES = 1
+  parameter int unsigned NUM_ENGINES = 1,
+  parameter bit          ERASURE_EN  = 1
 ) (
   input logic                                  clk_i,
   input logic                                  rst_ni,
@@ -134,13 +135,13 @@ module tk_frame_tracker_fv
   // ---------------------------------------------------------------------------
   // Trial k + 1 may follow pass k when the frame uses it, has e_(k+1)
   // candidates and every row keeps f_r + e_(k+1) <= N - K_r. Taken from the
-  // descriptor at its acceptance.
+  // descriptor at its acceptance. A build without erasures runs no trial.
   logic [MAX_TRIALS-1:0] desc_fit;
   logic                  desc_sane;
 
   always_comb begin
     for (int k = 0; k < MAX_TRIALS; k++) begin
-      desc_fit[k] = (TRIAL_W'(k) < desc_i.desc.trial.count)
+      desc_fit[k] = ERASURE_EN && (TRIAL_W'(k) < desc_i.desc.trial.count)
                     && (desc_i.taken[k] == desc_i.desc.trial.erase[k]);
       for (int r = 0; r < MAX_ROWS; r++) begin
         if (ROWS_W'(r) < desc_i.desc.prof.rows) begin
@@ -364,6 +365,7 @@ module tk_frame_tracker_fv
   `TK_FV_COVER(TagWrap_C, eval_fire && (eval_head_q == PTR_W'(SLOTS - 1)))
   `TK_FV_COVER(SecondTurn_C, eval_fire && (turns_q == 2'd1)
                             && (eval_head_q == PTR_W'(SLOTS - 1)))
+  `TK_FV_COVER(TrialRead_C, ctx_req_valid_o && ctx_req_ready_i && (ctx_req_kind_o == CTX_TRIAL))
   `TK_FV_COVER(TrialRowsSent_C, row_fire && trial_row_o.last)
   `TK_FV_COVER(TrialRowHeld_C, trial_row_valid_o && !trial_row_ready_i)
   `TK_FV_COVER(FailedFinal_C, eval_fire && eval_o.decode && retry_cause(eval_o.cause))
@@ -399,4 +401,5 @@ module tk_frame_tracker_fv
 
 endmodule
 
-bind tk_frame_tracker tk_frame_tracker_fv #(.NUM_ENGINES(NUM_ENGINES)) u_frame_tracker_fv (.*);
+bind tk_frame_tracker tk_frame_tracker_fv #(.NUM_ENGINES(NUM_ENGINES), .ERASURE_EN(ERASURE_EN))
+  u_frame_tracker_fv (.*);

@@ -16,7 +16,7 @@ passes: mode prove
 bounded: mode bmc
 bounded: depth 17
 cover: mode cover
-cover: depth 22
+cover: depth 30
 bmc: mode bmc
 bmc: depth 10
 
