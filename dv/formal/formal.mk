@@ -23,7 +23,7 @@ FORMAL_PROOFS  := store-slots:store.sby:slots store-ring:store.sby:ring \
                   store-cover:store.sby:cover \
                   engine:engine.sby:prove engine-cover:engine.sby:cover \
                   tracker:tracker.sby:prove tracker-bounded:tracker.sby:bounded \
-                  tracker-bmc:tracker.sby:bmc \
+                  tracker-one:tracker.sby:bounded_one tracker-bmc:tracker.sby:bmc \
                   tracker-cover:tracker.sby:cover \
                   trial-select:trial_select.sby:prove trial-select-bound:trial_select.sby:bound \
                   trial-select-cover:trial_select.sby:cover \

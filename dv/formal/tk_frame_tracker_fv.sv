@@ -367,6 +367,7 @@ module tk_frame_tracker_fv
                             && (eval_head_q == PTR_W'(SLOTS - 1)))
   `TK_FV_COVER(TrialRead_C, ctx_req_valid_o && ctx_req_ready_i && (ctx_req_kind_o == CTX_TRIAL))
   `TK_FV_COVER(TrialRowsSent_C, row_fire && trial_row_o.last)
+  `TK_FV_COVER(TrialLoaded_C, |(load_valid_o & load_ready_i) && (pass_q[load_job_o.slot] != '0))
   `TK_FV_COVER(TrialRowHeld_C, trial_row_valid_o && !trial_row_ready_i)
   `TK_FV_COVER(FailedFinal_C, eval_fire && eval_o.decode && retry_cause(eval_o.cause))
 
