@@ -733,11 +733,11 @@ A constant that the table does not name keeps its shipped value.
 ==============  =====  ======  ===========  =======  =========  ===================  ==============================================
 Package         SLOTS  SLOT_W  STORE_BEATS  STORE_W  MAX_BEATS  Other                Used by
 ==============  =====  ======  ===========  =======  =========  ===================  ==============================================
-pkg             4      2       32           5        8                               store slots, tracker bounded run
-pkg_two         2      1       32           5        8                               tracker, root search
+pkg             4      2       32           5        8                               store slots, tracker bounded run, selection unit
+pkg_two         2      1       32           5        8                               root search, selection unit bound
 pkg_ring        4      2       8            3        4                               store ring
 pkg_syndrome    2      1       32           5        4          MAX_PARITY = 4       syndrome unit
-pkg_two_rows    2      1       8            3        4          MAX_ROWS = 2         ingress (``DELAY_SPARE`` = 0 and 1), error evaluator
+pkg_two_rows    2      1       8            3        4          MAX_ROWS = 2         ingress (``DELAY_SPARE`` = 0 and 1), error evaluator, tracker
 pkg_three_rows  2      1       8            3        6          MAX_ROWS = 3         ingress wide run (``DELAY_SPARE`` = 0)
 pkg_egress      2      1       8            3        4          STATUS_DEPTH = 4     egress, egress packer
 shipped         16     4       1,024        10       128                             engine
@@ -748,9 +748,18 @@ The ring proof and its cover run the store with a base queue of four entries
 can claim twice the ring, so the room limit and not the base queue bounds the
 claim, as at the shipped size. The engine keeps every width,
 because they are local to the module. The tracker runs with three
-engines (``NUM_ENGINES = 3``, as shipped). The engine runs at the shipped
+engines (``NUM_ENGINES = 3``, as shipped), and at two slots with one or two
+rows (pkg_two_rows), because a bounded run at eight rows reached only 16
+clocks in about 10 minutes. The engine runs at the shipped
 size with jobs restricted to l <= 2 and N - K <= 4 (at most 8 steps), and
 its checker counters are 4 and 5 bits wide in the proof.
+
+The selection unit keeps every size of its own and frames of up to 255
+columns. At four slots three frames of 255 columns fill its ring of 24
+groups, so ``start_ready_o`` falls with a slot still free (RingFull_C) and
+the ring gating is in the proof. A frame may take any number of beats,
+whatever its length, and its profile and trial word keep the commit checks and the trial rules a to c of the architecture
+specification, Section 10.3 (StartSaneProfile_M, StartTrialRules_M).
 
 ``MAX_PARITY = 4`` limits every row of the syndrome proofs to N - K <= 4 and
 takes the elaboration of the unit from about a minute to two seconds. The
@@ -819,7 +828,13 @@ tk_frame_store     read data and flags (``rsp_data_o``, ``rsp_flags_o``) cut to 
 tk_synth_engine    the discrepancy register ``disc_q`` cut to a free value on every
                    clock, which removes Lambda, the auxiliaries and the windows
 tk_frame_tracker   syndrome words, Lambda, the descriptor fields and the job fields
-                   other than slot, rows and decode flag left without a load
+                   other than slot, rows, pass and decode flag left without a load,
+                   and the trial rows other than slot, row and last. The read data
+                   of the located-column macro (``fakeram7_256x256``) is cut to
+                   free values, because it reaches only ``eval_o.cols``
+tk_trial_select    the list (``list_o``) left without a load, which removes the
+                   scores, the counts, the thresholds and the list entries, so the
+                   beats may carry any lane map, flags and REL
 tk_syndrome        context word, row and kind and the descriptor fields other than
                    the slot left without a load, which removes the syndrome
                    datapath, the result fields and the erasure products. In the
@@ -836,8 +851,8 @@ tk_ingress         write and beat data, flags and lane map and the frame event l
                    by assumptions (Section 7.4)
 tk_root_search     the column flags (``zero_q``) cut to free values on every clock,
                    which removes the Chien registers and the column evaluation.
-                   The job at the evaluator port other than slot and decode flag
-                   is left without a load, which removes the column lists. The
+                   The outcome other than slot, pass and cause is left without a
+                   load, which removes the column lists. The
                    counts and the checks stay, because they decide whether a job
                    takes an outer pass
 tk_error_eval      the verdict other than its slot and the request's slot, row and
@@ -885,9 +900,18 @@ formal-egress-header-cover 74 s. The syndrome rows are from the whole run.
 After the change to RowsInScope_R (Section 7.2) formal-syndrome,
 formal-syndrome-era0, formal-syndrome-bound and formal-syndrome-cover
 passed in 6 to 9 s each. The root search rows give the checker of the unit
-with two job entries (architecture specification, Section 3.4). Their times
-and steps are from the CI run of release 1.1, where the proof took 86 s and
-the cover task 21 s.
+with two job entries (architecture specification, Section 3.4). In the CI
+run of release 1.1 the proof took 86 s and the cover task 21 s.
+
+The rows of the selection unit, the tracker and the root search are from
+runs of those tasks with the decode loop of release 1.2, three or four at a
+time, at a load average of 15 to 22 from other jobs, so their wall times
+are up to twice their process times. The process times were 257 s for
+formal-trial-select, 36 s for formal-trial-select-bound, 76 s for
+formal-root-search, 68 s for formal-tracker-bounded and 147 s for
+formal-tracker-one.
+formal-trial-select-cover took 155 s, most of it in elaboration,
+formal-tracker-cover 36 s and formal-root-search-cover 40 s.
 
 =========================  ==================================================  ===============  ========
 Target                     Properties                                          Kind             Time
@@ -952,21 +976,56 @@ formal-engine              each context offers its result within               u
                            result only for a loaded job (ResultOwnJob_A,
                            ResultKnownSlot_A), no load into two busy
                            contexts (LoadWithRoom_A)
-formal-tracker             order port and root search port in arrival order    unbounded (PDR)  36 s
-                           (OrderInArrival_A, LocateInArrival_A), decode
-                           flag kept (LocateDecodeFlag_A), a job dispatched
-                           once and only for a tracked frame (LoadTracked_A,
-                           LoadOnce_A) with the rows past l at length 0
-                           (LoadRowsQuiet_A), queues bounded, engine results
-                           always taken (ResultAlwaysTaken_A)
-formal-tracker-bmc         the same at four slots                              bounded,         11 s
+formal-tracker-bounded     order port and evaluator port in arrival order      bounded,         124 s
+                           (OrderInArrival_A, EvalInArrival_A), decode flag    17 clocks
+                           kept (EvalDecodeFlag_A), a decoded frame released
+                           only after the outcome of its last pass, with
+                           that pass (EvalFinal_A, EvalPass_A), engine jobs
+                           once per pass, only for a tracked frame in its
+                           dispatch stage and to one engine at a time
+                           (LoadTracked_A, LoadOnce_A, LoadOneEngine_A), with
+                           the rows past l at length 0 (LoadRowsQuiet_A), a
+                           search job only after the engine result of its
+                           pass, with that pass (LocateAfterResult_A,
+                           LocatePass_A), trial rows and the trial job's
+                           reads only after a failed outcome whose next
+                           trial fits, up to the last row (RowInTrial_A,
+                           TrialReadInTrial_A), rows in order with the last
+                           at row l - 1, one trial job at a time
+                           (RowInOrder_A, RowsOneJob_A), CTX_MOD reads only
+                           in the dispatch or engine stage of the slot's pass
+                           (LoadReadInPass_A), queues bounded, engine results
+                           always taken (ResultAlwaysTaken_A), at two slots
+                           and one or two rows
+formal-tracker-one         the same with one frame in the tracker at a time    bounded,         159 s
+                           (OneFrame_R), which reaches the rows of a first     27 clocks
+                           trial
+formal-tracker-bmc         the same at four slots and up to eight rows         bounded,         33 s
                                                                                10 clocks
-formal-root-search         each job leaves once, in acceptance order, with     unbounded (PDR)  86 s
-                           its slot and decode flag (LeaveInOrder_A,
-                           LeaveDecodeFlag_A), against a shadow of four
-                           jobs, at most two jobs held (TwoJobsHeld_A),
-                           offered within 21 clocks of its acceptance or of
-                           the leave of the job ahead (OfferInBudget_A)
+formal-tracker             the same at two slots and one or two rows, by PDR,  undecided        time-out
+                           which proves OrderInArrival_A, OrderBounded_A,
+                           EvalBounded_A, LoadOneEngine_A and
+                           ResultAlwaysTaken_A and leaves the others open
+                           (a known issue)
+formal-trial-select        one list per close, in close order, with the slot   unbounded (PDR)  485 s
+                           of the close, and no list without a close
+                           (ListInCloseOrder_A), a list held until taken
+                           (ListHeld_A), ``start_pair_ready_o`` only with
+                           ``start_ready_o`` (PairReadyWithReady_A), at most
+                           ``SLOTS`` frames in the unit (FramesBounded_A), at
+                           four slots
+formal-trial-select-bound  the oldest close gets its list within 15 clocks of  bounded,         68 s
+                           its close or of the list ahead being taken, clocks  30 clocks
+                           with a list offered not counted (ListInBudget_A),
+                           at two slots
+formal-root-search         each job's outcome leaves once, in acceptance       unbounded (PDR)  132 s
+                           order, with its slot and pass (LeaveInOrder_A,
+                           LeavePass_A), against a shadow of four jobs, the
+                           cause of a decoded job one of the engine and
+                           search causes (LeaveCause_A), at most two jobs
+                           held (TwoJobsHeld_A), offered within 21 clocks of
+                           its acceptance or of the leave of the job ahead
+                           (OfferInBudget_A)
 formal-error-eval-rows     every row item belongs to the oldest unfinished     unbounded (PDR)  289 s
                            frame, with its slot (RowInOrder_A), at most two
                            frames in the locator (LocatorBounded_A), first
@@ -1012,7 +1071,7 @@ formal-egress-header       each header beat leaves the packer once, in         k
 The cover tasks (``formal-store-cover``, ``formal-ingress-cover``,
 ``formal-ingress-wide-cover``, ``formal-ingress-spare-cover``,
 ``formal-hdr-decoder-cover``, ``formal-syndrome-cover``,
-``formal-engine-cover``, ``formal-tracker-cover``,
+``formal-engine-cover``, ``formal-tracker-cover``, ``formal-trial-select-cover``,
 ``formal-root-search-cover``, ``formal-error-eval-cover``,
 ``formal-egress-cover`` and ``formal-egress-header-cover``) must reach
 every cover point of their checker, so a vacuous assumption fails the run.
@@ -1078,11 +1137,29 @@ DescWaitsOnErasure_C        a drained head frame held back by erasure writes    
 BothContexts_C              both engine contexts past their last word           6
 BothLongest_C               the same with 8 steps in each                       8
 OutOfOrder_C                the later job's result taken first                  6
-AllSlotsTracked_C           every slot in the tracker (pkg_two)                 4
+AllSlotsTracked_C           every slot in the tracker (pkg_two_rows)            4
 TagWrap_C                   the arrival queue wraps                             5
 SecondTurn_C                the arrival queue wraps a second time               8
+FailedFinal_C               a decoded frame released after a failed pass that   13
+                            starts no trial
+TrialRead_C                 the first CTX_TRIAL read of a trial job             14
+TrialRowHeld_C              a trial row held by the erasure unit                22
+TrialRowsSent_C             the last row of a trial job taken                   22
+TrialLoaded_C               the engine job of a trial loaded                    26
+PairStart_C                 first beats in two clocks in a row (selection)      4
+AllSlotsHeld_C (selection)  every slot held by a frame in the selection unit    6
+RingFull_C                  ``start_ready_o`` low with a slot free, the ring    6
+                            full with three frames of 255 columns
+HeldList_C                  a list held under backpressure                      7
+BareList_C                  the list of a close without beats taken             7
+FullList_C                  the list of a frame of 255 columns taken            8
+ListsBackToBack_C           lists taken in two clocks in a row                  8
+SecondTurn_C (selection)    a list leaves at the end of the close queue's       16
+                            second turn
+LongestWait_C (selection)   a close waiting 14 clocks for its list              18
 HeldOffer_C                 a root search offer held under backpressure         3
 BypassLeaves_C              a bypassed job leaves the root search               3
+TrialLeaves_C               the outcome of a trial pass leaves the root search  3
 SecondTurn_C (root)         a job leaves at the end of the checker queue's      10
                             second turn
 DecodeLeaves_C              a decoded job leaves the root search                6
@@ -1117,7 +1194,9 @@ HeaderWordOut_C             a header beat leaves the packer                     
 HeaderAfterLast_C           a header beat right after a frame's tlast           7
 ==========================  ==================================================  =======
 
-Every proof but the tracker's bounded run is unbounded, so each holds over
+Every proof but formal-tracker-bounded, formal-tracker-one,
+formal-tracker-bmc and formal-trial-select-bound is unbounded, so each
+holds over
 every turn of the slots, queues and pointers of its size. The covers show
 that the assumptions let them wrap. The k-induction proofs close through
 invariants (the ``_I`` properties) that tie a shadow of the checker to the
@@ -1147,9 +1226,22 @@ bounded run reached step 17 in 90 s, which is why the egress is proved by
 induction. The evaluator is proved in two parts joined at its row handshake,
 because one PDR run of the whole unit was open at frame 17 after 210 s. The
 content of the header beat is proved in two parts in the same way, joined
-at the packer's input (Section 7.4). The bounded tracker run of 10 clocks
-covers one turn of its four-entry tag queue, which the cover at four slots
-reaches in 7 clocks.
+at the packer's input (Section 7.4).
+
+The first trial of a frame reads CTX_TRIAL at clock 14 at the earliest
+(TrialRead_C), sends its last row at clock 22 (TrialRowsSent_C) and loads
+an engine at clock 26 (TrialLoaded_C). formal-tracker-bounded therefore
+checks pass 0 of every frame, the decision after its outcome and the first
+reads of a trial job with two frames in the tracker, and
+formal-tracker-one the rows of the first trial and its engine load with one
+frame. No bounded run reaches the outcome of a trial. PDR on the tracker's
+properties at two slots and two rows was still open after 21 minutes (task
+``prove``, formal-tracker), and with one frame at a time after 15 minutes
+(task ``passes``). Each further clock of the bounded runs takes about
+twice as long as the clock before at two slots, and one and a half times
+with one frame. The selection unit's bound runs bounded, because PDR was
+still open after 15 minutes at two and at four slots. Its cover reaches
+the longest wait of 14 clocks at clock 18, within the 30 clocks of the run.
 
 7.4 Composition
 ---------------
@@ -1176,12 +1268,23 @@ syndrome unit       descriptors leave in close order, never more than    formal-
                     the closes; context writes only for a frame closed   formal-syndrome-era0,
                     in the unit; without erasures every close leaves     formal-syndrome-bound
                     within 5 clocks once the tracker is ready
-tracker             order port and root search port in arrival order,    formal-tracker
-                    each frame once; engine jobs once per tracked frame
+selection unit      one list per close, in close order, with the slot    formal-trial-select,
+                    of the close, never a list without a close, held     formal-trial-select-bound
+                    until taken; the oldest close's list within 15
+                    clocks of its close or of the list ahead being
+                    taken
+tracker             order port and evaluator port in arrival order,      formal-tracker-bounded,
+                    each frame once; one pass at a time per slot,        formal-tracker-one,
+                    engine jobs once per pass, search jobs after the     formal-tracker-bmc
+                    engine result of their pass, trial rows only in the
+                    slot's trial stage, the release after the final
+                    outcome, the pass carried to the root search and
+                    the evaluator
 engines             each result within its bound, only for a loaded job  formal-engine
-root search         each job leaves once, in acceptance order, with its  formal-root-search
-                    slot and decode flag, within 21 clocks of its
-                    acceptance or of the leave of the job ahead
+root search         each job's outcome once, in acceptance order, with   formal-root-search
+                    its slot and pass and a cause of the engine or the
+                    search, within 21 clocks of its acceptance or of
+                    the leave of the job ahead
 error evaluator     each verdict once, in acceptance order, with the     formal-error-eval-rows,
                     slot of its frame                                    formal-error-eval-verdict
 egress              one status record per frame of the order port, in    formal-egress,
@@ -1195,19 +1298,24 @@ egress              one status record per frame of the order port, in    formal-
 
 The ingress numbers its closes from reset (CloseNumbered_A) in take order
 (CloseInTakeOrder_A). The syndrome unit keeps close order
-(DescInCloseOrder_A), and the tracker keeps arrival order on the order port
-(OrderInArrival_A) and on the root search port (LocateInArrival_A). The root
-search and the evaluator keep acceptance order (LeaveInOrder_A,
-VerdictInOrder_A). The egress therefore receives on its order port the
-frames in ingress order, which it assumes as OrderInArrival_M, and its
-verdicts in the same order, which it assumes as VerdictInOrder_M. From these
-it proves one status record per frame, in order, and the data frames in the
-same order with ``ceil(sum K_r / 16)`` beats each. Order and count therefore
-hold from ingress to egress at the sizes of Section 7.2 (two slots, frames
-of at most four beats, one or two rows, N - K <= 4), for safety: what
-leaves is an in-order prefix of what entered, with nothing lost or
-duplicated in between. That every frame eventually leaves is not proved for
-the whole chain (Section 7.5).
+(DescInCloseOrder_A), and the selection unit gives one list per close in the
+same order (ListInCloseOrder_A). The tracker keeps arrival order on the
+order port (OrderInArrival_A) and on the evaluator port (EvalInArrival_A),
+and releases a decoded frame only after the outcome of its last pass
+(EvalFinal_A). Inside the loop the root search answers each job once, in
+acceptance order, with its slot and pass (LeaveInOrder_A, LeavePass_A). The
+evaluator keeps acceptance order (VerdictInOrder_A). The egress therefore
+receives on its order port the frames in ingress order, which it assumes as
+OrderInArrival_M, and its verdicts in the same order, which it assumes as
+VerdictInOrder_M. From these it proves one status record per frame, in
+order, and the data frames in the same order with ``ceil(sum K_r / 16)``
+beats each. Order and count therefore hold from ingress to egress at the
+sizes of Section 7.2 (two slots, frames of at most four beats, one or two
+rows, N - K <= 4), for safety: what leaves is an in-order prefix of what
+entered, with nothing lost or duplicated in between. Because the tracker's
+link is bounded with the decode loop, the chain past the syndrome unit holds
+only within the tracker's bounds. That every frame eventually leaves is not
+proved for the whole chain (Section 7.5).
 
 Header frames are in every link of the chain. The ingress proofs take
 them with the rest, header error, short-header and disabled-header frames
@@ -1219,13 +1327,13 @@ profile is all zero (Section 7.2). The tracker, root search and evaluator proofs
 restriction on the header flag, which they leave without a load. At the
 egress, header frames are proved with the rest.
 
-Every link is proved unbounded at its reduced size, by PDR or by
-k-induction (Section 7.3): the store, the ingress at one or two rows, at
-three rows and with one spare entry, the syndrome unit, the tracker at two
-slots, the engines, the root search, the evaluator and the egress. The
-only bounded run is formal-tracker-bmc, which repeats the tracker's
-properties at four slots for 10 clocks beside the unbounded proof at two
-slots.
+Every link but the tracker is proved unbounded at its reduced size, by PDR
+or by k-induction (Section 7.3): the store, the ingress at one or two rows,
+at three rows and with one spare entry, the syndrome unit, the selection
+unit's order, the engines, the root search, the evaluator and the egress.
+The tracker is proved bounded, for 17 clocks at two slots, 27 with one
+frame at a time and 10 at four slots, and the selection unit's list bound
+for 30 clocks at two slots.
 
 The content of the header beat is proved in two parts joined at the packer's input, as the
 evaluator is joined at its row handshake. formal-egress-data proves that at
@@ -1280,19 +1388,42 @@ The neighbour assumptions of each link are proved as follows.
   from FirstBeatOfTake_A and CloseInTakeOrder_A in the ingress, TakeFreeSlot_A
   in the store, and the slot staying held until the egress releases it after
   the frame's verdict (SlotReleaseHeld_A in formal-egress).
+- The selection unit takes the beats and closes of the syndrome unit and
+  assumes the same of them as the syndrome unit does (StartWhenClosed_M,
+  BeatInFrame_M, CloseOwnSlot_M, CloseFirstSlot_M), which the ingress
+  proves. Its start contract (StartWhenReady_M), a first beat only in the
+  clock after ``start_ready_o``, or after ``start_pair_ready_o`` when that
+  clock carried a first beat, is kept by the ingress, which grants a first
+  beat only when both units are ready, and no proof gives it. A slot is
+  taken again only once its list has been taken (StartFreeSlot_M,
+  CloseFreeSlot_M), because the syndrome unit takes the list before it
+  offers the frame's descriptor and the slot comes back only after the
+  verdict (SlotReleaseHeld_A). The syndrome unit's side is open. The
+  profile at a first beat passes the commit checks (StartSaneProfile_M), as
+  ProfileSane_M of the ingress, and the trial word keeps the trial rules
+  (StartTrialRules_M), which the register unit and the header decoder
+  enforce and no proof gives (Section 7.5).
 - The tracker assumes distinct tags (DescSlotFree_M), which the store's slot
-  proof and the egress's slot release give. The engines receive only jobs of
-  tracked frames, once each, with the rows past l at length 0
-  (LoadRowsQuiet_A, assumed as JobUnusedRows_M), and get their results taken
-  on every clock (ResultAlwaysTaken_A, assumed as ResultAlwaysTaken_M). Each
-  engine returns each result within its bound and only for a job it holds,
-  which the tracker assumes (ResultLoaded_M).
+  proof and the egress's slot release give, and a decoded frame with a
+  sane profile and no more flags in a row than its redundancy
+  (DescSane_M), the profile from CloseSaneProfile_A and the flag count
+  open. The engines receive only jobs of tracked frames in their dispatch
+  stage, once per pass, with the rows past l at length 0 (LoadRowsQuiet_A,
+  assumed as JobUnusedRows_M), and get their results taken on every clock
+  (ResultAlwaysTaken_A, assumed as ResultAlwaysTaken_M). Each engine
+  returns each result within its bound and only for a job it holds, after
+  the job's last syndrome word, which the tracker assumes
+  (ResultLoaded_M). The root search answers only a job it holds, with its
+  pass (OutcomeSearched_M, from LeaveInOrder_A and LeavePass_A, which give
+  acceptance order as well) and a cause of the engine or the search
+  (OutcomeCause_M, from LeaveCause_A). The erasure unit reports a trial
+  only after its last row (DoneAfterRows_M), which no proof gives.
 - The evaluator's rows task gives the verdict task its inputs
   (RowFirstOpens_A and RowSkipAlone_A, assumed as RowFirstOpens_M and
   RowSkipAlone_M). A decoded job has 1 to ``MAX_ROWS`` rows
   (DecodeRows_M), which follows from CloseSaneProfile_A in the ingress with
-  the decode flag carried by the tracker (LocateDecodeFlag_A) and the root
-  search (LeaveDecodeFlag_A).
+  the decode flag carried by the tracker to the evaluator port
+  (EvalDecodeFlag_A).
 - The egress releases a frame's store beats once, in order, after its reads
   and its verdict (ReleaseInOrder_A), returns each slot once while it is
   held (SlotReleaseHeld_A, SlotReleaseInOrder_A), which the store assumes
@@ -1301,7 +1432,7 @@ The neighbour assumptions of each link are proved as follows.
   store's FramesPerSlot_M.
 - The egress assumes frames on its order port in arrival order with free
   slots (OrderInArrival_M, OrderSlotFree_M). VerdictInOrder_M takes its
-  order from the root search's LeaveInOrder_A and the evaluator's
+  order from the tracker's EvalInArrival_A and the evaluator's
   VerdictInOrder_A. The descriptor fields that it compares with the order
   port, the base, ingress verdict, l and K of each row, and now also the
   header flag, HDR_FIXED, N, cap, erasure enable and policy, are carried
@@ -1322,6 +1453,21 @@ every property of the checkers runs as an assertion (Section 7.6):
 
 * the register unit's profiles passing the commit checks (ProfileSane_M of
   the ingress and OrderProfileLegal_M of the egress);
+* the selection unit's start contract kept by the ingress
+  (StartWhenReady_M), its trial words keeping the trial rules
+  (StartTrialRules_M), and every list taken before its slot is used again,
+  the syndrome unit's side of StartFreeSlot_M and CloseFreeSlot_M;
+* the content of the selection unit's lists, empty lists included, which
+  test-trial_select compares with the model, and the list bound beyond 30
+  clocks from reset (formal-trial-select-bound is bounded);
+* the tracker's properties past 17 clocks at two slots, 27 with one frame
+  in the tracker and 10 at four slots, which leaves every pass after the
+  engine load of a frame's first trial unchecked by a proof
+  (formal-tracker is undecided, Section 7.3);
+* the erasure unit reporting a trial only after its last row
+  (DoneAfterRows_M of the tracker), the engine's result following the
+  job's last syndrome word (ResultLoaded_M) and a decoded frame's flag
+  count within the redundancy of every row (DescSane_M);
 * the syndrome unit keeping ``start_ready`` high until a frame starts, and
   after a start when ``start_pair_ready`` was high (StartReadyKept_M of the
   ingress), which holds because only a start takes an accumulator set and
@@ -1392,7 +1538,10 @@ The header decoder's checker is bound there too, and a later run of
 hdr_random checked StartReadyHeld_A over 327 headers in 169 s.
 Before it was added, 14 header tests of the top level were run once with
 the egress checkers bound, outside the make targets, and passed with 3 to
-270 header beats checked per test.
+270 header beats checked per test. With the decode loop in the top level,
+formal-sva-contention passed with the tracker's pass properties and the
+root search's outcome properties bound, over 60 frames without trials. The
+selection unit's checker binds once the unit is in the top level.
 
 Faults were planted in copies of the RTL, outside ``rtl/``, to show that
 the proofs catch them. They are listed in the next table and are not part of
