@@ -5,9 +5,7 @@
 
 module tk_trial_select_fv
   import tk_pkg::*;
-#(
-  parameter bit ERASURE_EN = 1
-) (
+(
   input logic                          clk_i,
   input logic                          rst_ni,
   input logic                          start_ready_o,
@@ -251,4 +249,4 @@ module tk_trial_select_fv
 
 endmodule
 
-bind tk_trial_select tk_trial_select_fv #(.ERASURE_EN(ERASURE_EN)) u_trial_select_fv (.*);
+bind tk_trial_select tk_trial_select_fv u_trial_select_fv (.*);
