@@ -906,8 +906,9 @@ run of release 1.1 the proof took 86 s and the cover task 21 s.
 The rows of the selection unit, the tracker and the root search are from
 runs of those tasks with the decode loop of release 1.2, three or four at a
 time, at a load average of 15 to 22 from other jobs, so their wall times
-are up to twice their process times. The process times were 257 s for
-formal-trial-select, 36 s for formal-trial-select-bound, 76 s for
+are up to twice their process times. formal-trial-select is from a later
+run at a load average of about 9, with a process time of 160 s, and took
+485 s at 20. The process times were 36 s for formal-trial-select-bound, 76 s for
 formal-root-search, 68 s for formal-tracker-bounded and 147 s for
 formal-tracker-one.
 formal-trial-select-cover took 155 s, most of it in elaboration,
@@ -1007,7 +1008,7 @@ formal-tracker             the same at two slots and one or two rows, by PDR,  u
                            EvalBounded_A, LoadOneEngine_A and
                            ResultAlwaysTaken_A and leaves the others open
                            (a known issue)
-formal-trial-select        one list per close, in close order, with the slot   unbounded (PDR)  485 s
+formal-trial-select        one list per close, in close order, with the slot   unbounded (PDR)  176 s
                            of the close, and no list without a close
                            (ListInCloseOrder_A), a list held until taken
                            (ListHeld_A), ``start_pair_ready_o`` only with
