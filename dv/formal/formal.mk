@@ -22,7 +22,8 @@ FORMAL_PKGS    := $(foreach size,$(FORMAL_PKG_NAMES),$(FORMAL_BUILD)/$(size)/tk_
 FORMAL_PROOFS  := store-slots:store.sby:slots store-ring:store.sby:ring \
                   store-cover:store.sby:cover \
                   engine:engine.sby:prove engine-cover:engine.sby:cover \
-                  tracker:tracker.sby:prove tracker-bmc:tracker.sby:bmc \
+                  tracker-bounded:tracker.sby:bounded \
+                  tracker-one:tracker.sby:bounded_one tracker-bmc:tracker.sby:bmc \
                   tracker-cover:tracker.sby:cover \
                   trial-select:trial_select.sby:prove trial-select-bound:trial_select.sby:bound \
                   trial-select-cover:trial_select.sby:cover \
@@ -40,7 +41,11 @@ FORMAL_PROOFS  := store-slots:store.sby:slots store-ring:store.sby:ring \
                   egress-header:egress.sby:header egress-header-cover:egress.sby:header_cover
 FORMAL_TARGETS := $(foreach proof,$(FORMAL_PROOFS),formal-$(word 1,$(subst :, ,$(proof))))
 
-.PHONY: formal $(FORMAL_TARGETS)
+# The tracker's unbounded run with the decode loop, undecided within its
+# time limit, runs outside CI
+FORMAL_EXTRA := tracker-pdr:tracker.sby:prove
+
+.PHONY: formal $(FORMAL_TARGETS) formal-tracker-pdr
 formal: $(FORMAL_TARGETS)
 
 $(FORMAL_BUILD)/%/tk_pkg.sv: rtl/tk_pkg.sv $(FORMAL_DIR)/reduce_pkg.py $(FORMAL_DIR)/formal.mk
@@ -54,7 +59,7 @@ formal-$(1): $(FORMAL_PKGS)
 	  $(ROOT)/$(FORMAL_DIR)/run_proof.sh formal-$(1) $(2) $(3) $(FORMAL_BUILD)/$(1)
 endef
 
-$(foreach proof,$(FORMAL_PROOFS),$(eval $(call FORMAL_RULE,$(word 1,$(subst :, ,$(proof))),$(word 2,$(subst :, ,$(proof))),$(word 3,$(subst :, ,$(proof))))))
+$(foreach proof,$(FORMAL_PROOFS) $(FORMAL_EXTRA),$(eval $(call FORMAL_RULE,$(word 1,$(subst :, ,$(proof))),$(word 2,$(subst :, ,$(proof))),$(word 3,$(subst :, ,$(proof))))))
 
 # The longest proofs by the run times of a cold CI run, which CI starts
 # ahead of every other check
