@@ -14,8 +14,10 @@ COV_TIMEOUT  ?= 120
 
 # Every test that simulates RTL, as make test runs it. test-measure-decode is
 # left out to save its 32 shards, and its profile (l = 4, RS(255,223), cap 25)
-# also runs in above_cap.
-COV_SKIP     := test-model test-measure-decode
+# also runs in above_cap. The trial decode shards are left out for the same
+# reason, and both of their profiles run in trial_galois.
+COV_SKIP     := test-model test-measure-decode test-measure-trial-decode-l1 \
+                test-measure-trial-decode-l4
 COV_TESTS     = $(filter-out $(COV_SKIP),$(TEST_TARGETS))
 
 # The models first and the longest runs next, in the order of make test
