@@ -80,10 +80,13 @@ module tk_errata_locator
     return !decode || (cause != CAUSE_NONE);
   endfunction
 
-  // e_k of the frame's last pass, 0 for pass 0
+  // e_k of the frame's last pass, 0 for pass 0. Pass 0 reads a zero entry
+  // below the list, so the index never leaves the array.
   function automatic logic [LEN_W-1:0] trial_erase(
       input logic [TRIAL_W-1:0] pass, input logic [MAX_TRIALS-1:0][LEN_W-1:0] taken);
-    return (pass == '0) ? '0 : taken[pass-TRIAL_W'(1)];
+    logic [MAX_TRIALS:0][LEN_W-1:0] erase;
+    erase = {taken, LEN_W'(0)};
+    return erase[pass];
   endfunction
 
   // Multiply by four factors, one multiply and a five-input sum per tap

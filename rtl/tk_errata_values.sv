@@ -97,6 +97,15 @@ module tk_errata_values
     return sum[COL_W-1:0] + COL_W'(sum[COL_W]);
   endfunction
 
+  // e_k of the frame's last pass, 0 for pass 0. Pass 0 reads a zero entry
+  // below the list, so the index never leaves the array.
+  function automatic logic [LEN_W-1:0] trial_erase(
+      input logic [TRIAL_W-1:0] pass, input logic [MAX_TRIALS-1:0][LEN_W-1:0] taken);
+    logic [MAX_TRIALS:0][LEN_W-1:0] erase;
+    erase = {taken, LEN_W'(0)};
+    return erase[pass];
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Declarations
   // ---------------------------------------------------------------------------
@@ -206,7 +215,7 @@ module tk_errata_values
         frame_decode_q <= frame_i.decode;
         frame_sd_q     <= frame_i.sd;
         frame_pass_q   <= frame_i.pass;
-        frame_trial_q  <= (frame_i.pass == '0) ? '0 : frame_i.sd.taken[frame_i.pass-TRIAL_W'(1)];
+        frame_trial_q  <= trial_erase(frame_i.pass, frame_i.sd.taken);
         located_place_q <= located_place_i;
         trial_place_q   <= trial_place_i;
       end
