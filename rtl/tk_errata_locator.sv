@@ -131,6 +131,7 @@ module tk_errata_locator
   col_t [FRAMES-1:0][MAX_PARITY-1:0]              trial_col_q;
   logic [FRAMES-1:0][MAX_PARITY-1:0][PLACE_W-1:0] located_place_q;
   logic [FRAMES-1:0][MAX_PARITY-1:0][PLACE_W-1:0] trial_place_q;
+  logic                                           pack_write_q;
   logic                                           pack_busy_q;
   logic                                           pack_frame;
   col_t [MAX_PARITY-1:0]                          pack_col_d;
@@ -148,7 +149,7 @@ module tk_errata_locator
         end
       end
     end
-    if (pack_load) begin
+    if (pack_write_q) begin
       trial_col_q[pack_frame] <= pack_col_d;
     end
     for (int f = 0; f < FRAMES; f++) begin
@@ -336,43 +337,58 @@ module tk_errata_locator
   // Trial list of a trial frame, ahead of its rows
   // ---------------------------------------------------------------------------
   // The two CTX_TRIAL words reach the head of the FIFO first. The load clock
-  // packs the columns of levels 1 to k, and the next clock compares them with
-  // the located columns for the roots and the places in the column list.
-  logic                         pack_done_q;
-  logic [MAX_PARITY-1:0]        trial_located_q;
-  sym_t [MAX_PARITY-1:0]        trial_root_q;
-  logic [MAX_PARITY-1:0]        trial_located_d;
-  sym_t [MAX_PARITY-1:0]        trial_root_d;
-  col_t [MAX_PARITY-1:0]        pack_col;
-  logic [MAX_PARITY-1:0]        pack_taken;
+  // pops both, marks the entries of levels 1 to k and counts the marked
+  // entries ahead of each one. The write clock packs the columns, and the
+  // clock after compares them with the located columns for the roots and the
+  // places in the column list.
+  logic                               pack_done_q;
+  col_t [MAX_PARITY-1:0]              pack_list_q;
+  logic [MAX_PARITY-1:0]              pack_taken_q;
+  logic [MAX_PARITY-1:0][PLACE_W-1:0] pack_placed_q;
+  logic [MAX_PARITY-1:0]              trial_located_q;
+  sym_t [MAX_PARITY-1:0]              trial_root_q;
+  logic [MAX_PARITY-1:0]              trial_located_d;
+  sym_t [MAX_PARITY-1:0]              trial_root_d;
+  col_t [MAX_PARITY-1:0]              pack_col;
+  logic [MAX_PARITY-1:0]              pack_taken;
+  logic [MAX_PARITY-1:0][PLACE_W-1:0] pack_placed_d;
 
   assign pack_frame       = split_frame_q;
   assign pack_col         = trial_col_q[pack_frame];
   assign split_rows_ready = !split_trial || split_skip || pack_done_q;
   assign pack_load        = split_active && split_trial && !split_skip && !pack_done_q
-                         && !pack_busy_q && (fifo_count_q >= CREDIT_W'(2));
+                         && !pack_write_q && !pack_busy_q && (fifo_count_q >= CREDIT_W'(2));
 
-  // Each prefix count is a tree of its own, to keep a chain of 32 adders out
-  // of the load clock
+  // Level mask and prefix counts, one tree per entry
   always_comb begin
-    col_t [MAX_PARITY-1:0]              list_col;
     logic [MAX_PARITY-1:0][TRIAL_W-1:0] list_level;
-    logic [MAX_PARITY-1:0][LEN_W-1:0]   placed;
 
-    list_col   = fifo_first;
     list_level = fifo_second[MAX_PARITY*TRIAL_W/SYM_W-1:0];
-
     for (int i = 0; i < MAX_PARITY; i++) begin
       pack_taken[i] = (list_level[i] != '0) && (list_level[i] <= split_pass);
     end
     for (int i = 0; i < MAX_PARITY; i++) begin
-      placed[i] = LEN_W'($countones(pack_taken & ((MAX_PARITY'(1) << i) - MAX_PARITY'(1))));
+      pack_placed_d[i] = PLACE_W'($countones(pack_taken & ((MAX_PARITY'(1) << i)
+                                                           - MAX_PARITY'(1))));
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pack_load) begin
+      pack_list_q   <= fifo_first;
+      pack_taken_q  <= pack_taken;
+      pack_placed_q <= pack_placed_d;
+    end
+  end
+
+  // Packed columns
+  always_comb begin
     for (int k = 0; k < MAX_PARITY; k++) begin
       pack_col_d[k] = '0;
       for (int i = k; i < MAX_PARITY; i++) begin
-        if (pack_taken[i] && (placed[i] == LEN_W'(k)) && (LEN_W'(k) < split_trial_count)) begin
-          pack_col_d[k] = pack_col_d[k] | list_col[i];
+        if (pack_taken_q[i] && (pack_placed_q[i] == PLACE_W'(k))
+            && (LEN_W'(k) < split_trial_count)) begin
+          pack_col_d[k] = pack_col_d[k] | pack_list_q[i];
         end
       end
     end
@@ -417,10 +433,12 @@ module tk_errata_locator
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pack_busy_q <= 1'b0;
-      pack_done_q <= 1'b0;
+      pack_write_q <= 1'b0;
+      pack_busy_q  <= 1'b0;
+      pack_done_q  <= 1'b0;
     end else begin
-      pack_busy_q <= pack_load;
+      pack_write_q <= pack_load;
+      pack_busy_q  <= pack_write_q;
       if (split_load && split_last) begin
         pack_done_q <= 1'b0;
       end else if (pack_busy_q) begin
