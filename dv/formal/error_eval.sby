@@ -47,6 +47,7 @@ cutpoint w:u_locator.fifo_q w:u_locator.root_q w:u_locator.pair_sum_q w:u_locato
 cutpoint w:u_locator.quad_q w:u_locator.build_quad_q w:u_locator.gamma_q w:u_locator.omega_half_q
 cutpoint w:u_values.located_erased_q
 cutpoint w:u_locator.trial_col_q w:u_locator.trial_root_q w:u_locator.trial_located_q
+cutpoint w:u_locator.pack_list_q w:u_locator.pack_taken_q w:u_locator.pack_placed_q
 cutpoint w:u_locator.located_place_q w:u_locator.trial_place_q
 opt_clean
 splitcells
