@@ -1911,9 +1911,14 @@ each row, in ``ceil(L/4) + ceil((f_r + e_k)/4)`` issue clocks. The value of
 a flagged symbol goes to the erasure values as before. The value of a trial
 column goes to the column's entry in the column list, in every row. The
 trial columns are not subject to the zero check, as erased columns are not.
-A located column that is also a trial column is erased in every row, so it
-fails the zero check like a located column flagged in every row, and the
-failure is final.
+A located column that is also a trial column is erased in every row. The
+errata locator of each row then holds the column's factor once, although
+Lambda and the erasure locator of the modified syndromes each hold it, so
+the product of the syndromes and the errata locator keeps a nonzero tail
+above the locator's degree. The frame therefore fails the consistency check
+(cause 11) ahead of the zero check, and the failure is final. Only a frame
+whose tail vanishes in every row reaches the zero check, which it then
+fails.
 
 The column list holds the located and the trial columns in descending
 column order, each with a value per row (0 for a located column in a row
@@ -1925,23 +1930,27 @@ lists. The egress applies the list as today. At l = 8 with ``e_3 = 24`` and
 ``L <= 7`` a row takes 9 clocks in the value unit, 72 for the frame, within
 the 100 clocks of Section 6.
 
-The locator takes ``e_k`` from ``taken[k-1]`` of the descriptor. It packs
-the trial columns in the clock that takes both CTX_TRIAL words from its
-response FIFO, and compares them with the located columns in the next clock,
-which gives the factor roots of the trial columns, the located columns that
-are trial columns and the places of both lists. The rows of a trial frame
-therefore start two clocks later than those of a frame decoded on pass 0.
+The locator takes ``e_k`` from ``taken[k-1]`` of the descriptor. In the
+clock that takes both CTX_TRIAL words from its response FIFO, it marks the
+entries of levels 1 to ``k`` and registers the columns of the list with,
+for each entry, the number of marked entries ahead of it. In the next clock
+it packs the trial columns by those numbers. In the clock after, it compares
+them with the located columns, which gives the factor roots of the trial
+columns, the located columns that are trial columns and the places of both
+lists. The rows of a trial frame therefore start three clocks later than
+those of a frame decoded on pass 0. The prefix count and the packing take a
+clock each because together they miss the clock at the slow corner.
 The places are kept with each of the two frames of the locator and copied
 by the value unit with the first row. The value unit writes every value
 with its column into its place, so an entry is filled by the rows in which
 its column is not erased. A located column erased in every row leaves its
-entry empty, which is harmless because the frame fails the zero check. A
+entry empty, which is harmless because the frame fails in the evaluator. A
 corrected frame has ``L + e_k`` entries, which is the count of its verdict,
 and the verdict carries the frame's last pass.
 
 ``test-eval`` serves the CTX_TRIAL words from its own context store and
 checks every trial frame against ``tkm::decide_trial``. At l = 8, N = 255,
-K = 223 in trial 3 with ``e_3 = 24`` and ``L = 7`` it measures 94 clocks
+K = 223 in trial 3 with ``e_3 = 24`` and ``L = 7`` it measures 95 clocks
 from job to verdict, and a frame every 78 clocks back to back.
 
 10.6 Outcomes and statistics
@@ -2176,7 +2185,8 @@ The tests must reach the following cases.
   context store busy (DR-28).
 - A row without flags in a trial, in a slot whose previous frame left a
   CTX_ERASED word for that row.
-- A located column that is also a trial column, which fails the zero check.
+- A located column that is also a trial column, which fails the consistency
+  check ahead of the zero check.
 - Flags that bring ``t_f`` below ``c_k``, so a trial runs with the radius
   ``t_f``.
 - Closes without beats, closes that are not ok and frames with TRIALS = 0
