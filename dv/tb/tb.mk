@@ -499,6 +499,12 @@ TB_TRIAL_PERIOD_l1 := --rows 1 --t-min 1 --t 16 --every 32 --t-deep 24 --count 1
                       --rate-min 0.75
 TB_TRIAL_RATES     := l8 l1
 
+# The same period runs with header frames, HDR_TRIAL holding the trial word.
+# Each header frame adds its two header beats to the ingress and HDR_LATENCY
+# + 2 clocks to the time it holds its slot and its store beats.
+TB_TRIAL_HDR_RATE_l8 := --header $(TB_TRIAL_PERIOD_l8)
+TB_TRIAL_HDR_RATE_l1 := --header $(TB_TRIAL_PERIOD_l1)
+
 # Decode rate with ideal REL, one shard of 1,000 frames per t: t 17 to 24 at
 # l = 1 (about 20,000 clocks a shard) and t 26 to 30 at l = 4 (about
 # 70,000). Miscorrections with uninformative REL, 8 x 2,500 = 20,000 frames
@@ -573,6 +579,7 @@ measure-trial-miscorrect-model: $(TB_TRIAL_MODEL_SHARDS)
 
 TB_TRIAL_MEASURES := $(foreach r,$(TB_TRIAL_RATES),test-measure-trial-rate-$(r)) \
                      $(foreach r,$(TB_TRIAL_RATES),test-measure-trial-period-$(r)) \
+                     $(foreach r,$(TB_TRIAL_RATES),test-measure-trial-hdr-rate-$(r)) \
                      test-measure-trial-decode-l1 test-measure-trial-decode-l4
 TEST_TARGETS += $(TB_TRIAL_MEASURES)
 .PHONY: $(TB_TRIAL_MEASURES)
@@ -584,6 +591,10 @@ $(foreach r,$(TB_TRIAL_RATES),test-measure-trial-rate-$(r)): test-measure-trial-
 $(foreach r,$(TB_TRIAL_RATES),test-measure-trial-period-$(r)): test-measure-trial-period-%: $(TB_BIN)
 	@$(RUN_TEST) $@ $(TB_TIMEOUT) $(TB_BIN) --test measure_trial_rate --name $@ \
 	  $(TB_TRIAL_PERIOD_$*) --seed 1 $(call TB_PLUSARGS,1)
+
+$(foreach r,$(TB_TRIAL_RATES),test-measure-trial-hdr-rate-$(r)): test-measure-trial-hdr-rate-%: $(TB_BIN)
+	@$(RUN_TEST) $@ $(TB_TIMEOUT) $(TB_BIN) --test measure_trial_rate --name $@ \
+	  $(TB_TRIAL_HDR_RATE_$*) --seed 1 $(call TB_PLUSARGS,1)
 
 test-measure-trial-decode-l1: $(TB_TRIAL_SHARDS_l1)
 	@$(RUN_TEST) $@ 60 sh -c '$(TB_TRIAL_SUMMARY) decode $^ \

@@ -39,6 +39,7 @@ struct TrialOptions {
   double      rate_min = 0.0;
   bool        formula = false;
   bool        model_fast = false;
+  bool        header = false;
   Reliability reliability = Reliability::kIdeal;
   std::vector<std::string> gen_files;
 };
@@ -84,10 +85,14 @@ tkm::Profile target_profile(int rows) {
   return prof;
 }
 
-Frame trial_frame(Rng& rng, int profile, const tkm::Profile& prof, int t, Reliability kind) {
+// A header frame when header_errors is 0 or more, with that many header
+// symbols in error
+Frame trial_frame(Rng& rng, int profile, const tkm::Profile& prof, int t, Reliability kind,
+                  int header_errors = -1) {
   Frame frame = clean_frame(rng, profile, prof);
   if (t > 0) add_column_errors(rng, frame, t, all_rows(prof.rows), false);
   set_reliability(rng, frame, kind);
+  if (header_errors >= 0) set_header(rng, frame, header_errors);
   build_beats(rng, frame);
   return frame;
 }
@@ -224,6 +229,8 @@ void test_trial_random(Env& env, const TrialOptions& options) {
 // trials.
 struct TrialCost {
   int    beats = 0;
+  int    in_beats = 0;
+  int    delay = 0;
   int    steps = 0;
   int    rows = 0;
   int    info_beats = 0;
@@ -244,8 +251,15 @@ int trial_overhead(int rows) {
   return 36 + (8 * (rows - 1) + 6) / 7;
 }
 
-// Frames without flags, which every trial measurement sends
-TrialCost trial_cost(const tkm::Profile& prof, int trials_run) {
+// Header decoder figures of tk_pkg
+constexpr int kHdrLatency = 19;
+constexpr int kHdrGap     = 4;
+
+// Frames without flags, which every trial measurement sends. A header frame
+// takes two more ingress beats, and its data reaches the syndrome unit
+// HDR_LATENCY + 2 clocks later counted from its first beat, which holds its
+// slot and its store beats that much longer (architecture section 9.3).
+TrialCost trial_cost(const tkm::Profile& prof, int trials_run, bool header = false) {
   TrialCost cost;
   const int rows = prof.rows;
   int info = 0;
@@ -255,6 +269,8 @@ TrialCost trial_cost(const tkm::Profile& prof, int trials_run) {
   }
   cost.rows = rows;
   cost.beats = (rows * prof.length + 15) / 16;
+  cost.in_beats = cost.beats + (header ? tkm::kHdrBeats : 0);
+  cost.delay = header ? kHdrLatency + tkm::kHdrBeats : 0;
   cost.info_beats = (info + 15) / 16;
   cost.groups = (prof.length + 31) / 32;
   const bool in_use = prof.trial.count > 0;
@@ -283,6 +299,7 @@ struct TrialPeriod {
   double store = 0.0;
   double era = 0.0;
   double ctx = 0.0;
+  double header = 0.0;
   int    frames = 0;
 
   void compute(const std::vector<TrialCost>& costs, int engines) {
@@ -290,7 +307,8 @@ struct TrialPeriod {
     frames = int(n);
     if (n == 0) return;
     for (const TrialCost& cost : costs) {
-      beats += cost.beats;
+      beats += cost.in_beats;
+      header += cost.delay > 0 ? kHdrGap : 0.0;
       engine += cost.contexts / (2.0 * engines);
       root += cost.passes * std::max(double(cost.groups), (cost.groups + 4) / 2.0);
       era += cost.era;
@@ -301,36 +319,37 @@ struct TrialPeriod {
     std::vector<double> start(n), verdict(n), egress(n);
     for (size_t i = 0; i < n; ++i) {
       const TrialCost& cost = costs[i];
-      start[i] = i == 0 ? 0.0 : start[i - 1] + costs[i - 1].beats;
+      start[i] = i == 0 ? 0.0 : start[i - 1] + costs[i - 1].in_beats;
       if (i >= 16) start[i] = std::max(start[i], verdict[i - 16] + 2.0);
-      verdict[i] = start[i] + cost.beats + 2.0 * cost.steps + 8.0 * cost.rows + 40.0 + cost.hold +
-                   cost.trial_time;
+      verdict[i] = start[i] + cost.in_beats + cost.delay + 2.0 * cost.steps + 8.0 * cost.rows +
+                   40.0 + cost.hold + cost.trial_time;
       if (i >= 1) verdict[i] = std::max(verdict[i], verdict[i - 1] + 1.0);
       if (i >= 2) verdict[i] = std::max(verdict[i], egress[i - 2]);
       egress[i] = (i >= 1 ? std::max(verdict[i], egress[i - 1]) : verdict[i]) + cost.info_beats;
     }
-    slot = start[n - 1] + costs[n - 1].beats - start[0];
+    slot = start[n - 1] + costs[n - 1].in_beats - start[0];
 
-    // Ring of 896 beats, released in arrival order
+    // Ring of 896 beats, released in arrival order. Header beats take no
+    // place in the ring.
     std::vector<double> first(n), release(n);
     for (size_t i = 0; i < n; ++i) {
       const TrialCost& cost = costs[i];
       const size_t fit = size_t(896 / cost.beats + 1);
-      first[i] = i == 0 ? 0.0 : first[i - 1] + costs[i - 1].beats;
+      first[i] = i == 0 ? 0.0 : first[i - 1] + costs[i - 1].in_beats;
       if (i >= fit) first[i] = std::max(first[i], release[i - fit] + 3.0);
-      release[i] = first[i] + 2.0 * cost.beats + 2.0 * cost.steps + 60.0 + cost.hold +
-                   cost.trial_time;
+      release[i] = first[i] + 2.0 * cost.beats + 2.0 * cost.steps + 60.0 + cost.delay +
+                   cost.hold + cost.trial_time;
       if (i >= 1) release[i] = std::max(release[i], release[i - 1] + cost.info_beats);
     }
-    store = first[n - 1] + costs[n - 1].beats - first[0];
+    store = first[n - 1] + costs[n - 1].in_beats - first[0];
   }
-  double total() const { return std::max({beats, engine, slot, root, store, era, ctx}); }
+  double total() const { return std::max({beats, engine, slot, root, store, era, ctx, header}); }
   double period() const { return frames ? total() / frames : 0.0; }
   void print(const std::string& label) const {
     std::printf("PERIOD %s formula: %.1f cycles per frame (beats %.0f, engines %.0f, slots %.0f, "
-                "root search %.0f, store %.0f, erasure unit %.0f, context store %.0f over %d "
-                "frames)\n",
-                label.c_str(), period(), beats, engine, slot, root, store, era, ctx, frames);
+                "root search %.0f, store %.0f, erasure unit %.0f, context store %.0f, header "
+                "decoder %.0f over %d frames)\n",
+                label.c_str(), period(), beats, engine, slot, root, store, era, ctx, header, frames);
   }
 };
 
@@ -342,21 +361,41 @@ struct TrialPeriod {
 // --every n one frame in n has --t-deep errors instead, sent in the middle of
 // each group, and the run must keep --rate-min of one beat per clock, its
 // period within 10 % of the formula, and those frames within
-// --deep-latency-max. Without it no stall is allowed.
+// --deep-latency-max. Without it no stall is allowed. --header sends header
+// frames of the same code with the trial word in HDR_TRIAL, and header
+// symbols in error at the rate 28/255.
 void measure_trial_rate(Env& env, const TrialOptions& options) {
   require(env, env.erasure_built, "trial measurements need a build with erasures");
   const int rows = options.rows;
+  const bool header = options.header;
   const tkm::Profile prof = target_profile(rows);
   require(env, prof.trial.count == 3, "no target trial word for l = " + std::to_string(rows));
-  commit_ok(env, 1, prof);
+  if (header) {
+    env.write_hdr_cfg(tkm::HdrCfg{1, 63, 0, 0});
+    env.write_hdr_trial(prof.trial);
+  } else {
+    commit_ok(env, 1, prof);
+  }
   const int frames = options.count > 0 ? options.count : 2000;
   const int t = options.t >= 0 ? options.t : prof.cap;
   const int t_min = options.t_min >= 0 ? options.t_min : t;
   const int every = options.every;
+  int header_errors = 0;
+  int worst_header = 0;
   for (int i = 0; i < frames; ++i) {
     const bool deep = every > 0 && i % every == every / 2;
     const int errors = deep ? options.t_deep : uniform(env.rng, t_min, t);
-    Frame frame = trial_frame(env.rng, 1, prof, errors, options.reliability);
+    // Header errors past the header code's radius would lose the frame, so
+    // the draw is limited to it
+    int symbols = -1;
+    if (header) {
+      symbols = 0;
+      for (int s = 0; s < tkm::kHdrLength; ++s) symbols += chance(env.rng, 28.0 / 255.0) ? 1 : 0;
+      symbols = std::min(symbols, tkm::kHdrT);
+      header_errors += symbols;
+      worst_header = std::max(worst_header, symbols);
+    }
+    Frame frame = trial_frame(env.rng, 1, prof, errors, options.reliability, symbols);
     if (deep) frame.must_decode = true;
     env.send(frame);
   }
@@ -382,7 +421,7 @@ void measure_trial_rate(Env& env, const TrialOptions& options) {
   int deep_count = 0;
   env.on_frame_done = [&](const Pending& pending) {
     const tkm::Status st = tkm::unpack_status(pending.status);
-    costs.push_back(trial_cost(prof, st.trial));
+    costs.push_back(trial_cost(prof, st.trial, header));
     const uint64_t latency = pending.last_out_cycle - pending.last_in_cycle;
     sum += double(latency);
     if (every > 0 && pending.frame.errors == options.t_deep) {
@@ -398,7 +437,8 @@ void measure_trial_rate(Env& env, const TrialOptions& options) {
 
   const uint64_t span = beats ? last - first + 1 : 0;
   const double rate = span ? double(beats) / double(span) : 0.0;
-  const std::string label = "l " + std::to_string(rows) + " N 255 K 223";
+  const std::string label = std::string(header ? "header " : "") + "l " + std::to_string(rows) +
+                            " N 255 K 223";
   std::printf("RATE %s trials (%d, %d), (%d, %d), (%d, %d), t %d to %d", label.c_str(),
               prof.trial.erase[0], prof.trial.cap[0], prof.trial.erase[1], prof.trial.cap[1],
               prof.trial.erase[2], prof.trial.cap[2], t_min, t);
@@ -406,6 +446,14 @@ void measure_trial_rate(Env& env, const TrialOptions& options) {
   std::printf(": %d frames, %llu beats in %llu cycles, %.3f beats per cycle, %llu stall cycles\n",
               frames, (unsigned long long)beats, (unsigned long long)span, rate,
               (unsigned long long)stalls);
+  const uint64_t header_beats = header ? uint64_t(frames) * tkm::kHdrBeats : 0;
+  if (header) {
+    std::printf("RATE %s: %llu header beats, %.3f data beats per cycle, %d header symbol errors, "
+                "at most %d in one header\n",
+                label.c_str(), (unsigned long long)header_beats,
+                span ? double(beats - header_beats) / double(span) : 0.0, header_errors,
+                worst_header);
+  }
   print_trials(env, "RATE");
   std::printf("LATENCY %s: worst %llu cycles, mean %.1f cycles", label.c_str(),
               (unsigned long long)worst, costs.empty() ? 0.0 : sum / double(costs.size()));
@@ -425,6 +473,9 @@ void measure_trial_rate(Env& env, const TrialOptions& options) {
   std::printf("PERIOD %s: %.1f cycles per frame measured\n", label.c_str(), measured);
 
   require(env, env.tally.miscorrected == 0, "a frame was miscorrected");
+  if (header) {
+    require(env, env.tally.outcome[tkm::kOutFailed] == 0, "a header frame failed");
+  }
   if (options.latency_max > 0) {
     require(env, worst <= uint64_t(options.latency_max),
             "latency " + std::to_string(worst) + " above " + std::to_string(options.latency_max));
@@ -566,6 +617,8 @@ int run_trial_test(int argc, char** argv) {
       options.formula = true;
     } else if (arg == "--model-fast") {
       options.model_fast = true;
+    } else if (arg == "--header") {
+      options.header = true;
     } else if (arg == "--reliability") {
       options.reliability =
           value() == "uninformative" ? Reliability::kUninformative : Reliability::kIdeal;
