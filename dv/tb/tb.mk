@@ -103,7 +103,7 @@ TB_TRIAL_CORNER_TESTS := trial_ties trial_equal_rel trial_candidates trial_no_fi
                          trial_flag_radius trial_never trial_queue trial_erasure_busy \
                          trial_store_busy trial_backpressure trial_stale_erased trial_empty_lists \
                          trial_commit_live hdr_trial hdr_trial_mix trial_erasures_off trial_reset \
-                         trial_reset_l4 trial_options
+                         trial_reset_l4 trial_options trial_slot_reuse
 
 TB_TESTS     := regs_reset regs_rw regs_commit irq clean below_tg galois galois_hetero \
                 galois_erasures beyond_root beyond_tg reorder contention above_cap proportional \

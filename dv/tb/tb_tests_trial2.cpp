@@ -5,6 +5,7 @@
 
 #include <algorithm>
 #include <array>
+#include <cstdint>
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
@@ -1424,6 +1425,219 @@ void test_trial_empty_lists(Env& env, const TrialOptions& options) {
   finish(env, tracker, options.name);
 }
 
+// Bypass frames, whose descriptors do not wait for their empty lists, mixed
+// behind N = 255 frames with trials in use, with flags in every row and trial
+// jobs on the context store. Each bypass frame's slot comes back soon after
+// its close, and the selection unit's assertions fire if a slot is taken
+// again before its list has been taken.
+enum class Bypass { kProfileError, kHeaderOff, kShort, kLong, kNoTrials, kSmall, kCount };
+
+const char* bypass_name(Bypass kind) {
+  switch (kind) {
+    case Bypass::kProfileError: return "profile error";
+    case Bypass::kHeaderOff:    return "header with headers off";
+    case Bypass::kShort:        return "short frame";
+    case Bypass::kLong:         return "long frame";
+    case Bypass::kNoTrials:     return "TRIALS 0";
+    case Bypass::kSmall:        return "l = 1, N = 32 with trials";
+    default:                    return "";
+  }
+}
+
+// Every frame in arrival order. A list is taken no earlier than the
+// selection unit's pipeline allows with the output ready (architecture
+// section 10.2): the pass starts 4 clocks after the close once the frames
+// ahead have issued their groups, the list leaves 3 clocks after the last
+// group and a list with trials in use takes one more clock for its second
+// write.
+struct FrameTiming {
+  int      kind = -1;
+  bool     listed = false;
+  int      groups = 1;
+  uint64_t close = 0;
+  uint64_t status = 0;
+  int64_t  taken = 0;
+};
+
+void test_trial_slot_reuse(Env& env, const TrialOptions& options) {
+  const tkm::Profile deep = trial_profile(1, 255, {223}, 16, {{8, 8}, {16, 4}, {24, 0}});
+  const tkm::Profile flagged = trial_profile(8, 255, {223}, 28, {{8, 21}, {16, 14}, {24, 7}});
+  tkm::Profile dense = make_profile(8, 48, {32}, -1, 0);
+  dense.erasure_en = 1;
+  tkm::Profile plain = make_profile(1, 32, {24}, -1, 0);
+  plain.erasure_en = 1;
+  const tkm::Profile small = trial_profile(1, 32, {24}, -1, {{2, 3}, {4, 2}});
+  const tkm::Profile* profs[6] = {nullptr, &deep, &flagged, &dense, &plain, &small};
+  for (int id = 1; id <= 5; ++id) commit_ok(env, id, *profs[id]);
+  env.write_hdr_cfg(tkm::HdrCfg{});
+  Tracker tracker;
+  env.watchdog_limit = 50000;
+
+  // Starts seen at the ingress, and the close and status record of every
+  // bypass frame
+  std::vector<uint64_t> starts;
+  bool in_frame = false;
+  env.sample_hook = [&](const PinsOut& out) {
+    if (!env.active()) return;
+    const PinsIn& in = env.pins_in();
+    if (!in.dec_in_tvalid || !out.dec_in_tready) return;
+    if (!in_frame) starts.push_back(env.cycles);
+    in_frame = !in.dec_in_tlast;
+  };
+  std::vector<FrameTiming> timings;
+  std::map<std::string, Bypass> kinds;
+  env.on_frame_done = [&](const Pending& pending) {
+    tracker.done(env, pending);
+    FrameTiming timing;
+    const auto found = kinds.find(pending.frame.name);
+    if (found != kinds.end()) timing.kind = int(found->second);
+    timing.listed = pending.frame.kind == Kind::kGood && pending.committed &&
+                    pending.prof.trial.count > 0;
+    timing.groups = timing.listed ? (pending.prof.length + 31) / 32 : 1;
+    timing.close = pending.last_in_cycle;
+    timing.status = pending.status_cycle;
+    timings.push_back(timing);
+  };
+
+  uint64_t serial = 0;
+  auto judged = [&](Frame frame, int id) {
+    build_beats(env.rng, frame);
+    const Verdict v = judge(env, committed(id, *profs[id]), frame);
+    send(env, tracker, frame, &v);
+  };
+  auto bypass = [&](Bypass kind) {
+    Frame frame;
+    const int id = chance(env.rng, 0.5) ? 1 : 5;
+    switch (kind) {
+      case Bypass::kProfileError:
+        frame = noise_frame(env.rng, uniform(env.rng, 6, 15), uniform(env.rng, 1, 3));
+        break;
+      case Bypass::kHeaderOff:
+        frame = noise_frame(env.rng, uniform(env.rng, 0, 15), uniform(env.rng, 1, 4));
+        frame.beats.front().header = true;
+        frame.header = true;
+        break;
+      case Bypass::kShort:
+      case Bypass::kLong:
+        frame = clean_frame(env.rng, id, *profs[id]);
+        add_errors(env.rng, frame, pick_columns(env.rng, profs[id]->length, uniform(env.rng, 0, 4)));
+        rel_ideal(env.rng, frame);
+        build_beats(env.rng, frame);
+        if (kind == Bypass::kShort) {
+          make_short(env.rng, frame);
+        } else {
+          make_long(env.rng, frame);
+        }
+        break;
+      case Bypass::kNoTrials:
+      case Bypass::kSmall: {
+        const int use = kind == Bypass::kNoTrials ? 4 : 5;
+        frame = clean_frame(env.rng, use, *profs[use]);
+        const int t = chance(env.rng, 0.6) ? 0 : uniform(env.rng, 1, 7);
+        add_errors(env.rng, frame, pick_columns(env.rng, 32, t));
+        rel_ideal(env.rng, frame);
+        frame.name = std::string("bypass ") + std::to_string(serial++) + ", " + bypass_name(kind);
+        kinds[frame.name] = kind;
+        judged(frame, use);
+        return;
+      }
+      default:
+        break;
+    }
+    frame.name = std::string("bypass ") + std::to_string(serial++) + ", " + bypass_name(kind);
+    kinds[frame.name] = kind;
+    send(env, tracker, frame);
+  };
+
+  const int rounds = options.count > 0 ? options.count : 240;
+  for (int round = 0; round < rounds; ++round) {
+    // N = 255 with trials in use: clean, decoded on pass 0, or running its
+    // trials, and at l = 8 with flags in every row
+    const int head = uniform(env.rng, 0, 9);
+    if (head <= 6) {
+      Frame frame = clean_frame(env.rng, 1, deep);
+      const int t = head <= 2 ? 0 : head <= 4 ? uniform(env.rng, 1, 16) : uniform(env.rng, 17, 24);
+      add_errors(env.rng, frame, pick_columns(env.rng, 255, t));
+      rel_ideal(env.rng, frame);
+      frame.name = "l = 1, N = 255, " + std::to_string(t) + " error columns";
+      judged(frame, 1);
+    } else if (head == 7) {
+      Frame frame = clean_frame(env.rng, 2, flagged);
+      for (int r = 0; r < 8; ++r) add_row_erasures(env.rng, frame, r, uniform(env.rng, 1, 4), 0.5);
+      add_errors(env.rng, frame, pick_columns(env.rng, 255, uniform(env.rng, 0, 24)));
+      rel_ideal(env.rng, frame);
+      frame.name = "l = 8, N = 255, flags in every row";
+      judged(frame, 2);
+    } else {
+      for (int i = uniform(env.rng, 1, 3); i > 0; --i) {
+        Frame frame = clean_frame(env.rng, 3, dense);
+        for (int r = 0; r < 8; ++r) add_row_erasures(env.rng, frame, r, uniform(env.rng, 4, 16), 0.5);
+        frame.name = "l = 8, N = 48, flags in every row";
+        judged(frame, 3);
+      }
+    }
+
+    // A burst of bypass frames, often of one kind
+    const int burst = uniform(env.rng, 1, 24);
+    const bool single = chance(env.rng, 0.5);
+    const Bypass only = Bypass(uniform(env.rng, 0, int(Bypass::kCount) - 1));
+    for (int i = 0; i < burst; ++i) {
+      bypass(single ? only : Bypass(uniform(env.rng, 0, int(Bypass::kCount) - 1)));
+    }
+    if (env.queued() > 40) env.wait_for([&env] { return env.queued() < 16; }, 500000, "ingress");
+  }
+  finish(env, tracker, options.name);
+  env.sample_hook = nullptr;
+  env.on_frame_done = nullptr;
+
+  // Tightest margins seen at the ports
+  const int kinds_count = int(Bypass::kCount);
+  int64_t pass = 0;
+  int64_t taken = 0;
+  for (size_t i = 0; i < timings.size(); ++i) {
+    FrameTiming& timing = timings[i];
+    const int64_t close = int64_t(timing.close);
+    pass = i == 0 ? close + 4 : std::max(close + 4, pass + timings[i - 1].groups);
+    taken = std::max(pass + timing.groups + 3 + (timing.listed ? 1 : 0), i == 0 ? 0 : taken + 1);
+    timing.taken = taken;
+  }
+  std::vector<int64_t> to_status(size_t(kinds_count), INT64_MAX);
+  std::vector<int64_t> to_start(size_t(kinds_count), INT64_MAX);
+  std::vector<int64_t> after_list(size_t(kinds_count), INT64_MAX);
+  std::vector<uint64_t> seen(size_t(kinds_count), 0);
+  size_t bypassed = 0;
+  for (const FrameTiming& timing : timings) {
+    if (timing.kind < 0) continue;
+    const size_t k = size_t(timing.kind);
+    ++seen[k];
+    ++bypassed;
+    to_status[k] = std::min(to_status[k], int64_t(timing.status) - int64_t(timing.close));
+    const auto next = std::upper_bound(starts.begin(), starts.end(), timing.status);
+    if (next != starts.end()) {
+      to_start[k] = std::min(to_start[k], int64_t(*next) - int64_t(timing.close));
+      after_list[k] = std::min(after_list[k], int64_t(*next) - timing.taken);
+    }
+  }
+  int64_t tightest = INT64_MAX;
+  for (int k = 0; k < kinds_count; ++k) {
+    if (seen[size_t(k)] == 0) continue;
+    tightest = std::min(tightest, after_list[size_t(k)]);
+    std::printf("%s: %s, %llu frames, at least %lld clocks from the close to the status record, "
+                "%lld to the next first beat after it, and that beat at least %lld clocks after "
+                "the earliest take of the frame's list\n",
+                options.name.c_str(), bypass_name(Bypass(k)), (unsigned long long)seen[size_t(k)],
+                (long long)to_status[size_t(k)], (long long)to_start[size_t(k)],
+                (long long)after_list[size_t(k)]);
+  }
+  std::printf("%s: %zu bypass frames, %zu starts, a start at least %lld clocks after the earliest "
+              "list take of every bypass frame whose record was out\n",
+              options.name.c_str(), bypassed, starts.size(), (long long)tightest);
+  for (int k = 0; k < kinds_count; ++k) {
+    require(env, seen[size_t(k)] > 0, std::string("no bypass frame of kind ") + bypass_name(Bypass(k)));
+  }
+  require(env, tracker.by_trial[3] > 0, "no frame ran every trial");
+}
+
 // A profile's trial word committed while its frames run their trials. Each
 // frame keeps the word of its first beat.
 void test_trial_commit_live(Env& env, const TrialOptions& options) {
@@ -1919,6 +2133,7 @@ const std::map<std::string, TrialTestFn>& trial_registry() {
       {"trial_stale_erased", test_trial_stale_erased},
       {"trial_empty_lists", test_trial_empty_lists},
       {"trial_commit_live", test_trial_commit_live},
+      {"trial_slot_reuse", test_trial_slot_reuse},
       {"hdr_trial", test_hdr_trial},
       {"hdr_trial_mix", test_hdr_trial_mix},
       {"trial_erasures_off", test_trial_erasures_off},
