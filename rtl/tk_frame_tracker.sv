@@ -198,10 +198,13 @@ module tk_frame_tracker
   // ---------------------------------------------------------------------------
   // Pass 0 takes N - K_r - e_r per row. A trial's job comes from the trial
   // job unit once its rows are written, and waits for a clock without a new
-  // descriptor.
+  // first job.
   logic        trial_engine_valid;
   logic        trial_engine_ready;
   engine_job_t trial_engine;
+  logic        first_valid_d;
+  logic        first_valid_q;
+  engine_job_t first_job_q;
 
   always_comb begin
     logic [COL_W-1:0] parity;
@@ -216,9 +219,34 @@ module tk_frame_tracker
     end
   end
 
-  assign trial_engine_ready = job_in_ready && !(desc_fire && desc_decode);
-  assign job_in_valid       = (desc_fire && desc_decode) || trial_engine_valid;
-  assign job_in             = (desc_fire && desc_decode) ? job_first : trial_engine;
+  // The first job is held a clock before the push. The descriptor handshake
+  // then no longer steers the queue's write port, which missed the clock.
+  always_comb begin
+    first_valid_d = first_valid_q;
+    if (desc_fire && desc_decode) begin
+      first_valid_d = 1'b1;
+    end else if (job_in_ready) begin
+      first_valid_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_valid_q <= 1'b0;
+    end else begin
+      first_valid_q <= first_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (desc_fire && desc_decode) begin
+      first_job_q <= job_first;
+    end
+  end
+
+  assign trial_engine_ready = job_in_ready && !first_valid_q;
+  assign job_in_valid       = first_valid_q || trial_engine_valid;
+  assign job_in             = first_valid_q ? first_job_q : trial_engine;
 
   tk_fifo #(
     .WIDTH($bits(engine_job_t)),
@@ -897,7 +925,9 @@ module tk_frame_tracker
   `TK_ASSERT(QueueUnderflow_A, release_fire |-> head_valid_q && queued_q[head_slot_q])
   `TK_ASSERT(HeadFirst_A, !head_valid_q |-> !slot_out_valid)
   `TK_ASSERT(HeadQueued_A, head_valid_q |-> queued_q[head_slot_q])
-  `TK_ASSERT(DispatchOrder_A, job_count <= slot_count + SLOT_CNT_W'(head_valid_q))
+  `TK_ASSERT(DispatchOrder_A, job_count + SLOT_CNT_W'(first_valid_q)
+                             <= slot_count + SLOT_CNT_W'(head_valid_q))
+  `TK_ASSERT(FirstJobStage_A, first_valid_q |-> stage_q[first_job_q.slot].dispatch)
   `TK_ASSERT(JobQueueRoom_A, job_in_valid |-> job_in_ready)
   `TK_ASSERT(SearchQueueRoom_A, search_count_q + SLOT_CNT_W'(search_head_valid_q) <= SLOT_CNT_W'(SLOTS))
   `TK_ASSERT(TrialQueueRoom_A, trial_in_valid |-> trial_in_ready)
@@ -935,6 +965,7 @@ module tk_frame_tracker
   `TK_COVER(AllSlotsQueued_C, slot_count + SLOT_CNT_W'(head_valid_q) == SLOT_CNT_W'(SLOTS))
   `TK_COVER(TrialQueued_C, trial_in_valid)
   `TK_COVER(TrialDispatched_C, trial_engine_fire)
+  `TK_COVER(TrialWaitsFirst_C, trial_engine_valid && first_valid_q)
   `TK_COVER(ColsReadWaits_C, head_final && head_cols && !cols_read_q && cols_write)
   `TK_COVER(ResultsTogether_C, new_count > NEW_W'(1))
 
