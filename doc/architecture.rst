@@ -1884,8 +1884,9 @@ The built loop settles the following details.
   clocks, or three for a row with flags. ``test-tracker`` measures at best
   10 clocks at l = 1 and 25 at l = 8 from the first CTX_TRIAL read to the
   last row.
-- The engine job of a trial enters the dispatch queue in a clock without a
-  pass 0 job from a new descriptor.
+- The pass 0 job of a new descriptor is held in a register and enters the
+  dispatch queue a clock after the descriptor is taken. The engine job of a
+  trial enters the queue in a clock without such a pass 0 job.
 - On the tracker's port of the context store the engine loads go ahead of
   the trial job, and a request that waits keeps its owner until it is taken.
 - A decoded frame whose last pass located columns reads them from the

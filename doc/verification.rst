@@ -1039,7 +1039,7 @@ formal-tracker-bounded     order port and evaluator port in arrival order      b
                            always taken (ResultAlwaysTaken_A), at two slots
                            and one or two rows
 formal-tracker-one         the same with one frame in the tracker at a time    bounded,         159 s
-                           (OneFrame_R), which reaches the rows of a first     27 clocks
+                           (OneFrame_R), which reaches the rows of a first     28 clocks
                            trial
 formal-tracker-bmc         the same at four slots and up to eight rows         bounded,         33 s
                                                                                10 clocks
@@ -1182,12 +1182,12 @@ OutOfOrder_C                the later job's result taken first                  
 AllSlotsTracked_C           every slot in the tracker (pkg_two_rows)            4
 TagWrap_C                   the arrival queue wraps                             5
 SecondTurn_C                the arrival queue wraps a second time               8
-FailedFinal_C               a decoded frame released after a failed pass that   13
+FailedFinal_C               a decoded frame released after a failed pass that   14
                             starts no trial
-TrialRead_C                 the first CTX_TRIAL read of a trial job             14
-TrialRowHeld_C              a trial row held by the erasure unit                22
-TrialRowsSent_C             the last row of a trial job taken                   22
-TrialLoaded_C               the engine job of a trial loaded                    26
+TrialRead_C                 the first CTX_TRIAL read of a trial job             15
+TrialRowHeld_C              a trial row held by the erasure unit                23
+TrialRowsSent_C             the last row of a trial job taken                   23
+TrialLoaded_C               the engine job of a trial loaded                    27
 PairStart_C                 first beats in two clocks in a row (selection)      4
 AllSlotsHeld_C (selection)  every slot held by a frame in the selection unit    6
 RingFull_C                  ``start_ready_o`` low with a slot free, the ring    6
@@ -1270,9 +1270,9 @@ because one PDR run of the whole unit was open at frame 17 after 210 s. The
 content of the header beat is proved in two parts in the same way, joined
 at the packer's input (Section 7.4).
 
-The first trial of a frame reads CTX_TRIAL at clock 14 at the earliest
-(TrialRead_C), sends its last row at clock 22 (TrialRowsSent_C) and loads
-an engine at clock 26 (TrialLoaded_C). formal-tracker-bounded therefore
+The first trial of a frame reads CTX_TRIAL at clock 15 at the earliest
+(TrialRead_C), sends its last row at clock 23 (TrialRowsSent_C) and loads
+an engine at clock 27 (TrialLoaded_C). formal-tracker-bounded therefore
 checks pass 0 of every frame, the decision after its outcome and the first
 reads of a trial job with two frames in the tracker, and
 formal-tracker-one the rows of the first trial and its engine load with one

@@ -18,7 +18,7 @@ passes: mode prove
 bounded: mode bmc
 bounded: depth 17
 bounded_one: mode bmc
-bounded_one: depth 27
+bounded_one: depth 28
 cover: mode cover
 cover: depth 30
 bmc: mode bmc
