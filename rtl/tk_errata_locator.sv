@@ -772,21 +772,78 @@ module tk_errata_locator
   omega_half_t omega_half_d;
   omega_half_t omega_half_q;
 
-  // The operands are chosen by the builder state alone. An early take only
-  // happens while the builder is idle, and the row ready of the values unit
-  // then reaches the load enable but not the multipliers.
-  logic take_idle;
-  assign take_idle = (build_state_q == BUILD_IDLE);
+  // The operand selects are registered a clock ahead from the next builder
+  // state and the next take row, to keep the frame of the take row off the
+  // multiplier inputs. An early take only happens while the builder is idle,
+  // and the row ready of the values unit then reaches the load enable but not
+  // the multipliers.
+  logic        take_frame_d;
+  logic        quad_valid_d;
+  logic [1:0]  lambda_select_d;
+  logic [1:0]  lambda_select_q;
+  logic        split_select_d;
+  logic        split_select_q;
+  logic        quad_select_d;
+  logic        quad_select_q;
+  logic        build_select_q;
   syn_word_t   omega_d;
+
+  // Next take row
+  always_comb begin
+    logic quad_frame;
+    logic split_frame;
+    logic take_idle_next;
+    quad_valid_d   = quad_advance || (quad_valid_q && !build_take);
+    quad_frame     = quad_advance ? pair_meta_q.frame : quad_meta_q.frame;
+    split_frame    = split_load ? split_frame_q : split_meta_q.frame;
+    take_frame_d   = quad_valid_d ? quad_frame : split_frame;
+    take_idle_next = (build_state_d == BUILD_IDLE);
+
+    lambda_select_d[0] = take_idle_next && !take_frame_d;
+    lambda_select_d[1] = take_idle_next && take_frame_d;
+    quad_select_d      = take_idle_next && quad_valid_d;
+    split_select_d     = take_idle_next && !quad_valid_d;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lambda_select_q <= 2'b01;
+      quad_select_q   <= 1'b0;
+      split_select_q  <= 1'b1;
+      build_select_q  <= 1'b0;
+    end else begin
+      lambda_select_q <= lambda_select_d;
+      quad_select_q   <= quad_select_d;
+      split_select_q  <= split_select_d;
+      build_select_q  <= (build_state_d != BUILD_IDLE);
+    end
+  end
+
+  `TK_ASSERT(OperandOneHot_A, $onehot({lambda_select_q, build_select_q})
+                             && $onehot({quad_select_q, split_select_q, build_select_q}))
+  `TK_ASSERT(OperandBuild_A, build_select_q == (build_state_q != BUILD_IDLE))
+  `TK_ASSERT(OperandQuad_A, quad_select_q |-> quad_valid_q)
+  `TK_ASSERT(OperandSplit_A, split_select_q |-> !quad_valid_q)
+  `TK_ASSERT(OperandFrame_A,
+             ((quad_valid_q || split_valid_q) && (build_state_q == BUILD_IDLE))
+             |-> (lambda_select_q == (take_meta.frame ? 2'b10 : 2'b01)))
 
   always_comb begin
     logic      odd;
     sym_t      middle;
     syn_word_t syn;
     poly_t     gamma;
-    odd   = (build_state_q == BUILD_PHASE1);
-    syn   = take_idle ? take_meta.syn : build_meta_q.syn;
-    gamma = take_idle ? take_lambda : gamma_q;
+    odd = (build_state_q == BUILD_PHASE1);
+    for (int k = 0; k < MAX_PARITY; k++) begin
+      syn[k] = ({SYM_W{quad_select_q}} & quad_meta_q.syn[k])
+             | ({SYM_W{split_select_q}} & split_meta_q.syn[k])
+             | ({SYM_W{build_select_q}} & build_meta_q.syn[k]);
+    end
+    for (int k = 0; k < TAPS; k++) begin
+      gamma[k] = ({SYM_W{lambda_select_q[0]}} & frame_q[0].lambda[k])
+               | ({SYM_W{lambda_select_q[1]}} & frame_q[1].lambda[k])
+               | ({SYM_W{build_select_q}} & gamma_q[k]);
+    end
     for (int p = 0; p < PAIRS; p++) begin
       omega_half_d.low[p]  = '0;
       omega_half_d.high[p] = '0;
