@@ -717,3 +717,27 @@ leaves it out. It was laid out alone by ``make pnr-tk_trial_select`` with
 the settings of Section 5: setup +501.9 ps at WC and +1,100.9 ps at BC, hold
 +49.5 ps at WC and +15.5 ps at BC, 0 DRC, 8,151.8 um² of cells. Its
 equivalence was not checked.
+
+9.3 Error evaluator Omega operands
+----------------------------------
+
+With the trial columns in the row metadata, the Omega array of the locator
+missed the clock by 85.7 ps at depth 24, on 28 endpoints from the frame bit
+of the split row (``split_meta_q``) to ``omega_half_q``. The frame bit passed
+the take mux and the lambda mux of its frame before the multipliers. The
+selects of the syndrome word and of Gamma or either frame's lambda are now
+registered one-hot a clock ahead, from the next builder state and the next
+take row, so the row latency and the trial budget (95 of 100 clocks at
+l = 8, e_3 = 24, L = 7) are unchanged. The runs are listed in the next table.
+
+=============================  ================  ===============  ==================================
+RTL                            ``u_error_eval``  Omega endpoints  Worst slack of the block
+=============================  ================  ===============  ==================================
+trial columns in the rows      -85.7 ps          -85.7 ps         -87.8 ps, frame tracker job queue
+registered operand selects     +75.8 ps          +147.8 ps        -46.4 ps, egress positions
+=============================  ================  ===============  ==================================
+
+The worst path of the evaluator now runs from ``split_frame_q`` to
+``located_place_q`` at depth 32. The RTL of the frame tracker and the egress
+is the same in both runs, yet their worst slack moved by +206.4 ps and
+-42.6 ps, which is the run-to-run spread of the tool (Section 8.1).
