@@ -94,8 +94,10 @@ lane_t           tk_ingress, tk_syndrome         per lane: valid (not padding), 
 syn_desc_t       tk_syndrome, tk_frame_tracker   frame_desc_t, fast path, erasure counts, overflow
 engine_job_t     tk_frame_tracker, engine        slot, l, sequence length per row
 engine_result_t  engine, tk_frame_tracker        slot, Lambda (33 coefficients), L, capacity and ambiguous flags
-locate_job_t     tk_frame_tracker, root search   syn_desc_t, Lambda, L, capacity, ambiguous, decode flag
-eval_job_t       root search, evaluator          locate_job_t content, cause, located columns
+locate_job_t     tk_frame_tracker, root search   syn_desc_t, Lambda, L, capacity, ambiguous, pass, cap, erase
+search_outcome_t root search, tk_frame_tracker   slot, pass, cause, located columns
+trial_row_t      tk_frame_tracker, tk_syndrome   slot, row, raw syndromes, flagged and trial columns
+eval_job_t       tk_frame_tracker, evaluator     syn_desc_t, Lambda, L, last pass, cause, located columns
 verdict_t        evaluator, tk_egress            outcome, cause, t, corrected count, fixes, erasure values
 status_t         tk_egress, status stream        the status record
 ===============  ==============================  ==========================================================
@@ -256,10 +258,12 @@ is ``N - K_r - e_r``, with ``e_r`` from the ``erased`` field of the
 engine takes them without backpressure. An engine result
 (``result_valid``/``result_ready``) is stored per slot, with its capacity
 and ambiguous flags. The table keeps Lambda_1 to Lambda_32 only (4,096
-bits), because an engine always returns Lambda_0 = 1. The head of the queue is released to the root search
-(``locate_job_t``) once its result is present, or at once for a bypass frame
-(``decode`` low). Every unit after the tracker passes its results on in
-arrival order.
+bits), because an engine always returns Lambda_0 = 1. Engine results are
+searched by the root search as they finish (``locate_job_t``), and the head
+of the queue is released to the evaluator (``eval_job_t``) once the outcome
+of its last pass is in, or at once for a bypass frame (``decode`` low), as
+Section 10.4 describes. The evaluator and the egress take frames in arrival
+order.
 
 An engine holds two frame contexts and alternates stages between them on
 every clock. The engine registers the job when it is loaded and selects the
@@ -274,9 +278,10 @@ when the uniqueness rule of Section 5.2 fails. The engine keeps the largest
 -------------------------------------
 
 ``tk_root_search`` evaluates Lambda at 32 columns per clock, applies the
-validity checks of Section 5.3 from capacity to roots, and offers an
-``eval_job_t`` with the located columns in descending order. It holds two
-job entries, which take jobs and offer them in arrival order. The columns
+validity checks of Section 5.3 from capacity to roots, and returns a
+``search_outcome_t`` with the located columns in descending order to the
+tracker. It holds two job entries, which take jobs and return them in the
+order they were taken. The columns
 are searched in groups of 32. Group ``g`` holds columns ``255 - 32g`` down
 to ``224 - 32g``, and column 255, which no frame has, is ignored.
 
@@ -1326,13 +1331,6 @@ within 10% of the formula.
 10. Trial Erasures
 ==================
 
-The selection unit (``tk_trial_select``), its connection to the block
-(Section 10.2) and the trials of the reference model are built, and each is
-tested by its own tests (``test-trial_select``, ``test-syndrome`` and
-``test-model``). The registers of this section and the retry loop are not
-yet in the RTL, so the interface specification does not list them. They are
-planned for release 1.2.
-
 A frame that fails its first decode can often be decoded once its least
 reliable columns are erased. The decoder takes a reliability for every
 symbol from the inner decoder, ranks the columns of each frame by it, and
@@ -1362,7 +1360,7 @@ tk_errata_values             values of the trial columns into the column list
 tk_regs, tk_profile_check    trial words, commit rule 9
 tk_hdr_profile               check of HDR_TRIAL against the header's code
 tk_egress, tk_stats          TRIAL field, two counters
-tk_encoder                   REL of 7 on every output lane
+tk_irs_top                   REL of 7 on every lane of the encoder output
 ===========================  ==============================================================
 
 10.1 Soft information and ranking
