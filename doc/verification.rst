@@ -724,6 +724,82 @@ killed by ``test-root-search``, as are rows 8 to 10. The changes of the delay
 buffer and of the encoder intake kept the text of every row on their lines,
 and rows 17, 41 to 43, 49, 56 and 59 were run again on them and killed.
 
+6.8 Trial Erasure Units
+-----------------------
+
+Rows 69 to 95 were drawn with the seed ``trial-units`` on the units that
+trial erasures added or changed, with counts from their lines of logic, in
+two draws. Each draw was committed before any of its rows was run. The
+first took the units whose RTL was complete, the second the tracker, the
+trial job and the evaluator once their timing changes were in:
+
+.. code-block:: text
+
+   python3 dv/mutants/draw.py --table dv/mutants/table.csv --seed trial-units \
+     --unit rtl/tk_trial_select.sv:test-trial_select \
+     --unit rtl/tk_root_search.sv:test-root-search \
+     --unit rtl/tk_erasure.sv:test-erasure \
+     --unit rtl/tk_syndrome.sv:test-syndrome \
+     --unit rtl/tk_ctx_store.sv:test-ctx_store \
+     --unit rtl/tk_ingress.sv:test-ingress \
+     --unit rtl/tk_ingress_delay.sv:test-ingress \
+     --unit rtl/tk_hdr_profile.sv:test-hdr_decoder \
+     --unit rtl/tk_hdr_correct.sv:test-hdr_decoder \
+     --unit rtl/tk_hdr_decoder.sv:test-hdr_decoder \
+     --unit rtl/tk_regs.sv:test-regs \
+     --unit rtl/tk_profile_check.sv:test-regs \
+     --unit rtl/tk_egress.sv:test-egress \
+     --unit rtl/tk_stats.sv:test-stats
+   python3 dv/mutants/draw.py --table dv/mutants/table.csv --seed trial-units \
+     --unit rtl/tk_frame_tracker.sv:test-tracker \
+     --unit rtl/tk_trial_job.sv:test-tracker \
+     --unit rtl/tk_errata_locator.sv:test-eval \
+     --unit rtl/tk_errata_values.sv:test-eval \
+     --unit rtl/tk_error_eval.sv:test-eval
+
+The counts of the two draws are listed in the next table. The error
+evaluator's wrapper has no line on which an operator applies, so it gave no
+row.
+
+=========================  ==============  ==========  ====
+Unit                       Lines of logic  Candidates  Rows
+=========================  ==============  ==========  ====
+tk_trial_select            526             125         2
+tk_root_search             424             110         2
+tk_erasure                 232             70          1
+tk_syndrome                523             154         2
+tk_ctx_store               131             35          1
+tk_ingress                 293             70          1
+tk_ingress_delay           341             93          2
+tk_hdr_profile             152             25          1
+tk_hdr_correct             144             20          1
+tk_hdr_decoder             152             23          1
+tk_regs                    355             78          2
+tk_profile_check           122             35          1
+tk_egress                  423             121         2
+tk_stats                   101             30          1
+tk_frame_tracker           562             145         2
+tk_trial_job               263             49          1
+tk_errata_locator          577             176         2
+tk_errata_values           478             102         2
+tk_error_eval              42              0           0
+=========================  ==============  ==========  ====
+
+The first run of the new rows killed 25 of 27 with their unit tests. The
+two survivors were handled as follows.
+
+- Mutant 80 changes a bound in ``cap_fits`` of ``tk_hdr_profile``, a
+  function that only assertions call. Its test column names
+  ``mutant-equiv-tk_hdr_profile``, and the elaborated netlists with the
+  assertions compiled out are the same text (Section 6.5).
+- Mutant 75 set the reset value of the syndrome unit's hold flag of a
+  CTX_TRIAL write to 1. The flag only gates the drain of a finished set,
+  and no set is finished in the clock after a reset, so no input sequence
+  observes it, and eqy found the two designs different because their reset
+  values differ. The reset was removed from the flag, which is written on
+  every clock, so the line is gone and the row left the table.
+
+
 7. Formal Proofs
 ================
 

@@ -10,15 +10,22 @@ corrected past half the minimum distance of the rows (up to 28 columns for
 eight rows of RS(255,223)). A systematic encoder on its own pair of streams
 produces the frames that the decoder takes.
 
-Release 1.1 is the tag `v1.1` (`BUILD.VERSION` 0x0101). It adds in-band
-profile headers to release 1.0, the tag `v1.0` (`BUILD.VERSION` 0x0100).
-Reliability-driven trial erasures, planned for release 1.2, are specified
-and partly built (see the features and the known issues).
+Release 1.2 is the tag `v1.2` (`BUILD.VERSION` 0x0102). It adds
+reliability-driven trial erasures to release 1.1 (tag `v1.1`, in-band
+profile headers), which followed release 1.0 (tag `v1.0`). A frame that
+fails its first decode is decoded again with its least reliable columns
+erased in every row, in up to three trials, from a 3-bit reliability per
+symbol that the inner decoder supplies.
 
 ```
- dec_in ─► ingress ─┬─► syndrome and erasure ─► frame tracker ─► synthesis engine ─► frame tracker ─► root search ─► error evaluator ─► egress ─► dec_out
-                    │       └─► context store ◄──────────────────────────────────────────────────────────────────────────┘              │    └─► status
-                    └─► frame store (ring) ◄─────────────────────────────────────────────── read ahead, release ───────────────────────┘
+ dec_in ─► ingress ─┬─► syndrome and erasure ◄──── trial rows ◄────┐
+                    │     ▲          └─► context store             │
+                    ├─► selection unit (trial lists)               │
+                    │                                              │
+                    │     syndrome descriptors ─► frame tracker ◄─►┴─ synthesis engines, root search (passes and trials)
+                    │                                   └─► error evaluator ─► egress ─► dec_out
+                    │                                                            └─► status
+                    └─► frame store (ring) ◄─────── read ahead, release ───────────┘
  apb ─► registers and profiles ─┬─► statistics ─► irq
                                 └─► generator banks ─► encoder ◄─ enc_in
                                                           └─► enc_out
@@ -43,7 +50,7 @@ and partly built (see the features and the known issues).
 | Systematic encoder, lookahead LFSR per row, 16 output symbols per clock | built (`ENCODER_EN`) |
 | Commit rules defined once (`tk_profile_check`), for the register unit and later the header decoder | built |
 | In-band profile headers: a two-beat RS(32,8) header per frame, corrected up to 12 symbol errors in the ingress, checked by the commit rules, receiver settings in HDR_CFG, the profile sent as one egress beat ahead of the data, headers emitted by the encoder (`doc/interface.rst`, section 9) | built, tested at the top level in all four builds |
-| Reliability-driven trial erasures: a 3-bit reliability per symbol, columns ranked per frame, up to three trials that erase the least reliable columns after a failed first pass (`doc/architecture.rst`, section 10) | in development: the selection unit `tk_trial_select` is built and tested on its own (test-trial_select), and the reference model decodes with trials (test-model, measure-model-trials). The unit is not connected, and the ports, registers and retry loop are not built, so the block runs no trial |
+| Reliability-driven trial erasures: a 3-bit reliability per symbol (REL in the ingress tuser), columns ranked per frame by the selection unit, up to three trials per profile and for header frames (trial words, HDR_TRIAL, commit rule 9) that erase the least reliable columns after a failed pass, status TRIAL and two counters (`doc/interface.rst`, section 10; `doc/architecture.rst`, section 10) | built (`ERASURE_EN`), tested at the top level against the model frame for frame in all four builds, and at l = 1 against reedsolo decoding with the same erasures |
 
 The build options `ENCODER_EN` and `ERASURE_EN` are set by the file lists
 (`rtl/tk_irs.f` has both, `rtl/tk_irs_enc0_era1.f`, `rtl/tk_irs_enc1_era0.f`
@@ -68,6 +75,7 @@ make synth        # synthesis and timing of the default build (outside CI)
 make pnr          # synthesis, then a layout of each unit with the router (outside CI)
 make equivalence  # each routed netlist against its RTL (outside CI, after make pnr)
 make gls          # top-level test store_wrap on the synthesized netlist (outside CI)
+make measure-trial-miscorrect  # trial miscorrections, 20,000 frames per t (outside CI)
 make reset-x      # synthesized netlist from unknown state through reset (outside CI)
 ```
 
