@@ -93,7 +93,8 @@ Figures are from the default build (three synthesis engines), measured by
 the make targets named in the table. The rows of synthesis, layout,
 equivalence, netlist runs, coverage, mutants and formal were measured on
 release 1.0 (tag `v1.0`). The header frames and the figures measured on
-release 1.1 follow in the second table.
+release 1.1 follow in the second table, and the trial erasures of release
+1.2 in the third.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
@@ -133,25 +134,41 @@ Header frames were measured on release 1.1 by the targets in the next table.
 | order, ownership and bounds by SymbiYosys, header frames in | proved | 17 of 18 proofs unbounded (the tracker's four-slot run bounded at 10 clocks), with header frames in every link from the ingress to the egress | formal |
 
 `measure-decode-full` (149,000 frames in 74 shards) runs outside CI. It was
-run again on the RTL of this release and gave the figures above, in about
+run again on the RTL of release 1.1 and gave the figures above, in about
 20 minutes with five jobs on a shared machine (about 10 minutes on seven
 free cores before). `make test` runs the same measurement with
 500 frames per t (`test-measure-decode`), which decoded every frame at t 17
 to 25 and failed every frame at t 26 to 32, but is too short for the
 miscorrection target.
 
-The trial erasures of `doc/architecture.rst` (section 10) are not in the
-RTL yet. Their decode targets were measured on the reference model alone by
-`make measure-model-trials` (outside CI), with the figures in the next table.
-`make test` runs the same measurement with 200 frames per t inside
-test-model. With ideal reliability an error column never outranks a clean
-one, so these figures check the trial schedule, not noisy reliabilities.
+Trial erasures were measured on release 1.2 by the targets in the next
+table. Ideal reliability gives the error symbols REL 0 or 1 and the others 2
+to 7, uninformative reliability gives every symbol REL 0 to 7 whatever its
+errors. The trial words are (e_k, c_k) for k = 1 to 3.
 
-| Model run | Required | Measured |
-|---|---|---|
-| l = 1, RS(255,223), trials (8, 8), (16, 4), (24, 0), ideal reliability, t 17 to 24, 1,000 frames per t | ≥ 99% decoded | 100% at every t |
-| l = 4, RS(255,223), cap 25, trials (8, 19), (16, 12), (24, 6), ideal reliability, t 26 to 30, 1,000 frames per t | ≥ 99% decoded | 100% at every t |
-| both profiles, uninformative reliability, t 25 to 32 (l = 1) and 26 to 32 (l = 4), 20,000 frames per t | < 1 miscorrection in 20,000 | 0 at every t (no frame decoded) |
+| Target | Required | Measured | Make target |
+|---|---|---|---|
+| ingress stall and latency, 2,000 frames of l = 8, RS(255,223), 28 column errors, trials (8, 21), (16, 14), (24, 7) | no stall, ≤ 1,000 cycles | no stall (128.0 cycles per frame), latency @L8@ worst | test-measure-trial-rate-l8 |
+| the same at l = 1 with 1 to 16 errors, trials (8, 8), (16, 4), (24, 0) | no stall, ≤ 1,000 cycles | no stall (16.0 cycles per frame), latency @L1@ worst | test-measure-trial-rate-l1 |
+| l = 1, RS(255,223), trials (8, 8), (16, 4), (24, 0), ideal reliability, decoded at each t from 17 to 24, 1,000 frames per t | ≥ 99% | 1,000 of 1,000 at every t (t 17 to 20 by trial 2, t 21 to 24 by trial 3) | test-measure-trial-decode-l1 |
+| l = 4, RS(255,223), cap 25, trials (8, 19), (16, 12), (24, 6), ideal reliability, decoded at each t from 26 to 30, 1,000 frames per t | ≥ 99% | 1,000 of 1,000 at every t (t 26 and 27 by trial 1, 28 by trial 2, 29 and 30 by trial 3) | test-measure-trial-decode-l4 |
+| both profiles, uninformative reliability, t 26 to 32 (l = 4) and 25 to 32 (l = 1), 20,000 frames per t | < 1 miscorrection in 20,000 | 0 at every t (300,000 frames, every frame failed) | measure-trial-miscorrect (outside CI) |
+| l = 8, one frame in 32 with 31 column errors (every trial runs), the rest 28 | ingress ≥ 75% of one beat per clock, period within 10% of the formula, latency of the 31-error frame ≤ 2,000 | @P8@ | test-measure-trial-period-l8 |
+| l = 1, one frame in 32 with 24 errors, the rest 1 to 16 | ingress ≥ 75%, period within 10% of the formula | @P1@ | test-measure-trial-period-l1 |
+| the same two runs with header frames and HDR_TRIAL (design review DR-30) | as above | @H8@; @H1@ | test-measure-trial-hdr-rate-l8, -l1 |
+| every declared success a codeword within the applied radius plus the flags and trial columns, l = 1 trials equal to reedsolo with the same erasures, every frame equal to the model, TRIAL included | pass | pass, in every trial test above and the 26 directed trial tests of `doc/verification.rst` (section 3) | test-top-trial_*, test-top-hdr_trial* |
+| mutants on the units trial erasures added or changed | killed, at most 2 waived in all | 27 new rows: 25 killed, 1 proved equivalent (a function only assertions call), 1 left with its line (an unobservable reset value, which was removed); @MUT@ | mutants |
+| line and branch coverage of rtl/, release 1.2 | ≥ 90% each, every cover point | @COV@ | coverage |
+| frame order and count with the retry loop, by SymbiYosys at reduced sizes | proved, unbounded or at a stated depth | the selection unit unbounded (one list per close, in close order), the tracker with retries bounded at 17 clocks (two slots), 28 clocks (one frame at a time, through a first trial's engine load) and 10 clocks (four slots), the root search's outcomes unbounded; the tracker's unbounded run is undecided (known issues) | formal |
+| clock at the slow corner after synthesis, release 1.2 | 425 MHz (2,353 ps) | met on the second attempt, worst slack +25.9 ps (ingress, the HDR_TRIAL check), no failing endpoint, 1,268,214 cells, 193,227 um² (+16.9% on release 1.1). The first attempt missed by 87.8 ps in the tracker and the evaluator (`doc/synthesis.rst`, section 10) | synth |
+| layout of every unit changed for release 1.2 at WC and BC, every net routed, no DRC violation | no negative setup or hold slack | @PNR@ | pnr-<unit> |
+| each of those routed netlists equal to its RTL | proved | @EQ@ | equivalence-<unit> |
+| release netlist passes a top-level test with trials | pass | @GLS@ | gls GLS_TEST=<test> |
+| release netlist from unknown state leaves reset with every control output known | pass | @RX@ | reset-x |
+
+The uninformative-reliability run shows that trials which do not decode add
+no miscorrection. No frame in it decoded, so it says nothing of how often
+noisy reliabilities still decode.
 
 The budgets of the design review are measured too, with no ingress stall in
 any of these runs:
@@ -206,14 +223,17 @@ not fail CI. No test is listed there now. The open items are these.
 | Header decoder in the proofs | the ingress proofs read the header decoder as a black box under its contract. That its `start_ready` stays high until a beat 0 is proved (formal-hdr-decoder), but its results (one per header, in order, within `HDR_LATENCY` clocks, with a profile that passes the commit checks) are checked by test-hdr_decoder only. The ingress proofs build the delay buffer with 0 or 1 spare entries (`DELAY_SPARE`, 42 as shipped) at two slots (`doc/verification.rst`, section 7.5) |
 | Encoder commit behind a waiting frame | a frame that waits in the encoder intake for a vector buffer holds the generator bank it captured, so a second commit of the same profile waits until the frame two ahead has left the output. With the encoder's sink stalled that wait has no bound. The first beat is taken early so that header beats leave on time (`doc/architecture.rst`, section 8.3) |
 | Root search of failing frames | a job with an outer pass (a failing frame whose locator has roots beyond N or a coefficient above L) takes 8 to 11 clocks, and the rate rule of `doc/architecture.rst` (section 6) leaves such jobs out. A bypass job is taken only while the search is idle or on its last group, so decoded and bypass frames in turn at N = 255 take 6 clocks each, far below the 16 beats of such a frame |
-| Synthesis margin | make synth meets the clock on the release RTL (+67.2 ps), but the tool's results vary between runs by tens of picoseconds, also for units whose RTL did not change (the first header tree's ingress gave +18.4 ps and then -60.8 ps). The five runs after the first change to the delay buffer met the clock with +17.4 to +75.0 ps (`doc/synthesis.rst`, section 8.1). The run after the encoder intake change met it with +2.8 ps, in the encoder's LFSR state loop, which the change does not touch (`doc/synthesis.rst`, section 9.1) |
+| Synthesis margin | make synth meets the clock on the release 1.2 RTL with +25.9 ps, but the tool's results vary between runs by up to about 200 ps for units whose RTL did not change: in three runs on nearly the same RTL the tracker gave -87.8, +135.3 and +118.6 ps, the root search +60.8, -48.3 and +145.8 ps and the egress -3.8, +86.8 and -46.4 ps (`doc/synthesis.rst`, sections 9.3 and 10). The layouts of every changed unit meet timing with at least +29.6 ps at WC |
 | Encoder vector buffers | after a commit of one profile, its new derivation may take the buffer holding the other profile's live tag while a buffer with a dead tag is free, so the other profile derives once more. The specification asks only for a buffer that no frame uses, and the extra derivation costs T(l) cycles once |
 | Deep frames followed by many shallow ones | one l = 8 and five l = 1 frames in turn at N = 255 stall the ingress 27% of clocks (47.2 clocks per frame against 34.7 beats, 7,543 stall cycles in 600 frames, test-measure-depths-l8_5l1), because a frame keeps its decode slot until the verdicts ahead of it are taken. 32 slots clear it but cost 7.4% more area by make synth (`doc/synthesis.rst`, section 2.5), more than the 5% allowed for the change |
 | Layout | unit by unit, because the whole block had not started global placement after 7 minutes and would run well past an hour. Paths between units are timed only against the port budgets, the top level's own cells and clock tree are not laid out, and the fakeram Liberty files have one corner, used at WC and BC |
 | Failure causes capacity and zero | not reachable at the ports as far as coverage and a model probe found (no capacity in 820,000 sequence sets, no zero column in 60,000 frames with erasures), so both are reached only in the unit tests (test-root-search, test-eval) |
 | Counter saturation | reached in the statistics unit test only; 2^32 events are out of reach at the top level |
 | CI time | the cold run takes about an hour on eight cores (68.5 minutes measured, `.ci/run`), against the half hour the requirements aim at. Its 384 minutes of processor time set a floor of about 50 minutes on eight cores. By the build times of that run, most of it is compiling Verilated models: four top-level builds, four instrumented ones for coverage, eleven mutant copies of the top level (at -O1) and the unit models of every unit test and unit mutant. With a warm compiler cache it takes 36.7 minutes |
-| Selection unit coverage | the range guard of the score ring's read pointer in `tk_trial_select` (`ring_read`) has an else branch that test-trial_select never reaches, because the pointer stays below 24 by construction. It is the one branch point of the block not covered, and it stays as a finding until the unit is connected |
-| Trial erasures not built | the selection unit and the model's trials exist, but REL, the trial words, HDR_TRIAL, the retry loop of the tracker, the erasure unit's trial jobs, the evaluator's trial columns, the TRIAL status field and the counters are not in the RTL, so `doc/interface.rst` does not list them and the block runs no trial. The targets of `doc/architecture.rst` (section 10) are measured on the model only (measure-model-trials) |
 | Trial radius and flags | a trial's cap `c_k` leaves no margin for the frame's flags. With 8 flags and 22 errors at l = 1 and the trials (8, 8), (16, 4), (24, 0), trial 2 keeps 8 syndromes and radius 4, and the model miscorrected 2.6% of 20,000 such frames (1.3% more failed with cause consistent, which ends the frame before trial 3). Frames without flags gave none (`doc/architecture.rst`, section 10.4) |
-| Selection unit latency | a frame's trial list is complete 7 + ceil(N/32) clocks after its last beat (15 at N = 255), where the syndrome descriptor leaves l + 3 clocks after it, so the integration holds the descriptor until the list is written: 6 clocks at l = 8 and 13 at l = 1, one clock past the syndrome budget of `doc/architecture.rst` (section 6) at l = 8 |
+| Tracker proof with the retry loop | the tracker's properties are proved bounded only: at 17 clocks with two slots, 28 clocks with one frame at a time (which reaches the engine load of a first trial) and 10 clocks with four slots. Unbounded PDR at two slots proves the order and bounds but leaves the load, locator and trial-row properties open after 21 minutes (make formal-tracker-pdr, outside CI). No proof reaches the outcome of a trial pass; simulation covers it (`doc/verification.rst`, sections 7.3 and 7.5) |
+| Decode slot before an empty trial list | a frame without trials in use, or a close without beats, does not wait for its empty trial list, so the rule that a slot is not reused before its list is taken is kept by timing, not by construction. test-top-trial_slot_reuse drives bypass frames behind trial frames with both outputs ready, and the earliest reuse it saw came at least 6 clocks after the list, by the selection unit's pipeline (`doc/architecture.rst`, section 10.2). The selection unit's assertions would catch a break in simulation |
+| Trial rules in two places | the commit check (`tk_profile_check`, two clocks) and the header decoder's check of HDR_TRIAL (`trial_rules_ok` in `tk_pkg`) implement rules a to e separately. Both are tested against the model (test-regs, test-hdr_decoder) |
+| Coverage of package functions | the line points of `trial_rules_ok` in `tk_pkg` read 0 in the coverage report, although test-hdr_decoder and test-top-hdr_trial call it, because Verilator counts no points in a package function at these call sites. They are not excluded |
+| Header rate at l = 1 with trials | the 75% rate of test-measure-trial-hdr-rate-l1 counts the two header beats of a frame as ingress beats (0.834). Data beats alone give 0.741 |
+| Descriptor delay with trials | a frame with trials in use waits for its trial list, which is written 7 + ceil(N/32) clocks after its last beat, so its descriptor leaves 17 clocks after the last beat at N = 255 (6 clocks more than without at l = 8, 13 at l = 1), one clock past the syndrome budget of `doc/architecture.rst` (section 6) at l = 8 (test-syndrome) |
