@@ -712,11 +712,10 @@ the tool (Section 8.1) and below the +67.2 ps of the release run.
 9.2 Trial selection unit
 ------------------------
 
-``tk_trial_select`` is not yet part of the top level, so ``make synth``
-leaves it out. It was laid out alone by ``make pnr-tk_trial_select`` with
-the settings of Section 5: setup +501.9 ps at WC and +1,100.9 ps at BC, hold
-+49.5 ps at WC and +15.5 ps at BC, 0 DRC, 8,151.8 um² of cells. Its
-equivalence was not checked.
+``tk_trial_select`` was first laid out alone, before it was part of the top
+level, by ``make pnr-tk_trial_select`` with the settings of Section 5: setup
++501.9 ps at WC and +1,100.9 ps at BC, hold +49.5 ps at WC and +15.5 ps at
+BC, 0 DRC, 8,151.8 um² of cells. Section 10 gives its layout in the block.
 
 9.3 Error evaluator Omega operands
 ----------------------------------
@@ -741,3 +740,94 @@ The worst path of the evaluator now runs from ``split_frame_q`` to
 ``located_place_q`` at depth 32. The RTL of the frame tracker and the egress
 is the same in both runs, yet their worst slack moved by +206.4 ps and
 -42.6 ps, which is the run-to-run spread of the tool (Section 8.1).
+
+10. Trial Erasures, Release 1.2
+===============================
+
+10.1 Synthesis
+--------------
+
+The selection unit is kept as its own unit (``g_trial_select.u_trial_select``)
+and laid out like the others. The default build was synthesized twice on the
+release RTL path. The first run, on the integrated RTL before the timing
+changes, missed the clock. The tracker decided the write of its engine-job
+queue in the clock of the descriptor handshake, behind the syndrome unit's
+descriptor mux, and the evaluator's Omega operands passed two muxes before
+the multipliers (Section 9.3). The tracker now registers the first pass's job
+of an accepted descriptor and pushes it a clock later, which adds one clock
+to every decoded frame. The two runs are listed in the next table.
+
+===================================  ==================  ==================================================
+Run                                  Worst slack         Worst path
+===================================  ==================  ==================================================
+first, integrated RTL                -87.8 ps, TNS       ``u_syndrome/queue_head_q`` to the tracker's job
+                                     -28,968 ps          queue, and -85.7 ps in the evaluator's Omega array
+second, release RTL                  +25.9 ps, TNS 0     the ingress, the header decoder's check of
+                                                         HDR_TRIAL (``quotient_trial_ok_q``), depth 38
+===================================  ==================  ==================================================
+
+The second run has 1,268,214 cells, 150,284 registers and 193,227.0 um²,
+16.9% more than the 165,245.4 um² of release 1.1. The units that trial
+erasures added to or grew most are listed in the next table, in um² of the
+second run.
+
+====================  ===========  ==========================================================
+Unit                  Area um²     Trial erasure logic
+====================  ===========  ==========================================================
+``tk_error_eval``     28,849.1     trial list packing, the places of the merged column list
+``tk_ingress``        23,976.2     REL banks (two macros), HDR_TRIAL check of the header
+``tk_frame_tracker``  12,317.7     outcome table (one macro), search and trial queues, trial job
+``tk_trial_select``   7,656.8      score ring of 4,608 bits in flops, counts, pass
+``tk_root_search``    4,522.7      radius of a trial
+====================  ===========  ==========================================================
+
+The slack of the other units moved by up to about 200 ps between runs with
+no change to their RTL, as in Sections 8.1 and 9.3, so the margin of the
+second run is a sample of that spread.
+
+10.2 Layout and Equivalence
+---------------------------
+
+Every unit whose RTL changed for trial erasures was laid out with the
+settings of Section 5 and checked against its RTL. The tracker, the syndrome
+unit and the evaluator were laid out from the netlist of the second run. The
+other units were laid out from the netlist of the first run, after which
+their RTL did not change (two later commits of the ingress only realigned
+lines), and the equivalence check compares each routed netlist with the
+present RTL. The results are listed in the next table.
+
+====================  =======  ==========  ======  =============  ============  ===  ===================  ===========
+Unit                  Cells    Area um²    Macros  Setup WC ps    Hold BC ps    DRC  Nets routed          Equivalence
+====================  =======  ==========  ======  =============  ============  ===  ===================  ===========
+``tk_error_eval``     548,086  32,624.8    0       +425.7         +14.6         0    282,229 of 282,229   @EQ_EVAL@
+``tk_syndrome``       433,004  26,877.5    0       +42.0          +18.4         0    218,374 of 218,374   proved
+``tk_ingress``        340,630  25,894.9    4       +396.9         +15.8         0    164,763 of 164,763   @EQ_ING@
+``tk_egress``         254,926  19,954.8    0       +561.1         +19.5         0    173,426 of 173,426   proved
+``tk_frame_tracker``  173,016  15,183.7    1       +167.6         +25.1         0    98,985 of 98,985     @EQ_TRK@
+``tk_trial_select``   131,018  8,207.6     0       +539.7         +16.4         0    65,656 of 65,656     proved
+``tk_root_search``    85,308   5,179.1     0       +340.8         +14.2         0    43,022 of 43,022     proved
+``tk_ctx_store``      63,379   6,110.9     2       +788.1         +12.2         0    4,812 of 4,812       proved
+``tk_regs``           48,670   3,123.9     0       +662.9         +22.2         0    23,784 of 23,784     proved
+``tk_stats``          26,910   1,790.3     0       +956.3         +37.5         0    12,941 of 12,941     proved
+====================  =======  ==========  ======  =============  ============  ===  ===================  ===========
+
+The encoder, the frame store, the engines, the generator table and the reset
+synchronizer did not change and keep their layouts of Sections 5.4 and 9.1.
+The layouts ran up to four at a time with two cores each on the shared
+eight-core machine, from 3.3 to 18.8 minutes each by the flow's steps.
+
+10.3 Gate-Level Simulation
+--------------------------
+
+The netlist of the second run passed the runs of the next table, with the
+bench and checks of Section 7.
+
+===================  ====================================================  ========  ======
+Test                 Frames                                                Cycles    Result
+===================  ====================================================  ========  ======
+``trial_causes``     36 frames failing pass 0 on every cause that starts   2,035     pass
+                     a trial, 9, 10 and 11 corrected by trials 1, 2, 3
+``store_wrap``       @GLS_SW@                                               @GLS_SWC@  @GLS_SWR@
+===================  ====================================================  ========  ======
+
+``make reset-x`` on the same netlist: @RX@.
