@@ -83,9 +83,10 @@ module tk_hdr_profile
   // ---------------------------------------------------------------------------
   // Commit rules
   // ---------------------------------------------------------------------------
-  // The rules see a cap of 0 and no trials, so only the length, dimension and
-  // policy rules can fail. The applied cap is built beside them and passes the
-  // rate and headroom rules by construction.
+  // The rules see a cap of 0, so only the length, dimension, policy and trial
+  // rules can fail. The applied cap is built beside them and passes the rate
+  // and headroom rules by construction. HDR_CFG.CAP does not bound the trial
+  // caps.
   logic    rule_valid;
   reason_e rule_reason;
 
@@ -94,7 +95,7 @@ module tk_hdr_profile
     .rst_ni         (rst_ni),
     .check_valid_i  (fixed_valid_i),
     .check_prof_i   (carry.prof),
-    .check_trial_i  ('0),
+    .check_trial_i  (fixed_trial_i),
     .result_valid_o (rule_valid),
     .result_reason_o(rule_reason)
   );
@@ -128,7 +129,6 @@ module tk_hdr_profile
   logic   [   LEN_W-1:0] sum_cap_q;
   logic   [   SUM_W-1:0] parity_sum_q;
   logic   [PARITY_W-1:0] sum_least_q;
-  trial_cfg_t            sum_trial_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -144,7 +144,6 @@ module tk_hdr_profile
       sum_cap_q    <= fixed_cfg_i.cap;
       parity_sum_q <= parity_sum;
       sum_least_q  <= least;
-      sum_trial_q  <= fixed_trial_i;
     end
   end
 
@@ -173,7 +172,6 @@ module tk_hdr_profile
   logic   [     LEN_W-1:0] quotient_cap_q;
   logic   [QUOTIENT_W-1:0] quotient_q;
   logic   [  PARITY_W-1:0] quotient_least_q;
-  logic                    quotient_trial_ok_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -189,9 +187,6 @@ module tk_hdr_profile
       quotient_cap_q      <= sum_cap_q;
       quotient_q          <= quotient;
       quotient_least_q    <= sum_least_q;
-      // HDR_TRIAL is checked against the decoded code alone, HDR_CFG.CAP
-      // does not bound the trial caps
-      quotient_trial_ok_q <= trial_rules_ok(sum_trial_q, sum_carry_q.prof);
     end
   end
 
@@ -250,7 +245,7 @@ module tk_hdr_profile
       result_cause_q    <= cause;
       result_prof_q     <= (cause == HDR_CAUSE_NONE) ? prof : '0;
       result_fixed_q    <= quotient_carry_q.count;
-      result_trial_ok_q <= quotient_trial_ok_q;
+      result_trial_ok_q <= (rule_reason == REASON_NONE);
     end
   end
 
@@ -294,7 +289,8 @@ module tk_hdr_profile
   `TK_ASSERT(HeaderReasons_A, rule_valid |-> (rule_reason == REASON_NONE) ||
                                              (rule_reason == REASON_LENGTH) ||
                                              (rule_reason == REASON_DIM) ||
-                                             (rule_reason == REASON_POLICY))
+                                             (rule_reason == REASON_POLICY) ||
+                                             (rule_reason == REASON_TRIAL))
   `TK_ASSERT(FitsOrdered_A, sum_valid_q |-> ((fits >> 1) & ~fits) == '0)
   `TK_ASSERT(AppliedCapPasses_A, result_valid_o && (result_cause_o == HDR_CAUSE_NONE) |->
                                  cap_fits(result_prof_o.rows, result_prof_o.length,
