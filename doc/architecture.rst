@@ -1551,8 +1551,9 @@ CTX_TRIAL writes, and every descriptor carries TRIALS = 0.
 - Trial word. The ingress captures the trial word of a committed profile,
   or HDR_TRIAL for a header frame, with the profile at the first beat. The
   header decoder carries HDR_TRIAL with the header and checks it against
-  the decoded code with ``trial_rules_ok`` of ``tk_pkg``, the function that
-  also serves commit rule 9. A failing word is cleared in the delay buffer
+  the decoded code with the commit rules of ``tk_profile_check``, which it
+  already runs on every header, and a word is kept only when every rule
+  passes. A failing word is cleared in the delay buffer
   before the frame's first beat leaves, so the unit sees TRIALS = 0 and its
   assertion on the rules of ``e_k`` holds for every first beat.
 - CTX_TRIAL writes. The syndrome unit takes each list in close order and

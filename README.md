@@ -233,7 +233,5 @@ not fail CI. No test is listed there now. The open items are these.
 | Trial radius and flags | a trial's cap `c_k` leaves no margin for the frame's flags. With 8 flags and 22 errors at l = 1 and the trials (8, 8), (16, 4), (24, 0), trial 2 keeps 8 syndromes and radius 4, and the model miscorrected 2.6% of 20,000 such frames (1.3% more failed with cause consistent, which ends the frame before trial 3). Frames without flags gave none (`doc/architecture.rst`, section 10.4) |
 | Tracker proof with the retry loop | the tracker's properties are proved bounded only: at 17 clocks with two slots, 28 clocks with one frame at a time (which reaches the engine load of a first trial) and 10 clocks with four slots. Unbounded PDR at two slots proves the order and bounds but leaves the load, locator and trial-row properties open after 21 minutes (make formal-tracker-pdr, outside CI). No proof reaches the outcome of a trial pass; simulation covers it (`doc/verification.rst`, sections 7.3 and 7.5) |
 | Decode slot before an empty trial list | a frame without trials in use, or a close without beats, does not wait for its empty trial list, so the rule that a slot is not reused before its list is taken is kept by timing, not by construction. test-top-trial_slot_reuse drives bypass frames behind trial frames with both outputs ready, and the earliest reuse it saw came at least 6 clocks after the list, by the selection unit's pipeline (`doc/architecture.rst`, section 10.2). The selection unit's assertions would catch a break in simulation |
-| Trial rules in two places | the commit check (`tk_profile_check`, two clocks) and the header decoder's check of HDR_TRIAL (`trial_rules_ok` in `tk_pkg`) implement rules a to e separately. Both are tested against the model (test-regs, test-hdr_decoder) |
-| Coverage of package functions | the line points of `trial_rules_ok` in `tk_pkg` read 0 in the coverage report, although test-hdr_decoder and test-top-hdr_trial call it, because Verilator counts no points in a package function at these call sites. They are not excluded |
 | Header rate at l = 1 with trials | the 75% rate of test-measure-trial-hdr-rate-l1 counts the two header beats of a frame as ingress beats (0.834). Data beats alone give 0.741 |
 | Descriptor delay with trials | a frame with trials in use waits for its trial list, which is written 7 + ceil(N/32) clocks after its last beat, so its descriptor leaves 17 clocks after the last beat at N = 255 (6 clocks more than without at l = 8, 13 at l = 1), one clock past the syndrome budget of `doc/architecture.rst` (section 6) at l = 8 (test-syndrome) |
