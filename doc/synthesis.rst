@@ -748,28 +748,39 @@ is the same in both runs, yet their worst slack moved by +206.4 ps and
 --------------
 
 The selection unit is kept as its own unit (``g_trial_select.u_trial_select``)
-and laid out like the others. The default build was synthesized twice on the
-release RTL path. The first run, on the integrated RTL before the timing
-changes, missed the clock. The tracker decided the write of its engine-job
-queue in the clock of the descriptor handshake, behind the syndrome unit's
-descriptor mux, and the evaluator's Omega operands passed two muxes before
-the multipliers (Section 9.3). The tracker now registers the first pass's job
-of an accepted descriptor and pushes it a clock later, which adds one clock
-to every decoded frame. The two runs are listed in the next table.
+and laid out like the others. The default build was synthesized three times
+on the way to the release RTL. The first run, on the integrated RTL before
+the timing changes, missed the clock. The tracker decided the write of its
+engine-job queue in the clock of the descriptor handshake, behind the
+syndrome unit's descriptor mux, and the evaluator's Omega operands passed two
+muxes before the multipliers (Section 9.3). The tracker now registers the
+first pass's job of an accepted descriptor and pushes it a clock later, which
+adds one clock to every decoded frame. The second run met the clock. The
+header decoder then took its check of HDR_TRIAL from the commit rules that it
+already ran (``tk_profile_check``) instead of a separate function, which
+removed the second run's worst path, and the third run, on the release RTL,
+missed by 13.1 ps in two paths whose RTL the change did not touch. The runs
+are listed in the next table.
 
 ===================================  ==================  ==================================================
-Run                                  Worst slack         Worst path
+Run                                  Worst slack         Worst paths
 ===================================  ==================  ==================================================
 first, integrated RTL                -87.8 ps, TNS       ``u_syndrome/queue_head_q`` to the tracker's job
                                      -28,968 ps          queue, and -85.7 ps in the evaluator's Omega array
-second, release RTL                  +25.9 ps, TNS 0     the ingress, the header decoder's check of
-                                                         HDR_TRIAL (``quotient_trial_ok_q``), depth 38
+second, timing changes               +25.9 ps, TNS 0     the ingress, the separate check of HDR_TRIAL
+                                                         (``quotient_trial_ok_q``), depth 38
+third, release RTL                   -13.1 ps, TNS       the header decoder's Berlekamp-Massey state
+                                     -169.0 ps,          (``g_unit[3].u_bm.state_q``, release 1.1 RTL),
+                                     10 endpoints        and -12.6 ps from the syndrome unit's descriptor
+                                                         to the tracker's fit flags (``fit_q``)
 ===================================  ==================  ==================================================
 
-The second run has 1,268,214 cells, 150,284 registers and 193,227.0 um²,
-16.9% more than the 165,245.4 um² of release 1.1. The units that trial
-erasures added to or grew most are listed in the next table, in um² of the
-second run.
+The third run has 1,275,106 cells, 150,384 registers and 193,698.4 um²,
+17.2% more than the 165,245.4 um² of release 1.1. The same two paths gave
++55.0 ps (tracker) and more than +25.9 ps (header decoder) in the second
+run, so the miss is within the run-to-run spread below, and the layouts of
+both units meet timing (Section 10.2). The units that trial erasures added to or grew most are listed in the
+next table, in um² of the second run.
 
 ====================  ===========  ==========================================================
 Unit                  Area um²     Trial erasure logic
@@ -781,20 +792,18 @@ Unit                  Area um²     Trial erasure logic
 ``tk_root_search``    4,522.7      radius of a trial
 ====================  ===========  ==========================================================
 
-The slack of the other units moved by up to about 200 ps between runs with
-no change to their RTL, as in Sections 8.1 and 9.3, so the margin of the
-second run is a sample of that spread.
+The slack of units moved by up to about 200 ps between runs with no change
+to their RTL, as in Sections 8.1 and 9.3, so the margin of each run is a
+sample of that spread.
 
 10.2 Layout and Equivalence
 ---------------------------
 
 Every unit whose RTL changed for trial erasures was laid out with the
-settings of Section 5 and checked against its RTL. The tracker, the syndrome
-unit and the evaluator were laid out from the netlist of the second run. The
-other units were laid out from the netlist of the first run, after which
-their RTL did not change (two later commits of the ingress only realigned
-lines), and the equivalence check compares each routed netlist with the
-present RTL. The results are listed in the next table.
+settings of Section 5 and checked against its RTL. The ingress was laid out from the netlist of the third run, the tracker,
+the syndrome unit and the evaluator from that of the second, and the other
+units from that of the first, after which their RTL did not change. The
+equivalence check compares each routed netlist with the release RTL. The results are listed in the next table.
 
 ====================  =======  ==========  ======  =============  ============  ===  ===================  ===========
 Unit                  Cells    Area um²    Macros  Setup WC ps    Hold BC ps    DRC  Nets routed          Equivalence
@@ -819,7 +828,7 @@ eight-core machine, from 3.3 to 18.8 minutes each by the flow's steps.
 10.3 Gate-Level Simulation
 --------------------------
 
-The netlist of the second run passed the runs of the next table, with the
+The netlist of the third run passed the runs of the next table, with the
 bench and checks of Section 7.
 
 ===================  ====================================================  ========  ======
