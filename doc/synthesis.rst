@@ -741,15 +741,15 @@ The worst path of the evaluator now runs from ``split_frame_q`` to
 is the same in both runs, yet their worst slack moved by +206.4 ps and
 -42.6 ps, which is the run-to-run spread of the tool (Section 8.1).
 
-10. Trial Erasures, Release 1.2
-===============================
+10. Trial Erasures
+==================
 
 10.1 Synthesis
 --------------
 
 The selection unit is kept as its own unit (``g_trial_select.u_trial_select``)
 and laid out like the others. The default build was synthesized three times
-on the way to the release RTL. The first run, on the integrated RTL before
+on the way to the present RTL. The first run, on the integrated RTL before
 the timing changes, missed the clock. The tracker decided the write of its
 engine-job queue in the clock of the descriptor handshake, behind the
 syndrome unit's descriptor mux, and the evaluator's Omega operands passed two
@@ -758,7 +758,7 @@ first pass's job of an accepted descriptor and pushes it a clock later, which
 adds one clock to every decoded frame. The second run met the clock. The
 header decoder then took its check of HDR_TRIAL from the commit rules that it
 already ran (``tk_profile_check``) instead of a separate function, which
-removed the second run's worst path, and the third run, on the release RTL,
+removed the second run's worst path, and the third run, on the present RTL,
 missed by 13.1 ps in two paths whose RTL the change did not touch. The runs
 are listed in the next table.
 
@@ -769,7 +769,7 @@ first, integrated RTL                -87.8 ps, TNS       ``u_syndrome/queue_head
                                      -28,968 ps          queue, and -85.7 ps in the evaluator's Omega array
 second, timing changes               +25.9 ps, TNS 0     the ingress, the separate check of HDR_TRIAL
                                                          (``quotient_trial_ok_q``), depth 38
-third, release RTL                   -13.1 ps, TNS       the header decoder's Berlekamp-Massey state
+third, present RTL                   -13.1 ps, TNS       the header decoder's Berlekamp-Massey state
                                      -169.0 ps,          (``g_unit[3].u_bm.state_q``, release 1.1 RTL),
                                      10 endpoints        and -12.6 ps from the syndrome unit's descriptor
                                                          to the tracker's fit flags (``fit_q``)
@@ -803,7 +803,7 @@ Every unit whose RTL changed for trial erasures was laid out with the
 settings of Section 5 and checked against its RTL. The ingress was laid out from the netlist of the third run, the tracker,
 the syndrome unit and the evaluator from that of the second, and the other
 units from that of the first, after which their RTL did not change. The
-equivalence check compares each routed netlist with the release RTL. The results are listed in the next table.
+equivalence check compares each routed netlist with the present RTL. The results are listed in the next table.
 
 ====================  =======  ==========  ======  =============  ============  ===  ===================  ===========
 Unit                  Cells    Area um²    Macros  Setup WC ps    Hold BC ps    DRC  Nets routed          Equivalence
