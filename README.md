@@ -151,23 +151,23 @@ errors. The trial words are (e_k, c_k) for k = 1 to 3.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| ingress stall and latency, 2,000 frames of l = 8, RS(255,223), 28 column errors, trials (8, 21), (16, 14), (24, 7) | no stall, ≤ 1,000 cycles | no stall (128.0 cycles per frame), latency @L8@ worst | test-measure-trial-rate-l8 |
-| the same at l = 1 with 1 to 16 errors, trials (8, 8), (16, 4), (24, 0) | no stall, ≤ 1,000 cycles | no stall (16.0 cycles per frame), latency @L1@ worst | test-measure-trial-rate-l1 |
+| ingress stall and latency, 2,000 frames of l = 8, RS(255,223), 28 column errors, trials (8, 21), (16, 14), (24, 7) | no stall, ≤ 1,000 cycles | no stall (128.0 cycles per frame), latency 756 worst | test-measure-trial-rate-l8 |
+| the same at l = 1 with 1 to 16 errors, trials (8, 8), (16, 4), (24, 0) | no stall, ≤ 1,000 cycles | no stall (16.0 cycles per frame), latency 144 worst | test-measure-trial-rate-l1 |
 | l = 1, RS(255,223), trials (8, 8), (16, 4), (24, 0), ideal reliability, decoded at each t from 17 to 24, 1,000 frames per t | ≥ 99% | 1,000 of 1,000 at every t (t 17 to 20 by trial 2, t 21 to 24 by trial 3) | test-measure-trial-decode-l1 |
 | l = 4, RS(255,223), cap 25, trials (8, 19), (16, 12), (24, 6), ideal reliability, decoded at each t from 26 to 30, 1,000 frames per t | ≥ 99% | 1,000 of 1,000 at every t (t 26 and 27 by trial 1, 28 by trial 2, 29 and 30 by trial 3) | test-measure-trial-decode-l4 |
 | both profiles, uninformative reliability, t 26 to 32 (l = 4) and 25 to 32 (l = 1), 20,000 frames per t | < 1 miscorrection in 20,000 | 0 at every t (300,000 frames, every frame failed) | measure-trial-miscorrect (outside CI) |
-| l = 8, one frame in 32 with 31 column errors (every trial runs), the rest 28 | ingress ≥ 75% of one beat per clock, period within 10% of the formula, latency of the 31-error frame ≤ 2,000 | @P8@ | test-measure-trial-period-l8 |
-| l = 1, one frame in 32 with 24 errors, the rest 1 to 16 | ingress ≥ 75%, period within 10% of the formula | @P1@ | test-measure-trial-period-l1 |
-| the same two runs with header frames and HDR_TRIAL (design review DR-30) | as above | @H8@; @H1@ | test-measure-trial-hdr-rate-l8, -l1 |
+| l = 8, one frame in 32 with 31 column errors (every trial runs), the rest 28 | ingress ≥ 75% of one beat per clock, period within 10% of the formula, latency of the 31-error frame ≤ 2,000 | 0.827 beats per clock (17,122 stall cycles in 640 frames); 154.8 cycles per frame against 153.3 by the formula (+1.0%); the 20 frames of 31 errors decoded by trial 3, latency 1,773 worst | test-measure-trial-period-l8 |
+| l = 1, one frame in 32 with 24 errors, the rest 1 to 16 | ingress ≥ 75%, period within 10% of the formula | 0.799 beats per clock; 20.0 cycles per frame against 19.1 (+4.7%); the 40 frames of 24 errors decoded by trial 3, latency 390 worst | test-measure-trial-period-l1 |
+| the same two runs with header frames and HDR_TRIAL (design review DR-30) | as above | l = 8: 0.828 beats per clock counting the header beats (0.816 data beats), 156.9 against 155.4 cycles per frame (+1.0%), latency of the 31-error frames 1,792 worst; l = 1: 0.831 (0.739 data beats), 21.7 against 20.9 cycles per frame (+3.8%) | test-measure-trial-hdr-rate-l8, -l1 |
 | every declared success a codeword within the applied radius plus the flags and trial columns, l = 1 trials equal to reedsolo with the same erasures, every frame equal to the model, TRIAL included | pass | pass, in every trial test above and the 26 directed trial tests of `doc/verification.rst` (section 3) | test-top-trial_*, test-top-hdr_trial* |
-| mutants on the units trial erasures added or changed | killed, at most 2 waived in all | 27 new rows: 25 killed, 1 proved equivalent (a function only assertions call), 1 left with its line (an unobservable reset value, which was removed); @MUT@ | mutants |
-| line and branch coverage of rtl/, with trial erasures | ≥ 90% each, every cover point | @COV@ | coverage |
+| mutants on the units trial erasures added or changed | killed, at most 2 waived in all | 27 new rows: 25 killed, 1 proved equivalent (a function only assertions call), 1 left with its line (an unobservable reset value, which was removed); the whole table of 93 rows in `.ci/run`: 89 killed, 2 proved equivalent, 2 waived (those of release 1.0) | mutants |
+| line and branch coverage of rtl/, with trial erasures | ≥ 90% each, every cover point | 1,138 of 1,141 line points (99.7%) and 1,903 of 1,914 branch points (99.4%) after the exclusions of `doc/verification.rst` (section 8.4), every cover point (102) and covergroup bin (80) hit, in `.ci/run` on the tree before the header decoder took its HDR_TRIAL check from the commit rules. The 3 line and 10 branch points not reached were those of `trial_rules_ok` in `tk_pkg`, which that change left to an assertion and which is now excluded as such | coverage |
 | frame order and count with the retry loop, by SymbiYosys at reduced sizes | proved, unbounded or at a stated depth | the selection unit unbounded (one list per close, in close order), the tracker with retries bounded at 17 clocks (two slots), 28 clocks (one frame at a time, through a first trial's engine load) and 10 clocks (four slots), the root search's outcomes unbounded; the tracker's unbounded run is undecided (known issues) | formal |
 | clock at the slow corner after synthesis, with trial erasures | 425 MHz (2,353 ps) | missed by 13.1 ps on the present RTL (TNS -169.0 ps, 10 endpoints, in the header decoder's Berlekamp-Massey state, unchanged since release 1.1, and the tracker's fit flags), 1,275,106 cells, 193,698 um² (+17.2% on release 1.1). Best figure: met with +25.9 ps on the second of three attempts, before the header decoder took its HDR_TRIAL check from the commit rules; the first missed by 87.8 ps (`doc/synthesis.rst`, section 10.1). Every layout meets timing | synth |
-| layout of every unit changed for trial erasures at WC and BC, every net routed, no DRC violation | no negative setup or hold slack | @PNR@ | pnr-<unit> |
+| layout of every unit changed for trial erasures at WC and BC, every net routed, no DRC violation | no negative setup or hold slack | met in all ten (error evaluator, syndrome unit, ingress, egress, tracker, selection unit, root search, context store, registers, statistics), worst setup +42.0 ps at WC (syndrome unit), worst hold +12.2 ps at BC (context store), 0 DRC (`doc/synthesis.rst`, section 10.2) | pnr-<unit> |
 | each of those routed netlists equal to its RTL | proved | @EQ@ | equivalence-<unit> |
-| netlist passes top-level tests with trials | pass | @GLS@ | gls GLS_TEST=<test> |
-| netlist with trial erasures from unknown state leaves reset with every control output known | pass | @RX@ | reset-x |
+| netlist passes top-level tests with trials | pass | pass on the netlist of the present RTL: trial_causes (36 frames, 30 of them corrected by trials 1 to 3) and store_wrap (640 frames of every outcome) | gls GLS_TEST=<test> |
+| netlist with trial erasures from unknown state leaves reset with every control output known | pass | pass, on the same netlist | reset-x |
 
 The uninformative-reliability run shows that trials which do not decode add
 no miscorrection. No frame in it decoded, so it says nothing of how often
@@ -193,19 +193,16 @@ any of these runs:
 | N = 255 with l drawn from 1 to 8 for every frame, and l alternating 8 and 1 or 1 and 8, egress ready | no stall, 71.7 and 72.0 cycles per frame as the formula gives, latency 754 worst | test-measure-depths-random, -l8_l1, -l1_l8 |
 | frame period of shorter frames against the formula of `doc/architecture.rst` (section 6) | within 10% at l = 8 and l = 4, N = 128, and l = 2 and l = 1, N = 64 (84.9, 42.8, 22.5 and 11.8 cycles) | test-measure-rate-l8_n128 and others |
 
-`.ci/run` on a clean clone with an empty HOME and a cold compiler cache,
-on eight cores with no other jobs, passed 263 checks in 68.5 minutes (384
-minutes of processor time): 2,101 s for `make -k -j8 test lint elab formal`,
-then 1,995 s for `make coverage` and `make mutants` side by side. That run
-built the four top-level models ahead of the other checks, an order that
-was dropped because the stage took 1,324 s in the present order in an
-earlier cold run on the same machine (stopped during its coverage). With
-the compiler cache of the cold run, `.ci/run` in the present order passed
-the same 263 checks in 36.7 minutes: 956 s for the tests and proofs, then
-1,232 s for coverage and the mutants. The
-cold run measured 1,003 of 1,003 line points and 1,681 of 1,682 branch
-points, every cover point (78) and covergroup bin (80), and handled every
-mutant row (64 of 67 killed, 1 proved equivalent, 2 waived).
+`.ci/run` on a clean clone of the tree with trial erasures, with an empty
+HOME and an empty compiler cache, passed 311 checks in 52.0 minutes: 1,289 s
+for `make -k -j8 test lint elab formal` with the longest proofs first, then
+1,829 s for `make coverage` and `make mutants` side by side. Layouts and
+equivalence checks ran on the same eight cores meanwhile, at a load of 10
+to 19. That run measured the coverage and the mutant figures of the trial
+erasure table above. The header decoder's HDR_TRIAL change came after it
+and was checked by the tests and proofs of the header path and its two
+mutant rows. On release 1.1 the same script took 68.5 minutes cold and
+36.7 minutes with a warm compiler cache, on an idle machine.
 `.ci/run` installs ccache
 and keeps its cache in `/tmp/tackle-irs-ccache`, so a later run on the same
 machine recompiles only changed sources, and each mutant copy recompiles
@@ -232,9 +229,9 @@ not fail CI. No test is listed there now. The open items are these.
 | Layout | unit by unit, because the whole block had not started global placement after 7 minutes and would run well past an hour. Paths between units are timed only against the port budgets, the top level's own cells and clock tree are not laid out, and the fakeram Liberty files have one corner, used at WC and BC |
 | Failure causes capacity and zero | not reachable at the ports as far as coverage and a model probe found (no capacity in 820,000 sequence sets, no zero column in 60,000 frames with erasures), so both are reached only in the unit tests (test-root-search, test-eval) |
 | Counter saturation | reached in the statistics unit test only; 2^32 events are out of reach at the top level |
-| CI time | the cold run takes about an hour on eight cores (68.5 minutes measured, `.ci/run`), against the half hour the requirements aim at. Its 384 minutes of processor time set a floor of about 50 minutes on eight cores. By the build times of that run, most of it is compiling Verilated models: four top-level builds, four instrumented ones for coverage, eleven mutant copies of the top level (at -O1) and the unit models of every unit test and unit mutant. With a warm compiler cache it takes 36.7 minutes |
+| CI time | `.ci/run` on a clean clone with an empty HOME and an empty compiler cache passed 311 checks in 52.0 minutes (1,289 s for lint, tests, elaboration and proofs, then 1,829 s for coverage and the 93 mutant rows side by side), on eight cores that layouts and equivalence checks of the same machine kept at a load of 10 to 19, against the half hour the requirements aim at. Most of the time is compiling Verilated models: four top-level builds, four instrumented ones for coverage, the mutant copies of the top level and the unit models of every unit test and unit mutant. The release 1.1 tree took 68.5 minutes cold and 36.7 minutes with a warm cache on an idle machine |
 | Trial radius and flags | a trial's cap `c_k` leaves no margin for the frame's flags. With 8 flags and 22 errors at l = 1 and the trials (8, 8), (16, 4), (24, 0), trial 2 keeps 8 syndromes and radius 4, and the model miscorrected 2.6% of 20,000 such frames (1.3% more failed with cause consistent, which ends the frame before trial 3). Frames without flags gave none (`doc/architecture.rst`, section 10.4) |
 | Tracker proof with the retry loop | the tracker's properties are proved bounded only: at 17 clocks with two slots, 28 clocks with one frame at a time (which reaches the engine load of a first trial) and 10 clocks with four slots. Unbounded PDR at two slots proves the order and bounds but leaves the load, locator and trial-row properties open after 21 minutes (make formal-tracker-pdr, outside CI). No proof reaches the outcome of a trial pass; simulation covers it (`doc/verification.rst`, sections 7.3 and 7.5) |
 | Decode slot before an empty trial list | a frame without trials in use, or a close without beats, does not wait for its empty trial list, so the rule that a slot is not reused before its list is taken is kept by timing, not by construction. test-top-trial_slot_reuse drives bypass frames behind trial frames with both outputs ready, and the earliest reuse it saw came at least 6 clocks after the list, by the selection unit's pipeline (`doc/architecture.rst`, section 10.2). The selection unit's assertions would catch a break in simulation |
-| Header rate at l = 1 with trials | the 75% rate of test-measure-trial-hdr-rate-l1 counts the two header beats of a frame as ingress beats (0.834). Data beats alone give 0.741 |
+| Header rate at l = 1 with trials | the 75% rate of test-measure-trial-hdr-rate-l1 counts the two header beats of a frame as ingress beats (0.831). Data beats alone give 0.739 |
 | Descriptor delay with trials | a frame with trials in use waits for its trial list, which is written 7 + ceil(N/32) clocks after its last beat, so its descriptor leaves 17 clocks after the last beat at N = 255 (6 clocks more than without at l = 8, 13 at l = 1), one clock past the syndrome budget of `doc/architecture.rst` (section 6) at l = 8 (test-syndrome) |
