@@ -84,23 +84,23 @@ until the egress has read them and taken the verdict. The frame's first
 position is ``base`` in its descriptor. The descriptors are listed in the
 next table.
 
-===============  ==============================  ==========================================================
-Type             From, to                        Content
-===============  ==============================  ==========================================================
-profile_t        tk_regs, tk_ingress             l, N, radius cap, erasure enable, policy, K per row
-frame_desc_t     tk_ingress, tk_syndrome         slot, store base, ingress verdict, sequence number, profile,
-                                                 header flag, header cause and header symbols corrected
-lane_t           tk_ingress, tk_syndrome         per lane: valid (not padding), row, column
-syn_desc_t       tk_syndrome, tk_frame_tracker   frame_desc_t, fast path, erasure counts, overflow
-engine_job_t     tk_frame_tracker, engine        slot, l, sequence length per row
-engine_result_t  engine, tk_frame_tracker        slot, Lambda (33 coefficients), L, capacity and ambiguous flags
-locate_job_t     tk_frame_tracker, root search   syn_desc_t, Lambda, L, capacity, ambiguous, pass, cap, erase
-search_outcome_t root search, tk_frame_tracker   slot, pass, cause, located columns
-trial_row_t      tk_frame_tracker, tk_syndrome   slot, row, raw syndromes, flagged and trial columns
-eval_job_t       tk_frame_tracker, evaluator     syn_desc_t, Lambda, L, last pass, cause, located columns
-verdict_t        evaluator, tk_egress            outcome, cause, t, corrected count, fixes, erasure values
-status_t         tk_egress, status stream        the status record
-===============  ==============================  ==========================================================
+================  ==============================  ==========================================================
+Type              From, to                        Content
+================  ==============================  ==========================================================
+profile_t         tk_regs, tk_ingress             l, N, radius cap, erasure enable, policy, K per row
+frame_desc_t      tk_ingress, tk_syndrome         slot, store base, ingress verdict, sequence number, profile,
+                                                  header flag, header cause and header symbols corrected
+lane_t            tk_ingress, tk_syndrome         per lane: valid (not padding), row, column
+syn_desc_t        tk_syndrome, tk_frame_tracker   frame_desc_t, fast path, erasure counts, overflow
+engine_job_t      tk_frame_tracker, engine        slot, l, sequence length per row
+engine_result_t   engine, tk_frame_tracker        slot, Lambda (33 coefficients), L, capacity and ambiguous flags
+locate_job_t      tk_frame_tracker, root search   syn_desc_t, Lambda, L, capacity, ambiguous, pass, cap, erase
+search_outcome_t  root search, tk_frame_tracker   slot, pass, cause, located columns
+trial_row_t       tk_frame_tracker, tk_syndrome   slot, row, raw syndromes, flagged and trial columns
+eval_job_t        tk_frame_tracker, evaluator     syn_desc_t, Lambda, L, last pass, cause, located columns
+verdict_t         evaluator, tk_egress            outcome, cause, t, corrected count, fixes, erasure values
+status_t          tk_egress, status stream        the status record
+================  ==============================  ==========================================================
 
 Polynomials are ``poly_t`` with coefficient ``i`` at index ``i``. A row's
 syndromes are ``syn_word_t`` with ``S_0`` at index 0. Located columns and

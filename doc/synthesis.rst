@@ -836,7 +836,9 @@ Test                 Frames                                                Cycle
 ===================  ====================================================  ========  ======
 ``trial_causes``     36 frames failing pass 0 on every cause that starts   2,035     pass
                      a trial, 9, 10 and 11 corrected by trials 1, 2, 3
-``store_wrap``       @GLS_SW@                                               @GLS_SWC@  @GLS_SWR@
+``store_wrap``       640: clean, corrected, failed, short, long and        45,491    pass
+                     profile error frames
 ===================  ====================================================  ========  ======
 
-``make reset-x`` on the same netlist: @RX@.
+``make reset-x`` on the same netlist passed, with every control output known
+from the first clock.
