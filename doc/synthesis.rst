@@ -810,15 +810,26 @@ Unit                  Cells    Area um²    Macros  Setup WC ps    Hold BC ps   
 ====================  =======  ==========  ======  =============  ============  ===  ===================  ===========
 ``tk_error_eval``     548,086  32,624.8    0       +425.7         +14.6         0    282,229 of 282,229   @EQ_EVAL@
 ``tk_syndrome``       433,004  26,877.5    0       +42.0          +18.4         0    218,374 of 218,374   proved
-``tk_ingress``        340,630  25,894.9    4       +396.9         +15.8         0    164,763 of 164,763   @EQ_ING@
+``tk_ingress``        338,925  25,916.3    4       +481.0         +21.5         0    163,908 of 163,908   proved
 ``tk_egress``         254,926  19,954.8    0       +561.1         +19.5         0    173,426 of 173,426   proved
-``tk_frame_tracker``  173,016  15,183.7    1       +167.6         +25.1         0    98,985 of 98,985     @EQ_TRK@
+``tk_frame_tracker``  173,016  15,183.7    1       +167.6         +25.1         0    98,985 of 98,985     undecided
 ``tk_trial_select``   131,018  8,207.6     0       +539.7         +16.4         0    65,656 of 65,656     proved
 ``tk_root_search``    85,308   5,179.1     0       +340.8         +14.2         0    43,022 of 43,022     proved
 ``tk_ctx_store``      63,379   6,110.9     2       +788.1         +12.2         0    4,812 of 4,812       proved
 ``tk_regs``           48,670   3,123.9     0       +662.9         +22.2         0    23,784 of 23,784     proved
 ``tk_stats``          26,910   1,790.3     0       +956.3         +37.5         0    12,941 of 12,941     proved
 ====================  =======  ==========  ======  =============  ============  ===  ===================  ===========
+
+The check of the tracker ended undecided after 2,887 s of its 3,600 s
+budget: 273 registers of the reference have no partner in the routed
+netlist (79 constant, 2 merged, and 175 on which no output depends), and
+the tool found no relation between the registers. Which RTL registers these
+are was not traced. The ingress was first
+checked on the layout of the first run's netlist, with the separate check
+of HDR_TRIAL, and ended undecided on one compare point of 17,932 gates after
+3,591 s. With the check taken from the commit rules its layout of the third
+run's netlist was proved in 613 s. The other proofs took 3 s (context store)
+to 243 s (syndrome unit).
 
 The encoder, the frame store, the engines, the generator table and the reset
 synchronizer did not change and keep their layouts of Sections 5.4 and 9.1.
