@@ -79,6 +79,7 @@ make pnr          # synthesis, then a layout of each unit with the router (outsi
 make equivalence  # each routed netlist against its RTL (outside CI, after make pnr)
 make gls          # top-level test store_wrap on the synthesized netlist (outside CI)
 make measure-trial-miscorrect  # trial miscorrections, 20,000 frames per t (outside CI)
+make formal-tracker-pdr        # unbounded proof of the tracker with retries (outside CI, undecided)
 make reset-x      # synthesized netlist from unknown state through reset (outside CI)
 ```
 
