@@ -162,7 +162,7 @@ errors. The trial words are (e_k, c_k) for k = 1 to 3.
 | the same two runs with header frames and HDR_TRIAL (design review DR-30) | as above | l = 8: 0.828 beats per clock counting the header beats (0.816 data beats), 156.9 against 155.4 cycles per frame (+1.0%), latency of the 31-error frames 1,792 worst; l = 1: 0.831 (0.739 data beats), 21.7 against 20.9 cycles per frame (+3.8%) | test-measure-trial-hdr-rate-l8, -l1 |
 | every declared success a codeword within the applied radius plus the flags and trial columns, l = 1 trials equal to reedsolo with the same erasures, every frame equal to the model, TRIAL included | pass | pass, in every trial test above and the 26 directed trial tests of `doc/verification.rst` (section 3) | test-top-trial_*, test-top-hdr_trial* |
 | mutants on the units trial erasures added or changed | killed, at most 2 waived in all | 27 new rows: 25 killed, 1 proved equivalent (a function only assertions call), 1 left with its line (an unobservable reset value, which was removed); the whole table of 93 rows in `.ci/run`: 89 killed, 2 proved equivalent, 2 waived (those of release 1.0) | mutants |
-| line and branch coverage of rtl/, with trial erasures | ≥ 90% each, every cover point | 1,138 of 1,141 line points (99.7%) and 1,903 of 1,914 branch points (99.4%) after the exclusions of `doc/verification.rst` (section 8.4), every cover point (102) and covergroup bin (80) hit, in `.ci/run` on the tree before the header decoder took its HDR_TRIAL check from the commit rules. The 3 line and 10 branch points not reached were those of `trial_rules_ok` in `tk_pkg`, which that change left to an assertion and which is now excluded as such | coverage |
+| line and branch coverage of rtl/, with trial erasures | ≥ 90% each, every cover point | every line point (1,138) and branch point (1,902) outside the exclusions of `doc/verification.rst` (section 8.4) reached, every cover point (102) and covergroup bin (80) hit, from the coverage data of `.ci/run`. That run's own report, before three unreachable arms and `trial_rules_ok` of `tk_pkg` (then called by the header decoder, now only by an assertion) were excluded, gave 99.7% of lines and 99.4% of branches | coverage |
 | frame order and count with the retry loop, by SymbiYosys at reduced sizes | proved, unbounded or at a stated depth | the selection unit unbounded (one list per close, in close order), the tracker with retries bounded at 17 clocks (two slots), 28 clocks (one frame at a time, through a first trial's engine load) and 10 clocks (four slots), the root search's outcomes unbounded; the tracker's unbounded run is undecided (known issues) | formal |
 | clock at the slow corner after synthesis, with trial erasures | 425 MHz (2,353 ps) | missed by 13.1 ps on the present RTL (TNS -169.0 ps, 10 endpoints, in the header decoder's Berlekamp-Massey state, unchanged since release 1.1, and the tracker's fit flags), 1,275,106 cells, 193,698 um² (+17.2% on release 1.1). Best figure: met with +25.9 ps on the second of three attempts, before the header decoder took its HDR_TRIAL check from the commit rules; the first missed by 87.8 ps (`doc/synthesis.rst`, section 10.1). Every layout meets timing | synth |
 | layout of every unit changed for trial erasures at WC and BC, every net routed, no DRC violation | no negative setup or hold slack | met in all ten (error evaluator, syndrome unit, ingress, egress, tracker, selection unit, root search, context store, registers, statistics), worst setup +42.0 ps at WC (syndrome unit), worst hold +12.2 ps at BC (context store), 0 DRC (`doc/synthesis.rst`, section 10.2) | pnr-<unit> |
