@@ -17,8 +17,8 @@ This tree also holds reliability-driven trial erasures, planned for release
 reliable columns erased in every row, in up to three trials, from a 3-bit
 reliability per symbol that the inner decoder supplies. They are built and
 tested, but the release is not yet tagged and `BUILD.VERSION` still reads
-0x0101, because three equivalence checks of its layouts are not decided and
-synthesis misses the clock by 13.1 ps (see the known issues).
+0x0101, because the equivalence check of the tracker's layout is not
+decided and synthesis misses the clock by 13.1 ps (see the known issues).
 
 ```
  dec_in ─► ingress ─┬─► syndrome and erasure ◄──── trial rows ◄────┐
@@ -166,7 +166,7 @@ errors. The trial words are (e_k, c_k) for k = 1 to 3.
 | frame order and count with the retry loop, by SymbiYosys at reduced sizes | proved, unbounded or at a stated depth | the selection unit unbounded (one list per close, in close order), the tracker with retries bounded at 17 clocks (two slots), 28 clocks (one frame at a time, through a first trial's engine load) and 10 clocks (four slots), the root search's outcomes unbounded; the tracker's unbounded run is undecided (known issues) | formal |
 | clock at the slow corner after synthesis, with trial erasures | 425 MHz (2,353 ps) | missed by 13.1 ps on the present RTL (TNS -169.0 ps, 10 endpoints, in the header decoder's Berlekamp-Massey state, unchanged since release 1.1, and the tracker's fit flags), 1,275,106 cells, 193,698 um² (+17.2% on release 1.1). Best figure: met with +25.9 ps on the second of three attempts, before the header decoder took its HDR_TRIAL check from the commit rules; the first missed by 87.8 ps (`doc/synthesis.rst`, section 10.1). Every layout meets timing | synth |
 | layout of every unit changed for trial erasures at WC and BC, every net routed, no DRC violation | no negative setup or hold slack | met in all ten (error evaluator, syndrome unit, ingress, egress, tracker, selection unit, root search, context store, registers, statistics), worst setup +42.0 ps at WC (syndrome unit), worst hold +12.2 ps at BC (context store), 0 DRC (`doc/synthesis.rst`, section 10.2) | pnr-<unit> |
-| each of those routed netlists equal to its RTL | proved | @EQ@ | equivalence-<unit> |
+| each of those routed netlists equal to its RTL | proved | 9 of 10 proved (the evaluator in 3,489 s, the ingress in 613 s). The tracker's check ended undecided after 2,887 s of its 3,600 s budget, with 273 registers of the reference that have no partner in the routed netlist (`doc/synthesis.rst`, section 10.2) | equivalence-<unit> |
 | netlist passes top-level tests with trials | pass | pass on the netlist of the present RTL: trial_causes (36 frames, 30 of them corrected by trials 1 to 3) and store_wrap (640 frames of every outcome) | gls GLS_TEST=<test> |
 | netlist with trial erasures from unknown state leaves reset with every control output known | pass | pass, on the same netlist | reset-x |
 
@@ -232,6 +232,7 @@ not fail CI. No test is listed there now. The open items are these.
 | Counter saturation | reached in the statistics unit test only; 2^32 events are out of reach at the top level |
 | CI time | `.ci/run` on a clean clone with an empty HOME and an empty compiler cache passed 311 checks in 52.0 minutes (1,289 s for lint, tests, elaboration and proofs, then 1,829 s for coverage and the 93 mutant rows side by side), on eight cores that layouts and equivalence checks of the same machine kept at a load of 10 to 19, against the half hour the requirements aim at. Most of the time is compiling Verilated models: four top-level builds, four instrumented ones for coverage, the mutant copies of the top level and the unit models of every unit test and unit mutant. The release 1.1 tree took 68.5 minutes cold and 36.7 minutes with a warm cache on an idle machine |
 | Trial radius and flags | a trial's cap `c_k` leaves no margin for the frame's flags. With 8 flags and 22 errors at l = 1 and the trials (8, 8), (16, 4), (24, 0), trial 2 keeps 8 syndromes and radius 4, and the model miscorrected 2.6% of 20,000 such frames (1.3% more failed with cause consistent, which ends the frame before trial 3). Frames without flags gave none (`doc/architecture.rst`, section 10.4) |
+| Tracker layout equivalence | make equivalence-tk_frame_tracker ended undecided after 2,887 s of its 3,600 s budget: 273 registers of the reference have no partner in the routed netlist (79 constant, 2 merged, 175 on which no output depends), and no relation between the registers was found. The nine other changed units are proved, so release 1.2 is not tagged yet |
 | Tracker proof with the retry loop | the tracker's properties are proved bounded only: at 17 clocks with two slots, 28 clocks with one frame at a time (which reaches the engine load of a first trial) and 10 clocks with four slots. Unbounded PDR at two slots proves the order and bounds but leaves the load, locator and trial-row properties open after 21 minutes (make formal-tracker-pdr, outside CI). No proof reaches the outcome of a trial pass; simulation covers it (`doc/verification.rst`, sections 7.3 and 7.5) |
 | Decode slot before an empty trial list | a frame without trials in use, or a close without beats, does not wait for its empty trial list, so the rule that a slot is not reused before its list is taken is kept by timing, not by construction. test-top-trial_slot_reuse drives bypass frames behind trial frames with both outputs ready, and the earliest reuse it saw came at least 6 clocks after the list, by the selection unit's pipeline (`doc/architecture.rst`, section 10.2). The selection unit's assertions would catch a break in simulation |
 | Header rate at l = 1 with trials | the 75% rate of test-measure-trial-hdr-rate-l1 counts the two header beats of a frame as ingress beats (0.831). Data beats alone give 0.739 |
