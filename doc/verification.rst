@@ -1828,12 +1828,12 @@ tk_trial_select.sv     106 of 106      153 of 153        4 of 4
 block                  1,138 of 1,138  1,902 of 1,902    102 of 102
 =====================  ==============  ================  ============
 
-The figures are from the coverage data of the ``.ci/run`` of the tree with
-trial erasures, reported again with the exclusions of Section 8.4: every
-line and branch point outside them is reached (targets 90% each), with all
-102 cover points and all 80 covergroup bins. That run itself reported
-1,138 of 1,141 line points (99.7%) and 1,903 of 1,914 branch points
-(99.4%). The 3 line and 10 branch points not reached in it were those of
+The figures are from the ``.ci/run`` of this tree: every line and branch
+point outside the exclusions of Section 8.4 is reached (targets 90% each),
+with all 102 cover points and all 80 covergroup bins. An earlier run, before
+the last change of the header decoder, reported 1,138 of 1,141 line points
+(99.7%) and 1,903 of 1,914 branch points (99.4%). The 3 line and 10 branch
+points not reached in it were those of
 ``trial_rules_ok`` in ``tk_pkg`` (row left out above), whose call in the
 header decoder a later change replaced by the commit rules of
 ``tk_profile_check``, so that only an assertion of the delay buffer calls
