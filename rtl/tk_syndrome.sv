@@ -782,6 +782,7 @@ module tk_syndrome
       if (!rst_ni) begin
         list_q      <= '0;
         list_word_q <= 1'b0;
+        list_hold_q <= 1'b0;
       end else begin
         if (list_take) begin
           list_q      <= list_q + 1'b1;
@@ -789,13 +790,8 @@ module tk_syndrome
         end else if (list_wr_fire) begin
           list_word_q <= 1'b1;
         end
+        list_hold_q <= list_wr_valid && !ctx_wr_ready_i;
       end
-    end
-
-    // No reset: the drain also waits for a finished set, and none is finished
-    // in the clock after a reset
-    always_ff @(posedge clk_i) begin
-      list_hold_q <= list_wr_valid && !ctx_wr_ready_i;
     end
 
     always_ff @(posedge clk_i) begin
