@@ -197,9 +197,11 @@ Bits      Name      Description
 
 Every frame accepted at the decoder ingress produces exactly one status
 record, in arrival order, whether or not it produces data. The record of a
-frame is offered no later than the first data beat of the same frame. The
-records wait in a FIFO of 16 entries, and the egress stops sending data
-while that FIFO is full.
+frame is offered only after the frame's ``tlast`` beat is accepted, and no
+later than the first data beat of the same frame. The records wait in a FIFO
+of 16 entries, and the egress stops sending data while that FIFO is full.
+While the data output is held, the egress can take the verdicts of a few
+later frames and write their records. How many is not specified.
 
 A frame that fails under the drop policy, and every frame of outcome short,
 long, profile or header, produces a record and no data. A sink must therefore
@@ -234,9 +236,19 @@ code. The output tuser has the decoder ingress layout of Section 3.2. ERASE is
 0, PROFILE is ``p`` on every beat of the frame, HEADER is 1 on the first
 header beat of a header frame and 0 on every other beat, and REL is 7 in
 every lane of every beat. Padding lanes of the
-last output beat are 0. The encoder gives 16 output symbols per clock whenever
-the source and the sink keep up, at every profile. Frames are output in the
-order they arrive.
+last output beat are 0. Frames are output in the order they arrive.
+
+Whenever the source and the sink keep up, the encoder gives 16 output symbols
+per clock for a stream of one profile or of two profiles in turn, and at
+N = 255 for any sequence of profiles. When every frame brings a new profile,
+the encoder gives one frame per ``max(B + H, T(l))`` clocks, where
+``B = ceil(l*N/16)``, ``H`` is 2 for a header frame and 0 otherwise, and
+``T(l)`` is the time to derive the encoder vectors of a profile of ``l`` rows
+(Tackle-IRS Architecture, Section 8.3). After the encoder has been empty, the
+second frame can start late. Up to ``T(l_2) - 4`` empty output clocks follow
+the last beat of the first frame when the encoder still holds the vectors of
+the first frame's profile, and up to ``T(l_2) - T(l_1)`` when the first frame
+derives them, where ``l_1`` and ``l_2`` are the ``l`` of the two frames.
 
 An input frame is checked against its profile and its expected beat count
 like a decoder frame. Every frame that fails the check is counted once in
@@ -249,9 +261,9 @@ ENC_LEN_ERR and raises IRQ_STATUS.ENC_LEN_ERR.
 * A frame whose profile is not committed is discarded up to its ``tlast``
   and gives no output.
 
-ENC_FRAMES counts a frame when its last output beat is transferred. In a
-build without the encoder, ``enc_in_tready_o`` and ``enc_out_tvalid_o`` are
-held low.
+ENC_FRAMES counts a frame after its last output beat is transferred, on the
+edge given in Section 7.6. In a build without the encoder,
+``enc_in_tready_o`` and ``enc_out_tvalid_o`` are held low.
 
 4. Outcomes and Failure Policy
 ==============================
@@ -362,7 +374,10 @@ CAUSE, T, ERASURES and CORRECTED are those of the frame's last pass.
 included, so after reset no profile is committed. Its assertion takes effect
 at once. Its release is synchronized, and the block leaves reset on the second
 rising edge of ``clk_i`` after ``rst_ni`` rises. The ready outputs rise on
-the next edge or later, so a source must wait for them. While in reset,
+the next edge or later, so a source must wait for them. ``apb_pready_o``
+rises on the edge after the one on which the block leaves reset, so an APB
+access whose setup phase is the first clock out of reset completes without a
+wait state. While in reset,
 ``dec_in_tready_o``, ``enc_in_tready_o``, ``apb_pready_o``, every ``tvalid``
 output, every ``tlast`` output and ``irq_o`` are low, so no port accepts or
 offers a transfer. The ``tlast`` outputs are low whenever their ``tvalid`` is
@@ -459,7 +474,8 @@ Bit   Name         Event
 1     LEN_ERR      a frame ends with outcome short or long
 2     PROF_ERR     a frame ends with outcome profile
 3     REFUSED      a commit is refused
-4     ENC_LEN_ERR  an encoder frame has the wrong length
+4     ENC_LEN_ERR  an encoder frame has the wrong length or an uncommitted
+                   profile
 5     SATURATED    a statistics counter reaches its maximum
 6     HDR_ERR      a frame ends with outcome header
 ====  ===========  ============================================================
@@ -582,9 +598,12 @@ switch takes the old entry, and a frame starting later takes the new one.
 --------------
 
 The statistics counters are 32 bits wide and saturate. They are listed in the
-next table. A frame is counted when its status record enters the status FIFO,
-and a read returns counts at most two clocks old. A clear (CTRL.STATS_CLEAR)
-in the same clock as an increment leaves the counter at 0. Offsets of the
+next table. A frame is counted on the edge after its status record enters the
+status FIFO, the edge on which a frame event sets IRQ_STATUS (Section 7.4).
+ENC_FRAMES counts a frame on the edge after its last output beat is
+transferred, and ENC_LEN_ERR on the edge that sets IRQ_STATUS.ENC_LEN_ERR. A
+clear (CTRL.STATS_CLEAR) that takes effect on that edge or later leaves the
+event uncounted. A read returns counts at most two clocks old. Offsets of the
 statistics range without a counter read 0.
 
 =============  =====================  =============================================
@@ -599,7 +618,8 @@ Offset         Name                   Counts
 0x218          SYMBOLS_CORRECTED      sum of CORRECTED over status records
 0x21C          ERASURES               sum of ERASURES over status records
 0x220          ENC_FRAMES             encoder frames completed
-0x224          ENC_LEN_ERR            encoder frames with the wrong length
+0x224          ENC_LEN_ERR            encoder frames with the wrong length or an
+                                      uncommitted profile
 0x228          FRAMES_HEADER          frames with outcome header
 0x22C          FRAMES_TRIAL           frames with outcome corrected and TRIAL above 0
 0x230          TRIALS_RUN             sum of TRIAL over status records
@@ -613,7 +633,8 @@ Offset         Name                   Counts
 HDR_CFG sets how the decoder takes header frames (Section 9). Its fields are
 listed in the next table. A header frame captures HDR_CFG with its first beat
 and keeps it to its end, as a committed-profile frame keeps its entry
-(Section 7.5).
+(Section 7.5). A write that takes effect on the edge that accepts the frame's
+first beat is not seen by that frame.
 
 ======  ===========  ==============================================================
 Bits    Field        Description
@@ -757,7 +778,8 @@ accepted, and its status record carries the failed check in CAUSE (Section
 the header symbols that the correction changed. HDR_FIXED is 0 when the
 header fails with cause 12, for a profile-error header frame and for a frame
 with ``tlast`` on header beat 0. A frame with ``tlast`` on header beat 1 has its
-header corrected, and its record gives the count.
+header corrected, and its record gives the count, or 0 when its header cannot
+be corrected.
 
 9.5 Egress header beat
 ----------------------
@@ -786,9 +808,8 @@ HEADER in the encoder ingress tuser (Section 3.5), on the first beat of an
 encoder frame, makes the encoder send the header of the frame's profile ahead
 of its beats. The header is built as in Section 9.2 from the committed entry
 that the frame captured, with 0 in the fields of rows at and past ``l`` and
-in every spare bit, and sent in the two output beats of Section 3.5. Header
-frames keep the encoder at one output beat per clock while the source and the sink
-keep up.
+in every spare bit, and sent in the two output beats of Section 3.5. The
+header beats count as output beats in the rates of Section 3.5.
 
 10. Trial Erasures
 ==================
@@ -885,9 +906,10 @@ their own.
 ------------------
 
 A header frame captures HDR_TRIAL0 and HDR_TRIAL1 with HDR_CFG at its first
-beat, and the word is checked with rules a to e of Section 7.5 against the
-``l``, ``N`` and ``K_r`` of the header. A word that breaks a rule runs no
-trial for that frame. The frame is then decoded by pass 0 alone with TRIAL at
-0, and the failure is not a header cause, raises no interrupt and changes no
-outcome. HDR_CFG.CAP does not bound ``c_k``. The profile beat that leads the
+beat, and does not see a write to them that takes effect on the edge that
+accepts that beat. The word is checked with rules a to e of Section 7.5
+against the ``l``, ``N`` and ``K_r`` of the header. A word that breaks a rule
+runs no trial for that frame. The frame is then decoded by pass 0 alone with
+TRIAL at 0, and the failure is not a header cause, raises no interrupt and
+changes no outcome. HDR_CFG.CAP does not bound ``c_k``. The profile beat that leads the
 egress data of a header frame (Section 9.5) carries no trial word.
