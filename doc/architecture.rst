@@ -1028,14 +1028,18 @@ before the current frame ends, even when its information fills every beat.
 Shorter frames run below one beat per clock once ``B < T(l)``, for example
 11 clocks per frame of 4 beats at l = 1, N = 64.
 
-The first frame after the encoder has been empty cannot overlap its
-derivation with any output, and the second frame's profile is seen only when
-the first frame's input has arrived. When the first frame's information
-fills its last beat, the second frame therefore starts up to
-``T(l_2) - T(l_1)`` clocks late, at most 4. A run of the unit test that began
-with l = 1 and then l = 5 showed the 2 empty clocks this gives. A header
-frame that follows an empty encoder sends its header beats only once its
-vectors are ready, so its data beats follow its header without a gap.
+After the encoder has been empty, the second frame's profile is seen only
+when the first frame's input has arrived, so its derivation can overlap only
+the first frame's output. When the first frame derives its vectors, its own
+output waits for that derivation, and the second frame starts up to
+``T(l_2) - T(l_1)`` clocks late. A run of the unit test that began with
+l = 1 and then l = 5 showed the 2 empty clocks this gives. When the first
+frame's profile has a live vector buffer, the second frame starts
+``T(l_2) - 4 - (B_1 - I_1)`` clocks late, where ``I_1 = ceil(sum K_r / 16)``
+is the first frame's input beat count, so up to ``T(l_2) - 4`` clocks (9 at
+l_2 = 5). The gap cannot be closed without delaying the first frame. A
+header frame that follows an empty encoder sends its header beats only once
+its vectors are ready, so its data beats follow its header without a gap.
 
 The rates measured by ``make test-encoder-smoke`` with source and sink
 always ready are listed in the next table, as output beats times 16 over
