@@ -11,13 +11,28 @@ Tackle-IRS Synthesis
 
 The default build (``rtl/tk_irs.f``, top ``tk_irs_top``, ``NUM_ENGINES = 3``)
 is synthesized for the ASAP7 RVT cells at the slow corner (SS, 0.63 V,
-100 C) by ``make synth``. The four ``fakeram7_256x256``, two
-``fakeram7_256x32`` and two ``fakeram_256x128`` macros are black boxes timed
-by their Liberty models.
-The units stay as modules, each timed in place with the whole design, so
-that cells and area can be given per top-level instance. Every figure in
-Sections 2 to 4 was printed by ``make synth`` on the design named in Section 2,
-and the reports are kept in ``build/synth/``.
+100 C) by ``make synth``. The units stay as modules, each timed in place with
+the whole design, so that cells and area can be given per top-level
+instance. Every figure in Sections 2 to 4 was printed by ``make synth`` on
+the design named in Section 2, and the reports are kept in ``build/synth/``.
+
+The default build holds 13 SRAM macros behind ``tk_ram_1p``, five
+``fakeram7_256x256``, two ``fakeram7_256x32`` and six ``fakeram_256x128``.
+They are black boxes timed by their Liberty models, and are listed by unit in
+the next table.
+
+=====================  ====================  =====  ==========================================
+Unit                   Macro                 Count  Contents
+=====================  ====================  =====  ==========================================
+``u_frame_store``      ``fakeram7_256x256``  2      frame data
+``u_frame_store``      ``fakeram7_256x32``   2      erasure flags
+``u_ctx_store``        ``fakeram7_256x256``  2      syndromes and modified syndromes, erased
+                                                    columns and trial words
+``u_frame_tracker``    ``fakeram7_256x256``  1      located columns of each slot
+``u_ingress``          ``fakeram_256x128``   2      delay buffer beat data
+``u_ingress``          ``fakeram_256x128``   2      delay buffer REL
+generator table        ``fakeram_256x128``   2      low and high words of the generators
+=====================  ====================  =====  ==========================================
 
 1.1 Constraints
 ---------------
@@ -65,8 +80,8 @@ its output FIFO ``u_pack.out_mem_q`` on 101 endpoints, and the packer now
 writes the entries held free by the beat's credits on every merge beat and
 moves only the write pointer on the decision. Each of these paths was
 pipelined, moved to registered operands or taken off the write enables, and
-the figures below are from the run on the design as it stands, the RTL of
-release 1.0 with the egress register changes.
+the figures below are from the run on the RTL of release 1.0 with the egress
+register changes.
 
 ==============================  ==========================================
 Figure                          Value
@@ -267,11 +282,12 @@ its log and reports give the following.
 4. Timing
 =========
 
-The design meets 425 MHz at the slow corner after synthesis, with +61.7 ps
-of worst slack and no failing endpoint, and the layout estimate meets it with
-+5.9 ps. No timing exception is used and the clock was not relaxed. Margins of
-unchanged paths move between runs after changes elsewhere in the design,
-because the whole netlist is optimized again. In this run only the egress
+The RTL of release 1.0 (Section 2) met 425 MHz at the slow corner after
+synthesis, with +61.7 ps of worst slack and no failing endpoint, and the
+layout estimate met it with +5.9 ps. No timing exception is used and the
+clock was not relaxed. Margins of unchanged paths move between runs after
+changes elsewhere in the design, because the whole netlist is optimized
+again. In this run only the egress
 changed, yet ``u_regs`` lost 252 ps, the encoder 166 ps and the evaluator
 88 ps, and the ingress gained 208 ps. A path under about +250 ps is
 therefore one to watch: the evaluator's locator stage, the encoder's
