@@ -457,9 +457,9 @@ their own frame's claim. A frame must then release its beats before the
 frame eight places later is accepted, 1,024 clocks after its own first beat
 at full rate, less the 3 clocks from the egress's release decision to
 ``dec_in_tready_o``. The release comes before the frame's last egress beat,
-at most 127 + 746 clocks after its first beat. Over the 2,000 frames of
+at most 127 + 750 clocks after its first beat. Over the 2,000 frames of
 ``test-measure-rate-l8`` the smallest slack, counted from the last egress
-beat, is 148 clocks.
+beat, is 144 clocks.
 
 5. Decoding Arithmetic
 ======================

@@ -205,7 +205,7 @@ in the next table.
        gaps.
      - test-top-ring_full (eight frames of 128 beats go in with the data
        egress held and gaps between frames), test-measure-rate-l8 (no stall,
-       smallest store slack 148 clocks), test-ingress (allocation against a
+       smallest store slack 144 clocks), test-ingress (allocation against a
        model of the claims on every clock), test-top-store_wrap and
        test-top-bad_frames (short, long and profile-error frames), and the
        store's WriteAtPointer_A, WriteNoOverrun_A, WriteInsideClaim_A and

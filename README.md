@@ -98,12 +98,16 @@ the make targets named in the table. The rows of synthesis, layout,
 equivalence, netlist runs, coverage, mutants and formal were measured on
 release 1.0 (tag `v1.0`). The header frames and the figures measured on
 release 1.1 follow in the second table, and the trial erasures in the
-third.
+third. The latency rows of all tables were measured on this tree. A latency
+is counted in clock cycles from the edge that transfers a frame's last
+ingress beat to the edge that transfers its last egress data beat, so a
+header frame's header beats and profile beat and the status record do not
+change it.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| last ingress beat to last egress beat, l = 8, RS(255,223), no backpressure | ≤ 1,000 cycles | 746 cycles worst | test-measure-latency |
-| the same under full load, every frame of the 2,000-frame run | ≤ 1,000 cycles | 746 worst, 745.6 mean (l = 8); 116 worst (l = 1) | test-measure-rate-l8, test-measure-rate-l1 |
+| last ingress beat to last egress beat, l = 8, RS(255,223), no backpressure | ≤ 1,000 cycles | 750 cycles worst | test-measure-latency |
+| the same under full load, every frame of the 2,000-frame run | ≤ 1,000 cycles | 750 worst, 749.4 mean (l = 8); 119 worst (l = 1, 28 column errors, beyond its radius of 16) | test-measure-rate-l8, test-measure-rate-l1 |
 | ingress stall, 2,000 frames of l = 8, RS(255,223), 28 column errors, egress ready | none | none (256,000 beats in 256,000 cycles) | test-measure-rate-l8 |
 | the same at l = 1 | none | none (32,000 beats in 32,000 cycles) | test-measure-rate-l1 |
 | l = 4, RS(255,223), cap 25, decoded at each t from 17 to 25, 1,000 frames per t | ≥ 99% | 1,000 of 1,000 at every t | measure-decode-full |
@@ -121,8 +125,8 @@ Header frames were measured on release 1.1 by the targets in the next table.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| ingress stall, 2,000 header frames of l = 8, RS(255,223), 28 column errors, header symbols in error at 28/255, egress ready | none | none, worst latency 766 cycles (500 frames in make test) | measure-hdr-rate, test-measure-hdr-rate-l8 |
-| the same at l = 1 (18 beats per frame) | none | none, worst latency 136 cycles | test-measure-hdr-rate-l1 |
+| ingress stall, 2,000 header frames of l = 8, RS(255,223), 28 column errors, header symbols in error at 28/255, egress ready | none | none, worst latency 770 cycles (2,000 frames, and the 500 of make test) | measure-hdr-rate, test-measure-hdr-rate-l8 |
+| the same at l = 1 (18 beats per frame) | none | none, worst latency 139 cycles | test-measure-hdr-rate-l1 |
 | header correction | every header with up to 12 symbol errors corrected | 6,700 headers against galois, every error count to 32, corrected up to 12 and detected or decoded as the model predicts past it | test-hdr_decoder, test-top-hdr_correct |
 | header loss at a symbol error rate of 32/255 | stated from the code, confirmed by a run | 6.42e-5 from the code (more than 12 of 32 symbols in error); 9 of 100,000 headers lost, a count with probability 0.20 of being reached or passed | measure-hdr-loss |
 | a new random code on every header frame (l 1 to 8, N 32 to 255, K per row), alone and mixed with committed-profile frames | every frame matches the model, period within 10% of the formula | every frame matches; 41.15 cycles per frame against 41.20 alone, 36.68 against 36.85 mixed | test-measure-hdr-period-random, test-measure-hdr-period-mixed |
@@ -179,19 +183,19 @@ any of these runs:
 
 | Run | Measured | Make target |
 |---|---|---|
-| l = 1, N = 255, 1 to 16 errors per frame, 2,000 frames | no stall, latency 127 worst | test-measure-rate-l1_dec |
-| l = 8, N = 255, slack between a frame's release and the admission deadline of the store, 2,000 frames | 148 cycles at least | test-measure-rate-l8 |
+| l = 1, N = 255, 1 to 16 errors per frame, 2,000 frames | no stall, latency 131 worst | test-measure-rate-l1_dec |
+| l = 8, N = 255, slack between a frame's release and the admission deadline of the store, 2,000 frames | 144 cycles at least | test-measure-rate-l8 |
 | l = 8, N = 255 frames with input gaps and the data output held | exactly 8 frames admitted (1,024 beats) | test-top-ring_full |
 | l = 4, N = 192 frames with the data output held from the first data beat | 18 frames accepted, then all 40 match the model | test-top-egress_held |
 | l = 8 and l = 3 at N = 250 | no stall | test-measure-rate-l8_n250, test-measure-rate-l3_n250 |
-| l = 8, N = 255, every row at 32 erasures, 500 frames | no stall, latency 313 | test-measure-rate-l8_era |
-| l = 1, N = 255, 32 erasures per frame, 1,000 frames | no stall, latency 89 | test-measure-rate-l1_era |
-| l = 8, N = 255, 16 erasures per row, one frame at a time | latency 518 | test-measure-latency-era |
+| l = 8, N = 255, every row at 32 erasures, 500 frames | no stall, latency 317 | test-measure-rate-l8_era |
+| l = 1, N = 255, 32 erasures per frame, 1,000 frames | no stall, latency 93 | test-measure-rate-l1_era |
+| l = 8, N = 255, 16 erasures per row, one frame at a time | latency 522 | test-measure-latency-era |
 | encoder, 16 output symbols per clock at l = 1, 2, 3 and 8 | no empty output clock | test-top-enc_rate |
 | encoder, all 16 profiles in turn at N = 255, l and K changing on every frame | no empty output clock (2,976 beats in 2,976 clocks) | test-top-enc_rate |
 | encoder frame period with a new profile on every frame, against the formula of `doc/architecture.rst` (section 8.4) | within 10% at nine l and N (11.00 to 16.00 cycles, each equal to the formula) | test-top-enc_rate |
 | one l = 8 and five l = 1 frames in turn, N = 255, 600 frames | stalls as the corrected formula gives: 47.2 cycles per frame and 7,543 stall cycles against 47.5 and 7,722 | test-measure-depths-l8_5l1 |
-| N = 255 with l drawn from 1 to 8 for every frame, and l alternating 8 and 1 or 1 and 8, egress ready | no stall, 71.7 and 72.0 cycles per frame as the formula gives, latency 754 worst | test-measure-depths-random, -l8_l1, -l1_l8 |
+| N = 255 with l drawn from 1 to 8 for every frame, and l alternating 8 and 1 or 1 and 8, egress ready | no stall, 71.7 and 72.0 cycles per frame as the formula gives, latency 757 worst | test-measure-depths-random, -l8_l1, -l1_l8 |
 | frame period of shorter frames against the formula of `doc/architecture.rst` (section 6) | within 10% at l = 8 and l = 4, N = 128, and l = 2 and l = 1, N = 64 (84.9, 42.8, 22.5 and 11.8 cycles) | test-measure-rate-l8_n128 and others |
 
 `.ci/run` on a clean clone of the tree with trial erasures, with an empty
