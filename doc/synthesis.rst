@@ -764,7 +764,7 @@ is the same in both runs, yet their worst slack moved by +206.4 ps and
 --------------
 
 The selection unit is kept as its own unit (``g_trial_select.u_trial_select``)
-and laid out like the others. The default build was synthesized three times
+and laid out like the others. The default build was synthesized four times
 on the way to the present RTL. The first run, on the integrated RTL before
 the timing changes, missed the clock. The tracker decided the write of its
 engine-job queue in the clock of the descriptor handshake, behind the
@@ -774,9 +774,12 @@ first pass's job of an accepted descriptor and pushes it a clock later, which
 adds one clock to every decoded frame. The second run met the clock. The
 header decoder then took its check of HDR_TRIAL from the commit rules that it
 already ran (``tk_profile_check``) instead of a separate function, which
-removed the second run's worst path, and the third run, on the present RTL,
-missed by 13.1 ps in two paths whose RTL the change did not touch. The runs
-are listed in the next table.
+removed the second run's worst path, and the third run missed by 13.1 ps in
+two paths whose RTL the change did not touch. The fourth run is of the
+present RTL, which differs from the third run's only in the reset of the
+syndrome unit's list write hold (``list_hold_q``). It missed by 49.7 ps, and
+all 25 failing endpoints are in the Berlekamp-Massey state of header unit 0,
+whose RTL is that of release 1.1. The runs are listed in the next table.
 
 ===================================  ==================  ==================================================
 Run                                  Worst slack         Worst paths
@@ -785,17 +788,23 @@ first, integrated RTL                -87.8 ps, TNS       ``u_syndrome/queue_head
                                      -28,968 ps          queue, and -85.7 ps in the evaluator's Omega array
 second, timing changes               +25.9 ps, TNS 0     the ingress, the separate check of HDR_TRIAL
                                                          (``quotient_trial_ok_q``), depth 38
-third, present RTL                   -13.1 ps, TNS       the header decoder's Berlekamp-Massey state
+third, HDR_TRIAL by commit rules     -13.1 ps, TNS       the header decoder's Berlekamp-Massey state
                                      -169.0 ps,          (``g_unit[3].u_bm.state_q``, release 1.1 RTL),
                                      10 endpoints        and -12.6 ps from the syndrome unit's descriptor
                                                          to the tracker's fit flags (``fit_q``)
+fourth, present RTL                  -49.7 ps, TNS       ``u_ingress/stage_start_q`` to the header
+                                     -834.6 ps,          decoder's Berlekamp-Massey state
+                                     25 endpoints        (``g_unit[0].u_bm.state_q``), depth 18. The
+                                                         syndrome unit +1.1 ps, the tracker +98.0 ps
 ===================================  ==================  ==================================================
 
-The third run has 1,275,106 cells, 150,384 registers and 193,698.4 um²,
-17.2% more than the 165,245.4 um² of release 1.1. The same two paths gave
-+55.0 ps (tracker) and more than +25.9 ps (header decoder) in the second
-run, so the miss is within the run-to-run spread below, and the layouts of
-both units meet timing (Section 10.2). The units that trial erasures added to or grew most are listed in the
+The fourth run has 1,261,439 cells, 150,384 registers and 192,558.6 um²,
+16.5% more than the 165,245.4 um² of release 1.1 (the third run had
+1,275,106 cells and 193,698.4 um²). The header decoder's paths gave more
+than +25.9 ps in the second run, so the miss is within the run-to-run spread
+below, and the layout of the ingress, which holds the header decoder, meets
+timing (Section 10.2). The layout estimate of the fourth run misses by 2 ps,
+in the encoder's LFSR state. The units that trial erasures added to or grew most are listed in the
 next table, in um² of the second run.
 
 ====================  ===========  ==========================================================
@@ -816,8 +825,9 @@ sample of that spread.
 ---------------------------
 
 Every unit whose RTL changed for trial erasures was laid out with the
-settings of Section 5 and checked against its RTL. The ingress was laid out from the netlist of the third run, the tracker,
-the syndrome unit and the evaluator from that of the second, and the other
+settings of Section 5 and checked against its RTL. The syndrome unit was
+laid out from the netlist of the fourth run, the ingress from that of the
+third, the tracker and the evaluator from that of the second, and the other
 units from that of the first, after which their RTL did not change. The
 equivalence check compares each routed netlist with the present RTL. The results are listed in the next table.
 
@@ -825,7 +835,7 @@ equivalence check compares each routed netlist with the present RTL. The results
 Unit                  Cells    Area um²    Macros  Setup WC ps    Hold BC ps    DRC  Nets routed          Equivalence
 ====================  =======  ==========  ======  =============  ============  ===  ===================  ===========
 ``tk_error_eval``     548,086  32,624.8    0       +425.7         +14.6         0    282,229 of 282,229   proved
-``tk_syndrome``       433,004  26,877.5    0       +42.0          +18.4         0    218,374 of 218,374   proved
+``tk_syndrome``       432,238  26,941.6    0       +49.8          +21.3         0    218,177 of 218,177   proved
 ``tk_ingress``        338,925  25,916.3    4       +481.0         +21.5         0    163,908 of 163,908   proved
 ``tk_egress``         254,926  19,954.8    0       +561.1         +19.5         0    173,426 of 173,426   proved
 ``tk_frame_tracker``  173,016  15,183.7    1       +167.6         +25.1         0    98,985 of 98,985     undecided
@@ -845,7 +855,8 @@ checked on the layout of the first run's netlist, with the separate check
 of HDR_TRIAL, and ended undecided on one compare point of 17,932 gates after
 3,591 s. With the check taken from the commit rules its layout of the third
 run's netlist was proved in 613 s. The other proofs took 3 s (context store)
-to 243 s (syndrome unit), 613 s (ingress) and 3,489 s (evaluator).
+to 129 s (syndrome unit), 613 s (ingress) and 3,489 s (evaluator). The
+syndrome unit's layout took 8.2 minutes by the flow's steps.
 
 The encoder, the frame store, the engines, the generator table and the reset
 synchronizer did not change and keep their layouts of Sections 5.4 and 9.1.
@@ -855,7 +866,7 @@ eight-core machine, from 3.3 to 18.8 minutes each by the flow's steps.
 10.3 Gate-Level Simulation
 --------------------------
 
-The netlist of the third run passed the runs of the next table, with the
+The netlist of the fourth run passed the runs of the next table, with the
 bench and checks of Section 7.
 
 ===================  ====================================================  ========  ======
