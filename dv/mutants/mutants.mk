@@ -28,3 +28,14 @@ mutant-top-%: tb-build
 mutant-equiv-%:
 	@$(RUN_TEST) mutant-equiv-$* $(MUTANT_EQUIV_TIMEOUT) $(ROOT)/dv/mutants/prove_equiv.sh \
 	  mutant-equiv-$* $* "$(MUTANT_GOLD)" $(BUILD_DIR)/equiv/$*
+
+# One unit of a mutant copy proved equal to the same unit of MUTANT_GOLD from
+# reset, for rows whose fault is a reset value that no input sequence can
+# observe. A unit listed here is read with the reduced sizes of its proofs,
+# because its netlists at full size take most of the time limit.
+RESET_EQUIV_SIZES_tk_syndrome = $(FORMAL_SIZES_pkg_syndrome)
+
+mutant-reset-equiv-%:
+	@$(RUN_TEST) mutant-reset-equiv-$* $(MUTANT_EQUIV_TIMEOUT) \
+	  $(ROOT)/dv/mutants/prove_reset_equiv.sh mutant-reset-equiv-$* $* "$(MUTANT_GOLD)" \
+	  $(BUILD_DIR)/reset_equiv/$* $(RESET_EQUIV_SIZES_$*)

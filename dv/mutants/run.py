@@ -8,9 +8,9 @@ Each row is applied to its own copy of the working tree under
 build/mutants/<id>/ and the row's make target is run there. A failing test
 kills the mutant. A copy that does not build, or whose line no longer holds
 the old text, is no kill and is reported as such. A row whose target is a
-mutant-equiv proof is handled when the proof passes, because no test can
-observe its fault. The run passes when every mutant is killed, proved
-equivalent or waived.
+mutant-equiv or mutant-reset-equiv proof is handled when the proof passes,
+because no test can observe its fault. The run passes when every mutant is
+killed, proved equivalent or waived.
 """
 import argparse
 import concurrent.futures
@@ -22,6 +22,7 @@ import sys
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 HANDLED = ("killed", "equivalent")
+PROOFS = ("mutant-equiv-", "mutant-reset-equiv-")
 BUILD_MARKERS = ("FAIL build", "build failed", "FAIL build,", "%Error")
 
 
@@ -97,7 +98,7 @@ def run_one(row, timeout):
     if known:
         return row, "known-issue", known[0]
     failed = [v for v in verdicts if v.startswith("FAIL")]
-    if row["test"].startswith("mutant-equiv-"):
+    if row["test"].startswith(PROOFS):
         if failed:
             return row, "not-proved", failed[0]
         return row, "equivalent", verdicts[-1]
