@@ -523,7 +523,11 @@ that every job load writes before it is read, so no input sequence can
 observe it. Mutant 12 widens the syndrome unit's frame-queue bound, which
 the queue never reaches because it has one entry per decode slot and a frame
 keeps its slot until its descriptor is taken. They are the two waived rows,
-with the reason in the table. No equivalence proof was run for them.
+with the reason in the table. No equivalence proof was run for mutant 12.
+The check from reset of Section 6.5 finds mutant 3 different, because the
+engine's result fields show the capacity flag in the first clock after a
+reset, while ``result_valid_o`` is low, and the check compares every output
+on every clock.
 
 Later RTL changes moved some of the drawn lines. The run follows a row's old
 text to its nearest occurrence in the file. The line of mutant 15 (the
@@ -681,6 +685,44 @@ netlists are the same text, so the row is handled by that comparison,
 about two minutes of elaboration on a loaded machine, where the eqy proof
 took 548 s to 20 minutes.
 
+A row that changes only a reset value names ``mutant-reset-equiv-<module>``
+instead. eqy matches the registers of the two netlists and proves their
+next-state functions equal, so it reports every changed reset value as a
+difference, whether an output can show it or not. The target runs
+``dv/mutants/prove_reset_equiv.sh``, which proves that the outputs of the
+two copies are equal on every clock of every input sequence that follows a
+reset. Each copy is elaborated as for the syndrome proofs, with the
+assertions compiled out, and flattened. Every register with an asynchronous
+reset starts at its reset value, so the first clock is the one after a
+reset. On later clocks the reset input stays free and acts as a
+synchronous input. Both copies are written as AIGs, and the sequential
+equivalence check of ABC (``dsec``, induction over matched registers)
+proves them equal. Only its line ``Networks are equivalent.`` handles the
+row. A difference, an undecided run, a register without an initial value,
+an error, a missing tool or a run past ``MUTANT_EQUIV_TIMEOUT`` leaves it
+unhandled.
+
+The proof rests on the following conditions, which hold alike in both
+copies.
+
+- Registers without a reset, which the datapath uses by design, start at
+  zero. A power-up value of these registers that differs between the copies
+  is not covered.
+- Undefined values of the elaboration, such as a read past the end of an
+  array, are zero.
+- Every register is clocked by the rising edge of ``clk_i``, and the unit
+  holds no SRAM macro. A second clock or a black box fails the run.
+- A unit listed in ``dv/mutants/mutants.mk`` as
+  ``RESET_EQUIV_SIZES_<module>`` is read with the reduced package of its
+  proofs (Section 7.2). The syndrome unit is read with pkg_syndrome,
+  because at full size the two netlists alone took 698 s to build, which
+  leaves too little of the runner's 1,200 s for the proof.
+
+The check was run on copies outside the table to show that it finds a
+difference. It found the reset value of the syndrome unit's list word flag
+(``list_word_q``) set to 1 different in 333 s and mutant 74 in 470 s, and it
+proved an unchanged copy equal in 83 s.
+
 6.6 Header Frame Units
 ----------------------
 
@@ -792,12 +834,12 @@ two survivors were handled as follows.
   function that only assertions call. Its test column names
   ``mutant-equiv-tk_hdr_profile``, and the elaborated netlists with the
   assertions compiled out are the same text (Section 6.5).
-- Mutant 75 set the reset value of the syndrome unit's hold flag of a
-  CTX_TRIAL write to 1. The flag only gates the drain of a finished set,
-  and no set is finished in the clock after a reset, so no input sequence
-  observes it, and eqy found the two designs different because their reset
-  values differ. The reset was removed from the flag, which is written on
-  every clock, so the line is gone and the row left the table.
+- Mutant 75 sets the reset value of the syndrome unit's hold flag of a
+  CTX_TRIAL write (``list_hold_q``) to 1. The flag is loaded on every clock
+  and only gates the drain of a finished set, and no set is finished in the
+  clock after a reset, so no input sequence observes it. Its test column
+  names ``mutant-reset-equiv-tk_syndrome``, which proves the unit equal to
+  the unchanged one from reset (Section 6.5) in 317 s.
 
 
 7. Formal Proofs

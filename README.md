@@ -165,7 +165,7 @@ errors. The trial words are (e_k, c_k) for k = 1 to 3.
 | l = 1, one frame in 32 with 24 errors, the rest 1 to 16 | ingress ≥ 75%, period within 10% of the formula | 0.799 beats per clock; 20.0 cycles per frame against 19.1 (+4.7%); the 40 frames of 24 errors decoded by trial 3, latency 390 worst | test-measure-trial-period-l1 |
 | the same two runs with header frames and HDR_TRIAL (design review DR-30) | as above | l = 8: 0.828 beats per clock counting the header beats (0.816 data beats), 156.9 against 155.4 cycles per frame (+1.0%), latency of the 31-error frames 1,792 worst; l = 1: 0.831 (0.739 data beats), 21.7 against 20.9 cycles per frame (+3.8%) | test-measure-trial-hdr-rate-l8, -l1 |
 | every declared success a codeword within the applied radius plus the flags and trial columns, l = 1 trials equal to reedsolo with the same erasures, every frame equal to the model, TRIAL included | pass | pass, in every trial test above and the 26 directed trial tests of `doc/verification.rst` (section 3) | test-top-trial_*, test-top-hdr_trial* |
-| mutants on the units trial erasures added or changed | killed, at most 2 waived in all | 27 new rows: 25 killed, 1 proved equivalent (a function only assertions call), 1 left with its line (an unobservable reset value, which was removed); the whole table of 93 rows in `.ci/run`: 89 killed, 2 proved equivalent, 2 waived (those of release 1.0) | mutants |
+| mutants on the units trial erasures added or changed | killed, at most 2 waived in all | 27 new rows: 25 killed, 2 proved equivalent (a function only assertions call, by eqy; the reset value of the syndrome unit's list write hold, which no output shows, by a sequential equivalence check from reset at the reduced sizes of the syndrome proofs, mutant-reset-equiv-tk_syndrome, 317 s); the whole table of 94 rows in `.ci/run`: 89 killed, 3 proved equivalent, 2 waived (those of release 1.0) | mutants |
 | line and branch coverage of rtl/, with trial erasures | ≥ 90% each, every cover point | 1,138 of 1,138 line points and 1,902 of 1,902 branch points after the exclusions of `doc/verification.rst` (section 8.4), every cover point (102) and covergroup bin (80) hit, in `.ci/run` of this tree. An earlier run, before three unreachable arms and `trial_rules_ok` of `tk_pkg` (then called by the header decoder, now only by an assertion) were excluded, gave 99.7% of lines and 99.4% of branches | coverage |
 | frame order and count with the retry loop, by SymbiYosys at reduced sizes | proved, unbounded or at a stated depth | the selection unit unbounded (one list per close, in close order), the tracker with retries bounded at 17 clocks (two slots), 28 clocks (one frame at a time, through a first trial's engine load) and 10 clocks (four slots), the root search's outcomes unbounded; the tracker's unbounded run is undecided (known issues) | formal |
 | clock at the slow corner after synthesis, with trial erasures | 425 MHz (2,353 ps) | missed by 49.7 ps on the present RTL (TNS -834.6 ps, 25 endpoints, all in the Berlekamp-Massey state of header unit 0, whose RTL is unchanged since release 1.1), 1,261,439 cells, 192,559 um² (+16.5% on release 1.1). Best figure: met with +25.9 ps on the second of four runs, before the header decoder took its HDR_TRIAL check from the commit rules; the first missed by 87.8 ps and the third by 13.1 ps (`doc/synthesis.rst`, section 10.1). Every layout meets timing | synth |
