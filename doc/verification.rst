@@ -714,14 +714,16 @@ copies.
   holds no SRAM macro. A second clock or a black box fails the run.
 - A unit listed in ``dv/mutants/mutants.mk`` as
   ``RESET_EQUIV_SIZES_<module>`` is read with the reduced package of its
-  proofs (Section 7.2). The syndrome unit is read with pkg_syndrome,
-  because at full size the two netlists alone took 698 s to build, which
-  leaves too little of the runner's 1,200 s for the proof.
+  proofs (Section 7.2). The syndrome unit is read with pkg_syndrome. At
+  full size its two netlists alone took 698 s, with 750,382 AND gates and
+  19,709 flop bits each against 195,628 and 3,941 in pkg_syndrome, and
+  the check was stopped without a verdict after another 800 s.
 
 The check was run on copies outside the table to show that it finds a
 difference. It found the reset value of the syndrome unit's list word flag
 (``list_word_q``) set to 1 different in 333 s and mutant 74 in 470 s, and it
-proved an unchanged copy equal in 83 s.
+proved an unchanged copy equal in 83 s. Both changed copies also fail
+``test-syndrome``.
 
 6.6 Header Frame Units
 ----------------------
@@ -839,7 +841,8 @@ two survivors were handled as follows.
   and only gates the drain of a finished set, and no set is finished in the
   clock after a reset, so no input sequence observes it. Its test column
   names ``mutant-reset-equiv-tk_syndrome``, which proves the unit equal to
-  the unchanged one from reset (Section 6.5) in 317 s.
+  the unchanged one from reset (Section 6.5) in 316 s, 64 s of it for the
+  two netlists.
 
 
 7. Formal Proofs
