@@ -1866,11 +1866,11 @@ tk_regs.sv             62 of 62        87 of 87          3 of 3
 tk_reset_sync.sv       1 of 1          2 of 2            0 of 0
 tk_root_search.sv      54 of 54        69 of 69          2 of 2
 tk_stats.sv            14 of 14        20 of 20          0 of 0
-tk_syndrome.sv         51 of 51        115 of 115        9 of 9
+tk_syndrome.sv         50 of 50        115 of 115        9 of 9
 tk_synth_engine.sv     49 of 49        88 of 88          4 of 4
 tk_trial_job.sv        43 of 43        77 of 77          2 of 2
 tk_trial_select.sv     106 of 106      153 of 153        4 of 4
-block                  1,138 of 1,138  1,902 of 1,902    102 of 102
+block                  1,137 of 1,137  1,902 of 1,902    102 of 102
 =====================  ==============  ================  ============
 
 The figures are from the ``.ci/run`` of this tree: every line and branch

@@ -166,7 +166,7 @@ errors. The trial words are (e_k, c_k) for k = 1 to 3.
 | the same two runs with header frames and HDR_TRIAL (design review DR-30) | as above | l = 8: 0.828 beats per clock counting the header beats (0.816 data beats), 156.9 against 155.4 cycles per frame (+1.0%), latency of the 31-error frames 1,792 worst; l = 1: 0.831 (0.739 data beats), 21.7 against 20.9 cycles per frame (+3.8%) | test-measure-trial-hdr-rate-l8, -l1 |
 | every declared success a codeword within the applied radius plus the flags and trial columns, l = 1 trials equal to reedsolo with the same erasures, every frame equal to the model, TRIAL included | pass | pass, in every trial test above and the 26 directed trial tests of `doc/verification.rst` (section 3) | test-top-trial_*, test-top-hdr_trial* |
 | mutants on the units trial erasures added or changed | killed, at most 2 waived in all | 27 new rows: 25 killed, 2 proved equivalent (a function only assertions call, by eqy; the reset value of the syndrome unit's list write hold, which no output shows, by a sequential equivalence check from reset at the reduced sizes of the syndrome proofs, mutant-reset-equiv-tk_syndrome, 317 s); the whole table of 94 rows in `.ci/run`: 89 killed, 3 proved equivalent, 2 waived (those of release 1.0) | mutants |
-| line and branch coverage of rtl/, with trial erasures | ≥ 90% each, every cover point | 1,138 of 1,138 line points and 1,902 of 1,902 branch points after the exclusions of `doc/verification.rst` (section 8.4), every cover point (102) and covergroup bin (80) hit, in `.ci/run` of this tree. An earlier run, before three unreachable arms and `trial_rules_ok` of `tk_pkg` (then called by the header decoder, now only by an assertion) were excluded, gave 99.7% of lines and 99.4% of branches | coverage |
+| line and branch coverage of rtl/, with trial erasures | ≥ 90% each, every cover point | 1,137 of 1,137 line points and 1,902 of 1,902 branch points after the exclusions of `doc/verification.rst` (section 8.4), every cover point (102) and covergroup bin (80) hit, in `.ci/run` of this tree. An earlier run, before three unreachable arms and `trial_rules_ok` of `tk_pkg` (then called by the header decoder, now only by an assertion) were excluded, gave 99.7% of lines and 99.4% of branches | coverage |
 | frame order and count with the retry loop, by SymbiYosys at reduced sizes | proved, unbounded or at a stated depth | the selection unit unbounded (one list per close, in close order), the tracker with retries bounded at 17 clocks (two slots), 28 clocks (one frame at a time, through a first trial's engine load) and 10 clocks (four slots), the root search's outcomes unbounded; the tracker's unbounded run is undecided (known issues) | formal |
 | clock at the slow corner after synthesis, with trial erasures | 425 MHz (2,353 ps) | missed by 49.7 ps on the present RTL (TNS -834.6 ps, 25 endpoints, all in the Berlekamp-Massey state of header unit 0, whose RTL is unchanged since release 1.1), 1,261,439 cells, 192,559 um² (+16.5% on release 1.1). Best figure: met with +25.9 ps on the second of four runs, before the header decoder took its HDR_TRIAL check from the commit rules; the first missed by 87.8 ps and the third by 13.1 ps (`doc/synthesis.rst`, section 10.1). Every layout meets timing | synth |
 | layout of every unit changed for trial erasures at WC and BC, every net routed, no DRC violation | no negative setup or hold slack | met in all ten (error evaluator, syndrome unit, ingress, egress, tracker, selection unit, root search, context store, registers, statistics), worst setup +49.8 ps at WC (syndrome unit, laid out again from the present RTL), worst hold +12.2 ps at BC (context store), 0 DRC (`doc/synthesis.rst`, section 10.2) | pnr-<unit> |
@@ -198,15 +198,13 @@ any of these runs:
 | N = 255 with l drawn from 1 to 8 for every frame, and l alternating 8 and 1 or 1 and 8, egress ready | no stall, 71.7 and 72.0 cycles per frame as the formula gives, latency 757 worst | test-measure-depths-random, -l8_l1, -l1_l8 |
 | frame period of shorter frames against the formula of `doc/architecture.rst` (section 6) | within 10% at l = 8 and l = 4, N = 128, and l = 2 and l = 1, N = 64 (84.9, 42.8, 22.5 and 11.8 cycles) | test-measure-rate-l8_n128 and others |
 
-`.ci/run` on a clean clone of the tree with trial erasures, with an empty
-HOME and an empty compiler cache, passed 311 checks in 52.0 minutes: 1,289 s
-for `make -k -j8 test lint elab formal` with the longest proofs first, then
-1,829 s for `make coverage` and `make mutants` side by side, while layouts
-and equivalence checks ran on the same eight cores at a load of 10 to 19.
-The header decoder's HDR_TRIAL change came after it. On this tree, with the
-compiler cache of that run and no other jobs, `.ci/run` passed the same 311
-checks in 31.8 minutes (858 s, then 1,052 s), and measured the coverage and
-mutant figures of the trial erasure table above. On release 1.1 the same
+`.ci/run` on a clean clone of this tree, with an empty HOME and an empty
+compiler cache, passed 311 checks in 53.8 minutes on eight cores: 1,180 s for
+`make -k -j8 test lint elab formal` with the longest proofs first, then
+2,046 s for `make coverage` and `make mutants` side by side. It measured the
+coverage and mutant figures of the trial erasure table above. With a warm
+compiler cache and no other jobs the tree before the syndrome unit's reset
+change passed in 31.8 minutes. On release 1.1 the same
 script took 68.5 minutes cold and 36.7 minutes with a warm compiler cache.
 `.ci/run` installs ccache
 and keeps its cache in `/tmp/tackle-irs-ccache`, so a later run on the same
@@ -234,7 +232,7 @@ not fail CI. No test is listed there now. The open items are these.
 | Layout | unit by unit, because the whole block had not started global placement after 7 minutes and would run well past an hour. Paths between units are timed only against the port budgets, the top level's own cells and clock tree are not laid out, and the fakeram Liberty files have one corner, used at WC and BC |
 | Failure causes capacity and zero | not reachable at the ports as far as coverage and a model probe found (no capacity in 820,000 sequence sets, no zero column in 60,000 frames with erasures), so both are reached only in the unit tests (test-root-search, test-eval) |
 | Counter saturation | reached in the statistics unit test only; 2^32 events are out of reach at the top level |
-| CI time | `.ci/run` on a clean clone with an empty HOME passed 311 checks in 52.0 minutes with an empty compiler cache, on eight cores that layouts and equivalence checks kept at a load of 10 to 19, and in 31.8 minutes on this tree with the compiler cache of that run and no other jobs (858 s for lint, tests, elaboration and proofs, then 1,052 s for coverage and the 93 mutant rows side by side), against the half hour the requirements aim at. Most of the time is compiling Verilated models: four top-level builds, four instrumented ones for coverage, the mutant copies of the top level and the unit models of every unit test and unit mutant |
+| CI time | `.ci/run` on a clean clone with an empty HOME passed 311 checks in 53.8 minutes with an empty compiler cache (1,180 s for lint, tests, elaboration and proofs, then 2,046 s for coverage and the 94 mutant rows side by side), and in 31.8 minutes with a warm compiler cache on the tree before the syndrome unit's reset change, against the half hour the requirements aim at. Most of the time is compiling Verilated models: four top-level builds, four instrumented ones for coverage, the mutant copies of the top level and the unit models of every unit test and unit mutant |
 | Trial radius and flags | a trial's cap `c_k` leaves no margin for the frame's flags. With 8 flags and 22 errors at l = 1 and the trials (8, 8), (16, 4), (24, 0), trial 2 keeps 8 syndromes and radius 4, and the model miscorrected 2.6% of 20,000 such frames (1.3% more failed with cause consistent, which ends the frame before trial 3). Frames without flags gave none (`doc/architecture.rst`, section 10.4) |
 | Tracker layout equivalence | make equivalence-tk_frame_tracker ended undecided after 2,887 s of its 3,600 s budget: 273 registers of the reference have no partner in the routed netlist (79 constant, 2 merged, 175 on which no output depends), and no relation between the registers was found. The nine other changed units are proved, so release 1.2 is not tagged yet |
 | Tracker proof with the retry loop | the tracker's properties are proved bounded only: at 17 clocks with two slots, 28 clocks with one frame at a time (which reaches the engine load of a first trial) and 10 clocks with four slots. Unbounded PDR at two slots proves the order and bounds but leaves the load, locator and trial-row properties open after 21 minutes (make formal-tracker-pdr, outside CI). No proof reaches the outcome of a trial pass; simulation covers it (`doc/verification.rst`, sections 7.3 and 7.5) |
