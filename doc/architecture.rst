@@ -1168,6 +1168,10 @@ Signal              Dir    Meaning
 ==================  =====  ============================================================
 ``start_ready_o``   out    a header may start, held high from 4 clocks after the
                            previous header's beat 0
+``stage_valid_i``   in     the ingress holds a staged beat of any frame; the next
+                           one after a beat 0 is that header's beat 1
+``stage_header_i``  in     the staged beat is the first beat of a frame whose header
+                           is decoded, with beat 0 or when the frame ends on it
 ``beat_valid_i``    in     a header beat, at most one per clock, beats of a header in
                            order with any gap between them
 ``beat_second_i``   in     0 on beat 0, 1 on beat 1
@@ -1181,7 +1185,12 @@ Signal              Dir    Meaning
 ==================  =====  ============================================================
 
 Results leave in the order of the headers and have no backpressure, so the
-ingress knows from the beat-1 clock when a frame's result arrives.
+ingress knows from the beat-1 clock when a frame's result arrives. The two
+stage inputs come from registers of the ingress. ``beat_valid_i`` comes
+late in the clock, out of the frame checks of the staged beat, so it
+selects no wide register: beat 0 arms the next locator unit in a register
+of its own, and the next staged beat, which is beat 1, loads the armed
+unit. The beat-0 sums and context are taken at every ``stage_header_i``.
 ``HDR_LATENCY`` is 19 clocks (``tk_pkg``). ``cfg_i`` is sampled with beat 0
 only, and HDR_CFG.ENABLE is not used, because the ingress applies it before
 it sends the header. ``result_prof_o`` is 0 when the cause is not 0.
