@@ -15,6 +15,8 @@ module tk_hdr_decoder
 
   output logic start_ready_o,
 
+  input logic                  stage_valid_i,
+  input logic                  stage_header_i,
   input logic                  beat_valid_i,
   input logic                  beat_second_i,
   input logic     [DATA_W-1:0] beat_data_i,
@@ -35,6 +37,12 @@ module tk_hdr_decoder
   // 13 clocks later. Beat 1 of the fourth header after it comes at least 14
   // clocks later, because every beat 1 comes before the next beat 0 and the
   // beat-0 clocks are at least 4 apart.
+  //
+  // The wide loads of a header are selected by registers alone, never by the
+  // ingress's frame checks of the staged beat, which decide beat_valid_i late
+  // in the clock. Beat 0 is always the staged first beat of a decoded header
+  // frame (stage_header_i), and the next beat staged after it is its beat 1,
+  // because the ingress stages the beats of a frame in order.
   localparam int unsigned UNITS  = 4;
   localparam int unsigned UNIT_W = 2;
   localparam int unsigned GAP_W  = 2;
@@ -142,8 +150,10 @@ module tk_hdr_decoder
     end
   end
 
+  // Loaded at the staged first beat of every decoded header frame, also one
+  // that ends on beat 0 and never sends it, and read at the next beat 1 only
   always_ff @(posedge clk_i) begin
-    if (first_beat) begin
+    if (stage_header_i) begin
       partial_q <= beat_sum;
       for (int i = 0; i < HDR_INFO; i++) begin
         context_q.info[i] <= beat_data_i[SYM_W*i+:SYM_W];
@@ -166,6 +176,21 @@ module tk_hdr_decoder
     end
   end
 
+  // Beat 0 arms the next unit, one-hot, a clock or more ahead of its load.
+  // The next staged beat is beat 1 and loads it, so the load select of each
+  // unit's state is two registers deep.
+  logic [UNITS-1:0] armed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed_q <= '0;
+    end else if (first_beat) begin
+      armed_q <= UNITS'(1) << next_unit_q;
+    end else if (stage_valid_i) begin
+      armed_q <= '0;
+    end
+  end
+
   logic     [UNITS-1:0]                  unit_load;
   logic     [UNITS-1:0]                  unit_valid;
   sym_t     [UNITS-1:0][        HDR_T:0] unit_lambda;
@@ -175,7 +200,7 @@ module tk_hdr_decoder
   context_t [UNITS-1:0]                  unit_context_q;
 
   for (genvar u = 0; u < UNITS; u++) begin : g_unit
-    assign unit_load[u] = second_beat && (next_unit_q == UNIT_W'(u));
+    assign unit_load[u] = armed_q[u] && stage_valid_i;
 
     tk_hdr_bm u_bm (
       .clk_i          (clk_i),
@@ -278,6 +303,10 @@ module tk_hdr_decoder
   `TK_ASSERT(FirstWhenClosed_A, first_beat |-> !open_q)
   `TK_ASSERT(SecondWhenOpen_A, second_beat |-> open_q)
   `TK_ASSERT(OneResult_A, $onehot0(unit_valid))
+  `TK_ASSERT(BeatStaged_A, beat_valid_i |-> stage_valid_i)
+  `TK_ASSERT(FirstIsHeaderStart_A, first_beat |-> stage_header_i)
+  `TK_ASSERT(ArmedWhenOpen_A, armed_q == (open_q ? UNITS'(1) << next_unit_q : '0))
+  `TK_ASSERT(LoadIsSecond_A, (|unit_load) == second_beat)
   `TK_ASSERT_KNOWN(StartReadyKnown_A, start_ready_o)
   `TK_ASSERT_KNOWN(BeatValidKnown_A, beat_valid_i)
   `TK_ASSERT(BeatKindKnown_A, beat_valid_i |-> !$isunknown(beat_second_i))

@@ -364,6 +364,8 @@ module tk_ingress
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .start_ready_o (hdr_start_ready),
+    .stage_valid_i (fire),
+    .stage_header_i(start && start_decode),
     .beat_valid_i  (header_beat),
     .beat_second_i (phase == PHASE_BEAT1),
     .beat_data_i   (stage_q.data),
@@ -434,8 +436,10 @@ module tk_ingress
     end
   end
 
+  // Taken from every staged beat, so no frame check selects the 128 bits.
+  // The store reads it only in the clock after a send.
   always_ff @(posedge clk_i) begin
-    if (send) begin
+    if (fire) begin
       wr_data_q <= stage_q.data;
     end
   end
