@@ -340,11 +340,21 @@ module tk_egress_pack
   logic                           win_mark_q;
   logic [DATA_W-1:0]              win_data_q;
   logic [LANES-1:0]               win_flags_q;
-  logic [MAX_ROWS-1:0][COL_W-1:0] win_dims_q;
+  logic [LANES-1:0][COL_W-1:0]    win_dim_q;
   logic [LANES-1:0][ROW_W-1:0]    win_row_q;
   lane_col_t [LANES-1:0]          win_index_q;
   lane_col_t [LANES-1:0]          win_column_q;
   fix_entry_t [WINDOW-1:0]        win_fix_q;
+
+  // Each lane's dimension is selected by its row a stage ahead, because the
+  // row select of all lanes fanned out too far ahead of the keep count.
+  logic [LANES-1:0][COL_W-1:0] lane_dim;
+
+  always_comb begin
+    for (int k = 0; k < LANES; k++) begin
+      lane_dim[k] = dims_q[lane_row_q[k]];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -367,7 +377,7 @@ module tk_egress_pack
       win_mark_q   <= mark;
       win_data_q   <= header_valid_i ? DATA_W'(header_beat) : beat_data_i;
       win_flags_q  <= beat_flags_i & {LANES{flags_q && !header_valid_i}};
-      win_dims_q   <= header_valid_i ? '1 : dims_q;
+      win_dim_q    <= header_valid_i ? '1 : lane_dim;
       win_row_q    <= header_valid_i ? '0 : lane_row_q;
       win_index_q  <= header_valid_i ? '0 : lane_index;
       win_column_q <= header_valid_i ? '1 : lane_column;
@@ -437,7 +447,7 @@ module tk_egress_pack
       end
       fixed_sym[k].sym  = win_data_q[k*SYM_W+:SYM_W] ^ fix_value ^ erasure_value[k];
       fixed_sym[k].flag = win_flags_q[k];
-      keep[k]           = win_index_q[k] < {1'b0, win_dims_q[win_row_q[k]]};
+      keep[k]           = win_index_q[k] < {1'b0, win_dim_q[k]};
     end
   end
 
