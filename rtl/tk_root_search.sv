@@ -249,19 +249,34 @@ module tk_root_search
   // divide, and the smallest row as any row with fewer than L left. The sum
   // and the row flags are registered with the excess, and the compare joins
   // the other checks in the third stage.
+  // The rows' terms are added as a tree of three levels, because a chain of
+  // eight adds left the sum with no margin.
   always_comb begin
-    left_sum_d   = '0;
+    logic [MAX_ROWS-1:0][SUM_W-1:0] left_term;
+
+    left_term    = '0;
     left_short_d = '0;
     for (int r = 0; r < MAX_ROWS; r++) begin
       if (ROWS_W'(r) < slack_rows_q) begin
         if (slack_q[r] > 0) begin
-          left_sum_d      = left_sum_d + SUM_W'(slack_q[r]);
+          left_term[r]    = SUM_W'(slack_q[r]);
           left_short_d[r] = (slack_q[r] < slack_t'(slack_len_q));
         end else begin
           left_short_d[r] = (slack_len_q != '0);
         end
       end
     end
+
+    for (int width = MAX_ROWS / 2; width >= 1; width = width / 2) begin
+      for (int r = 0; r < width; r++) begin
+        left_term[r] = left_term[2*r] + left_term[2*r+1];
+      end
+    end
+    left_sum_d = left_term[0];
+  end
+
+  if ((MAX_ROWS & (MAX_ROWS - 1)) != 0) begin : g_rows_check
+    $fatal(1, "tk_root_search: the left sum tree needs a power of two rows, not %0d", MAX_ROWS);
   end
 
   always_comb begin
