@@ -394,6 +394,23 @@ module tk_errata_locator
     end
   end
 
+  // Operands of the compare, taken in the write clock. The frame select of
+  // the located columns and of the written trial columns fanned out to every
+  // comparator ahead of the place counts.
+  col_t [MAX_PARITY-1:0] place_located_q;
+  col_t [MAX_PARITY-1:0] place_trial_q;
+  logic [     LEN_W-1:0] place_found_q;
+  logic [     LEN_W-1:0] place_count_q;
+
+  always_ff @(posedge clk_i) begin
+    if (pack_write_q) begin
+      place_located_q <= split_cols;
+      place_trial_q   <= pack_col_d;
+      place_found_q   <= split_found;
+      place_count_q   <= split_trial_count;
+    end
+  end
+
   // Both lists are in descending order, so a column's place is its index
   // plus the columns of the other list above it
   always_comb begin
@@ -405,14 +422,16 @@ module tk_errata_locator
     logic [MAX_PARITY-1:0]                 trial_is_located;
 
     for (int k = 0; k < MAX_PARITY; k++) begin
-      located_valid[k] = (LEN_W'(k) < split_found);
-      trial_valid[k]   = (LEN_W'(k) < split_trial_count);
+      located_valid[k] = (LEN_W'(k) < place_found_q);
+      trial_valid[k]   = (LEN_W'(k) < place_count_q);
     end
     // One magnitude comparator per pair serves both lists
     for (int j = 0; j < MAX_PARITY; j++) begin
       for (int i = 0; i < MAX_PARITY; i++) begin
-        same[j][i]          = located_valid[j] && trial_valid[i] && (split_cols[j] == pack_col[i]);
-        trial_above[j][i]   = located_valid[j] && trial_valid[i] && (pack_col[i] > split_cols[j]);
+        same[j][i]          = located_valid[j] && trial_valid[i]
+                           && (place_located_q[j] == place_trial_q[i]);
+        trial_above[j][i]   = located_valid[j] && trial_valid[i]
+                           && (place_trial_q[i] > place_located_q[j]);
         located_above[i][j] = located_valid[j] && trial_valid[i] && !same[j][i]
                            && !trial_above[j][i];
       end
@@ -425,7 +444,7 @@ module tk_errata_locator
     end
     for (int k = 0; k < MAX_PARITY; k++) begin
       trial_located_d[k] = |same[k];
-      trial_root_d[k]    = (trial_valid[k] && !trial_is_located[k]) ? ANTILOG[pack_col[k]] : '0;
+      trial_root_d[k]    = (trial_valid[k] && !trial_is_located[k]) ? ANTILOG[place_trial_q[k]] : '0;
       located_place_d[k] = PLACE_W'(k) + PLACE_W'($countones(trial_above[k]));
       trial_place_d[k]   = PLACE_W'(k) + PLACE_W'($countones(located_above[k]));
     end
