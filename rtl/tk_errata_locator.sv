@@ -444,7 +444,8 @@ module tk_errata_locator
     end
     for (int k = 0; k < MAX_PARITY; k++) begin
       trial_located_d[k] = |same[k];
-      trial_root_d[k]    = (trial_valid[k] && !trial_is_located[k]) ? ANTILOG[place_trial_q[k]] : '0;
+      trial_root_d[k]    = (trial_valid[k] && !trial_is_located[k]) ? ANTILOG[place_trial_q[k]]
+                                                                      : '0;
       located_place_d[k] = PLACE_W'(k) + PLACE_W'($countones(trial_above[k]));
       trial_place_d[k]   = PLACE_W'(k) + PLACE_W'($countones(located_above[k]));
     end
