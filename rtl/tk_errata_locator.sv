@@ -399,15 +399,17 @@ module tk_errata_locator
   // comparator ahead of the place counts.
   col_t [MAX_PARITY-1:0] place_located_q;
   col_t [MAX_PARITY-1:0] place_trial_q;
-  logic [     LEN_W-1:0] place_found_q;
-  logic [     LEN_W-1:0] place_count_q;
+  logic [MAX_PARITY-1:0] place_located_valid_q;
+  logic [MAX_PARITY-1:0] place_trial_valid_q;
 
   always_ff @(posedge clk_i) begin
     if (pack_write_q) begin
       place_located_q <= split_cols;
       place_trial_q   <= pack_col_d;
-      place_found_q   <= split_found;
-      place_count_q   <= split_trial_count;
+      for (int k = 0; k < MAX_PARITY; k++) begin
+        place_located_valid_q[k] <= (LEN_W'(k) < split_found);
+        place_trial_valid_q[k]   <= (LEN_W'(k) < split_trial_count);
+      end
     end
   end
 
@@ -421,10 +423,8 @@ module tk_errata_locator
     logic [MAX_PARITY-1:0][MAX_PARITY-1:0] located_above;
     logic [MAX_PARITY-1:0]                 trial_is_located;
 
-    for (int k = 0; k < MAX_PARITY; k++) begin
-      located_valid[k] = (LEN_W'(k) < place_found_q);
-      trial_valid[k]   = (LEN_W'(k) < place_count_q);
-    end
+    located_valid = place_located_valid_q;
+    trial_valid   = place_trial_valid_q;
     // One magnitude comparator per pair serves both lists
     for (int j = 0; j < MAX_PARITY; j++) begin
       for (int i = 0; i < MAX_PARITY; i++) begin
