@@ -1952,7 +1952,10 @@ them with the located columns, which gives the factor roots of the trial
 columns, the located columns that are trial columns and the places of both
 lists. The rows of a trial frame therefore start three clocks later than
 those of a frame decoded on pass 0. The prefix count and the packing take a
-clock each because together they miss the clock at the slow corner.
+clock each because together they miss the clock at the slow corner. The
+packing clock also registers both column lists and a valid mask of each,
+and the compare reads only these registers, because the frame select and
+the decode of the two counts fanned out to every comparator.
 The places are kept with each of the two frames of the locator and copied
 by the value unit with the first row. The value unit writes every value
 with its column into its place, so an entry is filled by the rows in which
