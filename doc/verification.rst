@@ -152,9 +152,12 @@ test-encoder-smoke     tk_encoder                       frames against a softwar
 test-hdr_decoder       tk_hdr_decoder                   headers against galois at every l and N,
                                                         up to and past 12 errors, miscorrected
                                                         headers, every check and cap, gaps
-                                                        between beats, resets, the fixed latency
-                                                        and start_ready_o, HDR_TRIAL against the
-                                                        model's trial rules, both erasure builds
+                                                        between beats, staged beats of other
+                                                        frames and header frames that end on
+                                                        beat 0 between headers, resets, the
+                                                        fixed latency and start_ready_o,
+                                                        HDR_TRIAL against the model's trial
+                                                        rules, both erasure builds
 test-trial_select      tk_trial_select                  trial lists against ``tkm::select_trials``
                                                         at every l and N, ties at each trial's
                                                         cut, flags with the erasure enable on

@@ -30,6 +30,8 @@ constexpr int kDrainSlack   = 20;
 constexpr int kReportLimit  = 25;
 constexpr int kMaxLatency   = 64;
 constexpr int kStartTimeout = 1000;
+constexpr int kStageOneIn   = 2;
+constexpr int kShortOneIn   = 4;
 
 // hdr_cfg_t and profile_t bit positions (tk_pkg)
 constexpr int kCfgEnable   = 0;
@@ -174,6 +176,8 @@ class Bench {
   uint64_t gap_ = 0;
   bool erasure_build_ = true;
   bool in_reset_ = false;
+  bool open_ = false;
+  bool short_last_ = false;
   bool have_beat0_ = false;
   uint64_t last_beat0_ = 0;
   uint16_t held_cfg_ = 0;
@@ -196,6 +200,10 @@ class Bench {
   int resets_ = 0;
   int back_to_back_ = 0;
   int early_starts_ = 0;
+  int staged_other_ = 0;
+  int staged_short_ = 0;
+  int short_before_beat0_ = 0;
+  int open_idle_ = 0;
   std::map<int, int> causes_;
 };
 
@@ -254,18 +262,30 @@ void Bench::fail(const std::string& category, const std::string& text) {
   }
 }
 
-// Garbage on every input that is not valid
+// Garbage on every input that is not valid. With no header open, the
+// ingress may stage beats of other frames, among them the first beat of a
+// header frame that ends on it, which carries its own cfg_i and trial_i.
 void Bench::set_idle() {
   top_->beat_valid_i = 0;
   top_->beat_second_i = rng_() & 1;
   for (int w = 0; w < 4; w++) top_->beat_data_i[w] = static_cast<uint32_t>(rng_());
   top_->cfg_i = held_cfg_;
   top_->trial_i = held_trial_;
+  const bool free = !open_ && !in_reset_;
+  top_->stage_valid_i = free && rng_() % kStageOneIn == 0;
+  top_->stage_header_i = top_->stage_valid_i && rng_() % kShortOneIn == 0;
+  if (top_->stage_header_i) {
+    top_->cfg_i = static_cast<uint16_t>(rng_() & 0x3FF);
+    top_->trial_i = rng_() & ((1ull << 38) - 1);
+  }
 }
 
 void Bench::drive_beat(const Case& c, bool second) {
+  top_->stage_valid_i = 1;
+  top_->stage_header_i = !second;
   top_->beat_valid_i = 1;
   top_->beat_second_i = second;
+  open_ = !second;
   for (int w = 0; w < 4; w++) top_->beat_data_i[w] = 0;
   int base = second ? kLanes : 0;
   for (int lane = 0; lane < kLanes; lane++) {
@@ -277,6 +297,14 @@ void Bench::drive_beat(const Case& c, bool second) {
 }
 
 void Bench::clock() {
+  const bool short_frame = top_->stage_header_i && !top_->beat_valid_i;
+  if (!in_reset_) {
+    if (short_frame) staged_short_++;
+    if (top_->stage_valid_i && !top_->beat_valid_i && !short_frame) staged_other_++;
+    if (open_ && !top_->stage_valid_i) open_idle_++;
+    if (short_last_ && top_->beat_valid_i && !top_->beat_second_i) short_before_beat0_++;
+  }
+  short_last_ = short_frame;
   top_->clk_i = 1;
   eval();
   top_->clk_i = 0;
@@ -290,10 +318,11 @@ void Bench::clock() {
 
 void Bench::reset_assert() {
   top_->rst_ni = 0;
+  in_reset_ = true;
+  open_ = false;
   set_idle();
   top_->beat_valid_i = 0;
   eval();
-  in_reset_ = true;
   lost_ += static_cast<int>(pending_.size());
   pending_.clear();
   have_beat0_ = false;
@@ -560,6 +589,12 @@ int Bench::run() {
   std::printf("trial words: %d pass the rules of their header, %d fail\n", trial_ok_,
               trial_refused_);
   if (trial_ok_ == 0 || trial_refused_ == 0) fail("trial", "both trial outcomes must be seen");
+  std::printf("staged beats with no header open: %d of other frames, %d header frames ending "
+              "on beat 0 (%d just before a beat 0); %d unstaged clocks inside a header\n",
+              staged_other_, staged_short_, short_before_beat0_, open_idle_);
+  if (staged_other_ == 0 || short_before_beat0_ == 0 || open_idle_ == 0) {
+    fail("stage", "every kind of staged and unstaged clock must be seen");
+  }
   int total = 0;
   std::string summary;
   for (const auto& [category, count] : failures_) {
