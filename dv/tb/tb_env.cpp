@@ -709,27 +709,23 @@ void Env::complete(Pending& pending) {
       if (beat.mark != (prof.policy == tkm::kPolicyMarked)) fail("MARK wrong on " + where);
     }
 
-    // Forwarded frames carry the received information and, with erasures on,
-    // the received flags
+    // Forwarded frames carry the received information and the received
+    // flags, whatever the erasure enable, and never a trial column that was
+    // not flagged. A build without erasures stores no flags, so ERASE is 0.
     if (prof.policy != tkm::kPolicyDrop) {
       Rows received(prof.rows);
       Rows flags(prof.rows);
       for (int r = 0; r < prof.rows; ++r) {
         for (int c = prof.length - 1; c >= prof.length - prof.dim[r]; --c) {
           received[r].push_back(frame.rx[r][c]);
-          flags[r].push_back(frame.flags[r][c]);
+          flags[r].push_back(erasure_built ? frame.flags[r][c] : 0);
         }
       }
       if (unpack_info(prof, data) != received) {
         fail("forwarded failed frame differs from the received information, " + where);
       }
-      if (erasures_on && unpack_info_flags(prof, data) != flags) {
+      if (unpack_info_flags(prof, data) != flags) {
         fail("ERASE bits of a forwarded failed frame differ from the received flags, " + where);
-      }
-      if (!erasures_on && st.trial > 0) {
-        for (const auto& beat : data) {
-          if (beat.flags) fail("ERASE set on a failed trial frame without erasures, " + where);
-        }
       }
     }
   } else {
