@@ -355,6 +355,17 @@ hdr_reset_wait       reset at each clock from header beat 1 to past the header r
                      the first cycle after it, in every build
 hdr_irq              HDR_ERR under four IRQ_ENABLE patterns and its write one to
                      clear, FRAMES_HEADER cleared by STATS_CLEAR, in every build
+hdr_beat_gaps        ``dec_in_tvalid_i`` low for 0, 1, 2, 3 and 7 clocks between
+                     header beats 0 and 1 and between beat 1 and the data, in all
+                     25 pairs, header frames ending on beat 0 or 1 behind a header
+                     in its decode and followed at once by header and committed
+                     frames, runs of up to five ending on beat 0, the shortest
+                     header frames at full rate with good, correctable,
+                     uncorrectable and spare-bit headers and with four headers in
+                     the locator window at once, ENABLE turned on and off and
+                     HDR_CFG and HDR_TRIAL rewritten while frames go in, and reset
+                     between header beats 0 and 1 with header frames after it, in
+                     every build
 hdr_enc_corner       short encoder header frames, a new profile on every frame or one
                      profile: header beats straight after the last beat ahead and data
                      straight after the header as Architecture 8.4 and 8.5 give them,

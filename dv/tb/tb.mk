@@ -92,7 +92,7 @@ TB_HDR_TESTS := hdr_random hdr_correct hdr_rules hdr_short hdr_bad_then_good hdr
                 hdr_disabled hdr_cap hdr_switch hdr_slots hdr_reset hdr_galois hdr_backpressure \
                 hdr_rows_past hdr_cfg_fields hdr_loss enc_header hdr_cfg_mid hdr_priority \
                 hdr_header_flags hdr_egress_gapless hdr_ingress_b2b hdr_ring_full hdr_reset_wait \
-                hdr_irq hdr_enc_corner enc_hdr_wait
+                hdr_irq hdr_enc_corner enc_hdr_wait hdr_beat_gaps
 
 # Trial erasures (architecture specification, Section 10)
 TB_TRIAL_TESTS := trial_galois trial_random
@@ -252,6 +252,7 @@ TB_ARGS_build_options   = --build enc1_era1
 # Time limits in seconds below TB_TIMEOUT, for tests that finish in about a
 # minute and would otherwise hang a run for half an hour
 TB_LIMIT_enc_hdr_wait   = 600
+TB_LIMIT_hdr_beat_gaps  = 600
 TB_LIMIT                = $(or $(TB_LIMIT_$(1)),$(TB_TIMEOUT))
 
 $(TB_LOGS)/random_s%.log: $(TB_BIN) TB_FORCE
@@ -291,7 +292,7 @@ TB_OPTION_BUILDS  := enc0_era1 enc1_era0 enc0_era0
 TB_OPTION_HDR_TESTS := hdr_random hdr_correct hdr_rules hdr_short hdr_bad_then_good hdr_cfg_live \
                        hdr_disabled hdr_cap hdr_switch hdr_slots hdr_reset hdr_rows_past \
                        hdr_cfg_fields hdr_cfg_mid hdr_priority hdr_header_flags hdr_reset_wait \
-                       hdr_egress_gapless hdr_ingress_b2b hdr_ring_full hdr_irq
+                       hdr_egress_gapless hdr_ingress_b2b hdr_ring_full hdr_irq hdr_beat_gaps
 TB_OPTION_TESTS   := build_options commit_live random store_wrap trial_random trial_options $(TB_OPTION_HDR_TESTS)
 TB_OPTION_TESTS_enc1_era0 := enc_loopback enc_length enc_header enc_reuse hdr_enc_corner \
                              enc_hdr_wait

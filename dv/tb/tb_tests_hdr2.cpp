@@ -7,6 +7,7 @@
 #include <array>
 #include <cstdio>
 #include <cstdlib>
+#include <deque>
 #include <functional>
 #include <map>
 #include <string>
@@ -1686,6 +1687,455 @@ void test_enc_hdr_wait(Env& env, const CornerOptions& options) {
 }
 
 // -----------------------------------------------------------------------------
+// Gaps between the header beats
+// -----------------------------------------------------------------------------
+// Clocks of dec_in_tvalid low ahead of chosen beats of the queued frames, kept
+// in the order the frames were sent. Entry b of a frame's list is the gap
+// ahead of its beat b, and entry 0 the gap after the frame ahead. The gaps
+// seen at the ports are counted between header beats 0 and 1 and between
+// header beat 1 and the first data beat.
+struct BeatGaps {
+  std::deque<std::vector<int>> plan;
+  int      hold = 0;
+  int      beat = 0;
+  bool     header = false;
+  uint64_t last_cycle = 0;
+  uint64_t header_starts = 0;
+  std::map<int, int> between_header;
+  std::map<int, int> before_data;
+
+  // Beat-1 clocks of header frames in the last 13 clocks, the time a locator
+  // unit stays busy after its load (Architecture 9.1). Counted only while
+  // ENABLE stays 1.
+  bool     count_loads = false;
+  std::deque<uint64_t> loads;
+  size_t   most_loads = 0;
+  uint64_t most_loads_cycle = 0;
+
+  static int at(const std::vector<int>& gaps, int index) {
+    return index < int(gaps.size()) ? gaps[size_t(index)] : 0;
+  }
+
+  void push(const std::vector<int>& gaps) {
+    if (plan.empty() && beat == 0) hold = at(gaps, 0);
+    plan.push_back(gaps);
+  }
+
+  void clear() {
+    plan.clear();
+    hold = 0;
+    beat = 0;
+    loads.clear();
+  }
+
+  void drive(PinsIn& in) {
+    if (hold > 0 && in.dec_in_tvalid) {
+      --hold;
+      in.dec_in_tvalid = false;
+      in.dec_in_tlast = false;
+    }
+  }
+
+  void sample(Env& env, const PinsOut& out) {
+    if (!env.active()) return;
+    const PinsIn& in = env.pins_in();
+    if (!in.dec_in_tvalid || !out.dec_in_tready) return;
+    if (plan.empty()) env.fail("a beat went in with no frame in the gap plan");
+    if (beat == 0) {
+      header = (in.dec_in_tuser & TK_IRS_DEC_IN_HEADER_MASK) != 0;
+      if (header) ++header_starts;
+    } else if (header && beat <= 2) {
+      const int gap = int(env.cycles - last_cycle - 1);
+      ++(beat == 1 ? between_header : before_data)[gap];
+    }
+    if (header && beat == 1 && count_loads) {
+      loads.push_back(env.cycles);
+      while (loads.front() + 13 <= env.cycles) loads.pop_front();
+      if (loads.size() > most_loads) {
+        most_loads = loads.size();
+        most_loads_cycle = env.cycles;
+      }
+    }
+    last_cycle = env.cycles;
+    if (in.dec_in_tlast) {
+      plan.pop_front();
+      beat = 0;
+      hold = plan.empty() ? 0 : at(plan.front(), 0);
+    } else {
+      ++beat;
+      hold = at(plan.front(), beat);
+    }
+  }
+};
+
+std::string gap_counts(const std::map<int, int>& counts) {
+  std::string text;
+  for (const auto& item : counts) {
+    text += (text.empty() ? "" : ", ") + std::to_string(item.first) + ":" +
+            std::to_string(item.second);
+  }
+  return text;
+}
+
+enum class HdrKind { kGood, kCorrectable, kUncorrectable, kSpare, kKinds };
+
+const char* kind_name(HdrKind kind) {
+  switch (kind) {
+    case HdrKind::kGood: return "good";
+    case HdrKind::kCorrectable: return "correctable";
+    case HdrKind::kUncorrectable: return "uncorrectable";
+    default: return "spare-bit";
+  }
+}
+
+// Header frames with dec_in_tvalid low for 0, 1, 2, 3 or 7 clocks between
+// header beats 0 and 1 and between beat 1 and the data, in every pair, back to
+// back with committed frames. Then header frames that end on beat 0 or beat 1
+// right behind a header frame still in its decode, each followed at once by
+// header or committed frames, and runs of up to five frames that end on beat
+// 0. Then the shortest header frames at full rate, alone and behind a two-beat
+// header frame whose beat 1 comes late enough that four headers are in their
+// locator window at once. Then committed frames between header frames,
+// HDR_CFG.ENABLE turned on and off while header frames go in, and every frame
+// shape in random order with HDR_CFG and HDR_TRIAL written as they go in.
+// Last, reset between header beats 0 and 1 with a header frame still in its
+// decode, and header frames straight after it. The scoreboard checks every
+// frame against the model.
+void test_hdr_beat_gaps(Env& env, const CornerOptions& options) {
+  const int gap_set[] = {0, 1, 2, 3, 7};
+  const tkm::Profile two_beats = make_profile(1, 32, {20}, -1, 0);
+  const tkm::Profile thirteen_beats = make_profile(2, 100, {84, 80}, -1, 1);
+  const tkm::HdrCfg on = hdr_cfg(63, 0, 1);
+  const tkm::HdrCfg off = hdr_cfg(63, 0, 1, 0);
+  const int rounds = options.count > 0 ? options.count : 2;
+
+  BeatGaps gaps;
+  env.drive_hook = [&](PinsIn& in) { gaps.drive(in); };
+  env.sample_hook = [&](const PinsOut& out) { gaps.sample(env, out); };
+
+  std::map<std::string, int> sent;
+  std::map<int, int> outcomes;
+  int done = 0;
+  env.on_frame_done = [&](const Pending& pending) {
+    ++done;
+    ++outcomes[tkm::unpack_status(pending.status).outcome];
+  };
+
+  auto setup = [&] {
+    set_hdr_cfg(env, on);
+    commit_ok(env, 3, two_beats);
+    commit_ok(env, 5, thirteen_beats);
+  };
+  auto send = [&](Frame frame, const std::vector<int>& plan, const std::string& where) {
+    frame.name = where + ": " + frame.name;
+    gaps.push(plan);
+    env.send(frame);
+  };
+  auto minimal = [&] {
+    return make_profile(1, 32, {uniform(env.rng, 16, 31)}, -1, 0);
+  };
+  auto small_code = [&] {
+    return random_code(env.rng, uniform(env.rng, 1, 3), uniform(env.rng, 32, 80));
+  };
+  auto header_of = [&](const tkm::Profile& code, HdrKind kind, int past_cap = 0) {
+    Frame frame = clean_frame(env.rng, uniform(env.rng, 0, 15), code);
+    const int t = uniform(env.rng, 0, tkm::applied_cap(63, code) + past_cap);
+    if (t > 0) add_column_errors(env.rng, frame, t, all_rows(code.rows), false);
+    if (past_cap > 0 && chance(env.rng, 0.3)) {
+      add_row_erasures(env.rng, frame, 0, uniform(env.rng, 1, 3), 0.5);
+    }
+    tkm::HeaderInfo info = tkm::header_info(code);
+    int errors = 0;
+    if (kind == HdrKind::kCorrectable) errors = uniform(env.rng, 1, tkm::kHdrT);
+    if (kind == HdrKind::kUncorrectable) errors = uniform(env.rng, tkm::kHdrT + 1, tkm::kHdrLength);
+    if (kind == HdrKind::kSpare) {
+      std::array<int, 8> fields{};
+      for (int r = 0; r < code.rows; ++r) fields[size_t(r)] = code.length - code.dim[r] - 1;
+      info = tkm::header_info(code.rows, code.length, fields, 0x08, 0);
+      errors = uniform(env.rng, 0, tkm::kHdrT);
+    }
+    frame.header = true;
+    frame.hdr_errors = errors;
+    frame.hdr_rx = header_with_errors(env.rng, info, errors, nullptr);
+    build_beats(env.rng, frame);
+    frame.name = std::string(kind_name(kind)) + " header " + code_text(code) + " t " +
+                 std::to_string(t) + ", " + std::to_string(errors) + " header errors";
+    ++sent[std::string(kind_name(kind)) + " headers"];
+    return frame;
+  };
+  auto committed_of = [&](int id) {
+    const tkm::Profile& prof = id == 3 ? two_beats : thirteen_beats;
+    ++sent["committed frames"];
+    return committed_frame(env.rng, id, prof, uniform(env.rng, 0, prof.cap));
+  };
+  auto cut_of = [&](const tkm::Profile& code, HdrKind kind, int keep) {
+    Frame frame = header_of(code, kind);
+    cut_frame(env.rng, frame, keep);
+    ++sent[keep == 1 ? "headers ending on beat 0" : "headers ending on beat 1"];
+    return frame;
+  };
+  auto any_kind = [&] { return HdrKind(uniform(env.rng, 0, int(HdrKind::kKinds) - 1)); };
+  auto decodable_kind = [&] {
+    return chance(env.rng, 0.5) ? HdrKind::kGood : HdrKind::kCorrectable;
+  };
+  auto some_gap = [&] { return gap_set[uniform(env.rng, 0, 4)]; };
+  auto finish = [&](const std::string& section) {
+    env.drain();
+    env.check_stats();
+    std::printf("hdr_beat_gaps: %s done, %d records so far\n", section.c_str(), done);
+  };
+  setup();
+
+  // Every pair of gaps, header frames of every kind around a committed frame
+  int kind_turn = 0;
+  for (int round = 0; round < rounds; ++round) {
+    for (int between : gap_set) {
+      for (int before : gap_set) {
+        const std::string where = "gaps " + std::to_string(between) + "/" + std::to_string(before);
+        const std::vector<int> plan = {0, between, before};
+        send(header_of(minimal(), HdrKind(kind_turn++ % 4)), plan, where);
+        send(header_of(small_code(), HdrKind(kind_turn++ % 4)), plan, where);
+        send(committed_of(3), {0, between}, where);
+        send(header_of(minimal(), HdrKind(kind_turn++ % 4)), plan, where);
+      }
+    }
+  }
+  finish("gap pairs");
+
+  // Header frames ending on beat 0 or beat 1 behind one in its decode, each
+  // followed at once by another frame, then by two more frames
+  const char* followers[] = {"good shortest header", "header of a random code",
+                             "committed frame of 2 beats", "committed frame of 13 beats",
+                             "uncorrectable shortest header", "a second cut header"};
+  int cut_sequences = 0;
+  for (int round = 0; round < rounds; ++round) {
+    for (int keep = 1; keep <= 2; ++keep) {
+      for (int between : gap_set) {
+        if (keep == 1 && between > 0) continue;
+        for (int follower = 0; follower < 6; ++follower) {
+          const std::string where = "ends on beat " + std::to_string(keep - 1) + ", gap " +
+                                    std::to_string(between) + ", then " + followers[follower];
+          const tkm::Profile code = chance(env.rng, 0.5) ? minimal() : small_code();
+          send(header_of(minimal(), decodable_kind()), {}, where + ", ahead");
+          send(cut_of(code, HdrKind(cut_sequences % 4), keep), {0, between}, where);
+          const std::string next = where + ", next";
+          switch (follower) {
+            case 0: send(header_of(minimal(), HdrKind::kGood), {}, next); break;
+            case 1: send(header_of(small_code(), HdrKind::kCorrectable), {}, next); break;
+            case 2: send(committed_of(3), {}, next); break;
+            case 3: send(committed_of(5), {}, next); break;
+            case 4: send(header_of(minimal(), HdrKind::kUncorrectable), {}, next); break;
+            default: send(cut_of(minimal(), any_kind(), keep), {0, between}, next); break;
+          }
+          send(header_of(minimal(), decodable_kind()), {}, where + ", after");
+          send(committed_of(3), {}, where + ", after");
+          ++cut_sequences;
+        }
+      }
+      finish("headers ending on beat " + std::to_string(keep - 1) + ", round " +
+             std::to_string(round));
+    }
+  }
+
+  // Runs of one to five header frames that end on beat 0, each first beat
+  // three clocks after the one ahead, behind a header whose beat 1 comes
+  // late, then header frames at full rate
+  const char* leads[] = {"two-beat header, gap 3", "two-beat header, gap 7",
+                         "shortest header, gap 1", "shortest header, no gap"};
+  int runs_of_cuts = 0;
+  for (int round = 0; round < rounds; ++round) {
+    for (int count = 1; count <= 5; ++count) {
+      for (int lead = 0; lead < 4; ++lead) {
+        const std::string where = std::to_string(count) + " headers ending on beat 0 behind a " +
+                                  leads[lead];
+        if (lead < 2) {
+          send(cut_of(minimal(), decodable_kind(), 2), {0, lead == 0 ? 3 : 7}, where + ", lead");
+        } else {
+          send(header_of(minimal(), decodable_kind()), {0, lead == 2 ? 1 : 0}, where + ", lead");
+        }
+        for (int i = 0; i < count; ++i) send(cut_of(minimal(), any_kind(), 1), {}, where);
+        for (int i = 0; i < 4; ++i) send(header_of(minimal(), any_kind()), {}, where + ", next");
+        send(committed_of(3), {}, where + ", next");
+        ++runs_of_cuts;
+      }
+      finish(std::to_string(count) + " headers ending on beat 0 in a row, round " +
+             std::to_string(round));
+    }
+  }
+
+  // The shortest header frames at full rate, then behind a two-beat header
+  // frame whose beat 1 comes 3 or 7 clocks late
+  gaps.count_loads = true;
+  for (int run = 0; run < 3; ++run) {
+    for (int i = 0; i < 48; ++i) send(header_of(minimal(), any_kind()), {}, "full rate");
+    finish("full rate run " + std::to_string(run));
+  }
+  for (int i = 0; i < 8 * rounds; ++i) {
+    send(cut_of(minimal(), any_kind(), 2), {0, i % 2 ? 7 : 3}, "four in the window");
+    for (int j = 0; j < 3; ++j) send(header_of(minimal(), any_kind()), {}, "four in the window");
+    env.drain();
+  }
+  finish("four headers in the locator window");
+  gaps.count_loads = false;
+
+  // Committed frames between header frames
+  for (int i = 0; i < 30 * rounds; ++i) {
+    const bool shortest = chance(env.rng, 0.7);
+    send(header_of(shortest ? minimal() : small_code(), any_kind()),
+         {0, some_gap(), some_gap()}, "between committed frames");
+    send(committed_of(chance(env.rng, 0.7) ? 3 : 5), {0, some_gap()}, "between header frames");
+  }
+  finish("committed frames between header frames");
+
+  // ENABLE turned off and on while header frames go in, some cut, with
+  // committed frames among them
+  uint64_t frames_before = gaps.header_starts;
+  for (int i = 0; i < 60 * rounds; ++i) {
+    const int pick = uniform(env.rng, 0, 9);
+    if (pick < 5) {
+      send(header_of(minimal(), any_kind()), {0, some_gap(), some_gap()}, "ENABLE toggled");
+    } else if (pick < 7) {
+      send(cut_of(minimal(), any_kind(), pick - 4), {0, some_gap()}, "ENABLE toggled");
+    } else if (pick < 8) {
+      send(header_of(small_code(), any_kind()), {0, some_gap(), some_gap()}, "ENABLE toggled");
+    } else {
+      send(committed_of(3), {0, some_gap()}, "ENABLE toggled");
+    }
+  }
+  int toggles = 0;
+  bool enabled = true;
+  while (env.queued() > 0) {
+    enabled = !enabled;
+    env.apb_queue(true, TK_IRS_HDR_CFG, tkm::hdr_cfg_word(enabled ? on : off));
+    env.wait_for([&env] { return env.apb_idle(); }, 1000, "HDR_CFG write");
+    env.run(uint64_t(uniform(env.rng, 2, 24)));
+    ++toggles;
+  }
+  env.drain();
+  set_hdr_cfg(env, on);
+  finish("ENABLE toggled " + std::to_string(toggles) + " times over " +
+         std::to_string(gaps.header_starts - frames_before) + " header frames");
+
+  // Every frame shape in random order, with errors past the cap, random
+  // gaps, and HDR_CFG and HDR_TRIAL written while the frames go in
+  const tkm::TrialCfg trial_words[] = {tkm::TrialCfg{}, make_trials({{2, 4}, {4, 3}}),
+                                       make_trials({{1, 2}, {2, 2}, {3, 1}})};
+  const tkm::Profile unknown = make_profile(1, 32, {24}, -1, 0);
+  for (int i = 0; i < 150 * rounds; ++i) {
+    const int pick = uniform(env.rng, 0, 11);
+    const tkm::Profile code = chance(env.rng, 0.6) ? minimal() : small_code();
+    const int ahead = chance(env.rng, 0.8) ? 0 : some_gap();
+    const std::vector<int> plan = {ahead, some_gap(), some_gap(), some_gap()};
+    Frame frame;
+    if (pick < 5) {
+      frame = header_of(code, any_kind(), 2);
+    } else if (pick < 7) {
+      frame = cut_of(code, any_kind(), pick - 4);
+    } else if (pick == 7) {
+      frame = header_of(code, decodable_kind(), 2);
+      const int beats = int(frame.beats.size());
+      if (beats > 3) cut_frame(env.rng, frame, uniform(env.rng, 3, beats - 1));
+    } else if (pick == 8) {
+      frame = header_of(code, decodable_kind(), 2);
+      cut_frame(env.rng, frame, -uniform(env.rng, 1, 3));
+    } else if (pick < 11) {
+      frame = committed_of(pick == 9 ? 3 : 5);
+    } else {
+      frame = committed_frame(env.rng, 9, unknown, 0);
+      ++sent["uncommitted frames"];
+    }
+    send(frame, plan, "mixed");
+  }
+  int cfg_writes = 0;
+  while (env.queued() > 0) {
+    const int erasure_en = env.erasure_built ? uniform(env.rng, 0, 1) : 0;
+    const tkm::HdrCfg cfg = hdr_cfg(uniform(env.rng, 0, 12), erasure_en, uniform(env.rng, 0, 2),
+                                    chance(env.rng, 0.85) ? 1 : 0);
+    env.apb_queue(true, TK_IRS_HDR_CFG, tkm::hdr_cfg_word(cfg));
+    if (env.erasure_built && chance(env.rng, 0.3)) {
+      const tkm::TrialCfg& word = trial_words[uniform(env.rng, 0, 2)];
+      env.apb_queue(true, TK_IRS_HDR_TRIAL0, trial_word(word, 0));
+      env.apb_queue(true, TK_IRS_HDR_TRIAL1, trial_word(word, 1));
+    }
+    env.wait_for([&env] { return env.apb_idle(); }, 1000, "HDR_CFG write");
+    env.run(uint64_t(uniform(env.rng, 2, 30)));
+    ++cfg_writes;
+  }
+  env.drain();
+  set_hdr_cfg(env, on);
+  env.write_hdr_trial(tkm::TrialCfg{});
+  finish("mixed frames with " + std::to_string(cfg_writes) + " HDR_CFG writes");
+
+  // Reset between header beats 0 and 1, the header frame ahead still in its
+  // decode, and header frames in the first clocks after it
+  int resets = 0;
+  for (int between : {1, 2, 3, 7}) {
+    for (int wait = 0; wait <= between; ++wait) {
+      const std::string where = "reset " + std::to_string(wait) +
+                                " clocks after beat 0 of a gap of " + std::to_string(between);
+      const uint64_t starts = gaps.header_starts;
+      send(header_of(minimal(), decodable_kind()), {}, where + ", ahead");
+      const tkm::Profile code = chance(env.rng, 0.5) ? minimal() : small_code();
+      send(header_of(code, decodable_kind()), {0, between}, where);
+      env.wait_for([&] { return gaps.header_starts == starts + 2; }, 10000, "header beat 0");
+      env.run(uint64_t(wait));
+      require(env, gaps.beat == 1, where + ": header beat 1 went in before the reset");
+      env.assert_reset();
+      gaps.clear();
+      env.run(uint64_t(uniform(env.rng, 1, 3)));
+
+      // Frames offered from the first clock out of reset, or held until the
+      // HDR_CFG write has landed so that the first beat taken is a decoded
+      // header's beat 0
+      const bool cfg_first = resets % 2 == 1;
+      auto after = [&] {
+        for (int i = 0; i < 3; ++i) send(header_of(minimal(), any_kind()), {}, where + ", after");
+        send(cut_of(minimal(), decodable_kind(), 2), {0, some_gap()}, where + ", after");
+        send(header_of(small_code(), any_kind()), {0, some_gap(), some_gap()}, where + ", after");
+        send(header_of(minimal(), HdrKind::kCorrectable), {}, where + ", after");
+      };
+      env.apb_queue(true, TK_IRS_HDR_CFG, tkm::hdr_cfg_word(on));
+      if (!cfg_first) after();
+      env.release_reset();
+      if (cfg_first) {
+        env.wait_for([&env] { return env.apb_idle(); }, 100, "the HDR_CFG write after reset");
+        after();
+      }
+      env.drain();
+      env.check_stats();
+      commit_ok(env, 3, two_beats);
+      commit_ok(env, 5, thirteen_beats);
+      send(header_of(minimal(), decodable_kind()), {0, between}, where + ", later");
+      send(committed_of(3), {}, where + ", later");
+      env.drain();
+      env.check_stats();
+      ++resets;
+    }
+  }
+  std::printf("hdr_beat_gaps: %d resets between header beats 0 and 1\n", resets);
+
+  env.drive_hook = nullptr;
+  env.sample_hook = nullptr;
+  env.on_frame_done = nullptr;
+  for (const auto& item : sent) {
+    std::printf("hdr_beat_gaps: %s sent: %d\n", item.first.c_str(), item.second);
+  }
+  std::printf("hdr_beat_gaps: %d cut-header sequences, %d records, outcomes", cut_sequences, done);
+  for (const auto& item : outcomes) std::printf(" %d:%d", item.first, item.second);
+  std::printf("\nhdr_beat_gaps: gaps between header beats 0 and 1 (clocks:frames) %s\n",
+              gap_counts(gaps.between_header).c_str());
+  std::printf("hdr_beat_gaps: gaps between header beat 1 and the data %s\n",
+              gap_counts(gaps.before_data).c_str());
+  std::printf("hdr_beat_gaps: at most %zu headers in the locator window, first at cycle %llu\n",
+              gaps.most_loads, (unsigned long long)gaps.most_loads_cycle);
+  for (int gap : gap_set) {
+    require(env, gaps.between_header.count(gap) && gaps.before_data.count(gap),
+            "no header frame with a gap of " + std::to_string(gap) + " at both places");
+  }
+  require(env, gaps.most_loads >= 4, "never four headers in the locator window");
+}
+
+// -----------------------------------------------------------------------------
 // Registry
 // -----------------------------------------------------------------------------
 const std::map<std::string, CornerTestFn>& corner_registry() {
@@ -1700,6 +2150,7 @@ const std::map<std::string, CornerTestFn>& corner_registry() {
       {"hdr_irq", test_hdr_irq},
       {"hdr_enc_corner", test_hdr_enc_corner},
       {"enc_hdr_wait", test_enc_hdr_wait},
+      {"hdr_beat_gaps", test_hdr_beat_gaps},
   };
   return tests;
 }
