@@ -92,7 +92,7 @@ module tk_egress_fv
   input logic                                pack_win_last_q,
   input logic [LANES-1:0][COL_W:0]           pack_win_index_q,
   input logic [LANES-1:0][ROW_W-1:0]         pack_win_row_q,
-  input logic [MAX_ROWS-1:0][COL_W-1:0]      pack_win_dims_q,
+  input logic [LANES-1:0][COL_W-1:0]         pack_win_dim_q,
   input logic                                pack_win_header_q,
   input logic [4:0]                          pack_keep_count,
   input logic                                pack_fixed_valid_q,
@@ -1226,13 +1226,14 @@ module tk_egress_fv
     rows    = rows_of(win_place_q.number);
     columns = '0;
     if (is_header(win_place_q)) begin
-      win_lanes_match = (pack_win_dims_q == '1) && (pack_win_row_q == '0)
+      win_lanes_match = (pack_win_dim_q == '1) && (pack_win_row_q == '0)
                         && (pack_win_index_q == '0);
     end else begin
-      win_lanes_match = dims_match(rows, pack_win_dims_q, win_place_q.number);
+      win_lanes_match = 1'b1;
       columns         = (COL_W + 1)'(beat_columns(rows, store_beat(win_place_q)));
       for (int k = 0; k < LANES; k++) begin
         win_lanes_match = win_lanes_match
+                          && (pack_win_dim_q[k] == dims_of(win_place_q.number)[lane_row(rows, k)])
                           && (pack_win_row_q[k] == lane_row(rows, k))
                           && (pack_win_index_q[k] == columns + (COL_W + 1)'(lane_column(rows, k)));
       end
@@ -1482,7 +1483,7 @@ bind tk_egress tk_egress_fv #(
   .pack_win_last_q       (u_pack.win_last_q),
   .pack_win_index_q      (u_pack.win_index_q),
   .pack_win_row_q        (u_pack.win_row_q),
-  .pack_win_dims_q       (u_pack.win_dims_q),
+  .pack_win_dim_q        (u_pack.win_dim_q),
   .pack_win_header_q     (u_pack.win_header_q),
   .pack_keep_count       (u_pack.keep_count),
   .pack_fixed_valid_q    (u_pack.fixed_valid_q),

@@ -45,7 +45,7 @@ module tk_egress_pack_fv
   input logic [DATA_W-1:0]                    win_data_q,
   input logic [LANES-1:0]                     win_flags_q,
   input logic [LANES-1:0]                     win_erased_q,
-  input logic [MAX_ROWS-1:0][COL_W-1:0]       win_dims_q,
+  input logic [LANES-1:0][COL_W-1:0]          win_dim_q,
   input logic [LANES-1:0][ROW_W-1:0]          win_row_q,
   input logic [LANES-1:0][COL_W:0]            win_index_q,
   input logic [LANES-1:0][COL_W:0]            win_column_q,
@@ -339,7 +339,7 @@ module tk_egress_pack_fv
                                      + (WORD_W + 1)'(fixed_header) + (WORD_W + 1)'(win_header)))
   `TK_FV_ASSERT(WinHeader_I, win_header,
                 !win_last_q && after_fixed && (win_data_q == words_q[win_word])
-                && (win_flags_q == '0) && (win_erased_q == '0) && (win_dims_q == '1)
+                && (win_flags_q == '0) && (win_erased_q == '0) && (win_dim_q == '1)
                 && (win_row_q == '0) && (win_index_q == '0) && (win_column_q == '1))
   `TK_FV_ASSERT(FixedHeader_I, fixed_header,
                 !fixed_last_q && after_compact
