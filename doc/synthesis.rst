@@ -764,47 +764,76 @@ is the same in both runs, yet their worst slack moved by +206.4 ps and
 --------------
 
 The selection unit is kept as its own unit (``g_trial_select.u_trial_select``)
-and laid out like the others. The default build was synthesized four times
-on the way to the present RTL. The first run, on the integrated RTL before
-the timing changes, missed the clock. The tracker decided the write of its
-engine-job queue in the clock of the descriptor handshake, behind the
-syndrome unit's descriptor mux, and the evaluator's Omega operands passed two
-muxes before the multipliers (Section 9.3). The tracker now registers the
-first pass's job of an accepted descriptor and pushes it a clock later, which
-adds one clock to every decoded frame. The second run met the clock. The
-header decoder then took its check of HDR_TRIAL from the commit rules that it
-already ran (``tk_profile_check``) instead of a separate function, which
-removed the second run's worst path, and the third run missed by 13.1 ps in
-two paths whose RTL the change did not touch. The fourth run is of the
-present RTL, which differs from the third run's only in the reset of the
-syndrome unit's list write hold (``list_hold_q``). It missed by 49.7 ps, and
-all 25 failing endpoints are in the Berlekamp-Massey state of header unit 0,
-whose RTL is that of release 1.1. The runs are listed in the next table.
+and laid out like the others. ``make synth`` of the present RTL meets the
+clock. Its figures are listed in the next table.
 
-===================================  ==================  ==================================================
-Run                                  Worst slack         Worst paths
-===================================  ==================  ==================================================
-first, integrated RTL                -87.8 ps, TNS       ``u_syndrome/queue_head_q`` to the tracker's job
-                                     -28,968 ps          queue, and -85.7 ps in the evaluator's Omega array
-second, timing changes               +25.9 ps, TNS 0     the ingress, the separate check of HDR_TRIAL
-                                                         (``quotient_trial_ok_q``), depth 38
-third, HDR_TRIAL by commit rules     -13.1 ps, TNS       the header decoder's Berlekamp-Massey state
-                                     -169.0 ps,          (``g_unit[3].u_bm.state_q``, release 1.1 RTL),
-                                     10 endpoints        and -12.6 ps from the syndrome unit's descriptor
-                                                         to the tracker's fit flags (``fit_q``)
-fourth, present RTL                  -49.7 ps, TNS       ``u_ingress/stage_start_q`` to the header
-                                     -834.6 ps,          decoder's Berlekamp-Massey state
-                                     25 endpoints        (``g_unit[0].u_bm.state_q``), depth 18. The
-                                                         syndrome unit +1.1 ps, the tracker +98.0 ps
-===================================  ==================  ==================================================
+==============================  ==========================================
+Figure                          Value
+==============================  ==========================================
+cells                           1,269,201
+registers                       151,029
+total area                      193,320.8 um²
+macros                          13
+worst negative slack (WNS)      0 ps (worst slack +68.9 ps)
+total negative slack (TNS)      0 ps
+slack by the layout estimate    +4 ps
+==============================  ==========================================
 
-The fourth run has 1,261,439 cells, 150,384 registers and 192,558.6 um²,
-16.5% more than the 165,245.4 um² of release 1.1 (the third run had
-1,275,106 cells and 193,698.4 um²). The header decoder's paths gave more
-than +25.9 ps in the second run, so the miss is within the run-to-run spread
-below, and the layout of the ingress, which holds the header decoder, meets
-timing (Section 10.2). The layout estimate of the fourth run misses by 2 ps,
-in the encoder's LFSR state. The units that trial erasures added to or grew most are listed in the
+The worst path runs from the syndrome unit's queue head to the tracker's fit
+flags (``fit_q``) at depth 26, and the worst path of the layout estimate is
+in the encoder's LFSR state. The area is 17.0% above the 165,245.4 um² of
+release 1.1.
+
+A select that is decided late in its clock and fans out to hundreds of flops
+takes its slack from the way synthesis buffers it, which changed by up to
+830 ps between runs whose RTL of that unit did not change. The selects of
+the wide loads in the next table therefore come from registers.
+
+======================  ==================================================
+Unit                    Wide load and its select
+======================  ==================================================
+header decoder          state of each locator unit, armed by beat 0 in a
+                        register of the unit and loaded by the next staged
+                        beat (Architecture, Section 9.1); beat-0 sums and
+                        context at the staged first beat of a header frame
+ingress                 store write data, at every staged beat
+errata locator          operands of the trial column compare, both column
+                        lists and their valid masks, registered in the
+                        packing clock (Architecture, Section 10.5)
+egress packer           each lane's row dimension, selected a stage ahead
+                        of the keep count
+root search             sum of the rows' left syndromes, added as a tree
+======================  ==================================================
+
+The runs of the default build on the way to the present RTL are listed in
+the next table. The fourth run was repeated on the same RTL and gave the
+same figures.
+
+=====================================  ==================  ==================================================
+Run                                    Worst slack         Worst paths
+=====================================  ==================  ==================================================
+first, integrated RTL                  -87.8 ps, TNS       ``u_syndrome/queue_head_q`` to the tracker's job
+                                       -28,968 ps          queue, and -85.7 ps in the evaluator's Omega array
+second, timing changes                 +25.9 ps, TNS 0     the ingress, the separate check of HDR_TRIAL
+                                                           (``quotient_trial_ok_q``), depth 38
+third, HDR_TRIAL by commit rules       -13.1 ps, TNS       the header decoder's Berlekamp-Massey state
+                                       -169.0 ps,          (``g_unit[3].u_bm.state_q``) and -12.6 ps to the
+                                       10 endpoints        tracker's fit flags (``fit_q``)
+fourth, reset of ``list_hold_q``       -49.7 ps, TNS       ``u_ingress/stage_start_q`` to the state of header
+                                       -834.6 ps,          unit 0 (``g_unit[0].u_bm.state_q``), depth 18,
+                                       25 endpoints        through a load select of fan-out 517
+fifth, locator units loaded from       -50.8 ps, TNS       the errata locator's place compare
+registers                              -156.6 ps,          (``split_frame_q`` to ``located_place_q``) and
+                                       5 endpoints         -37.4 ps to the egress packer's keep count. The
+                                                           ingress +211.9 ps
+sixth, keep count, left sum and        -46.7 ps, TNS       the decode of the found count into the compare's
+compare operands                       -133.9 ps,          valid bits (``place_found_q`` to
+                                       6 endpoints         ``located_place_q``), depth 21
+seventh, valid masks registered        +68.9 ps, TNS 0     the tracker's fit flags, depth 26
+(present RTL)
+=====================================  ==================  ==================================================
+
+The units that trial erasures added to or grew most are listed in the
 next table, in um² of the second run.
 
 ====================  ===========  ==========================================================
@@ -817,30 +846,29 @@ Unit                  Area um²     Trial erasure logic
 ``tk_root_search``    4,522.7      radius of a trial
 ====================  ===========  ==========================================================
 
-The slack of units moved by up to about 200 ps between runs with no change
-to their RTL, as in Sections 8.1 and 9.3, so the margin of each run is a
-sample of that spread.
-
 10.2 Layout and Equivalence
 ---------------------------
 
-Every unit whose RTL changed for trial erasures was laid out with the
-settings of Section 5 and checked against its RTL. The syndrome unit was
-laid out from the netlist of the fourth run, the ingress from that of the
-third, the tracker and the evaluator from that of the second, and the other
-units from that of the first, after which their RTL did not change. The
-equivalence check compares each routed netlist with the present RTL. The results are listed in the next table.
+Every unit whose RTL changed for trial erasures or for the timing of
+Section 10.1 was laid out with the settings of Section 5 and checked against
+its RTL. The evaluator and the root search were laid out from the netlist of
+the seventh run, the ingress and the egress from that of the sixth, the
+syndrome unit from that of the fourth, the tracker from that of the second,
+and the other units from that of the first. The RTL of each unit is the
+same in its run and in the present tree. The equivalence check compares
+each routed netlist with the present RTL. The results are listed in the
+next table.
 
 ====================  =======  ==========  ======  =============  ============  ===  ===================  ===========
 Unit                  Cells    Area um²    Macros  Setup WC ps    Hold BC ps    DRC  Nets routed          Equivalence
 ====================  =======  ==========  ======  =============  ============  ===  ===================  ===========
-``tk_error_eval``     548,086  32,624.8    0       +425.7         +14.6         0    282,229 of 282,229   proved
+``tk_error_eval``     555,291  32,886.6    0       +589.1         +14.7         0    286,145 of 286,145   proved
 ``tk_syndrome``       432,238  26,941.6    0       +49.8          +21.3         0    218,177 of 218,177   proved
-``tk_ingress``        338,925  25,916.3    4       +481.0         +21.5         0    163,908 of 163,908   proved
-``tk_egress``         254,926  19,954.8    0       +561.1         +19.5         0    173,426 of 173,426   proved
+``tk_ingress``        340,110  25,934.3    4       +377.6         +22.9         0    164,114 of 164,114   proved
+``tk_egress``         241,879  19,682.5    0       +517.9         +22.9         0    167,940 of 167,940   proved
 ``tk_frame_tracker``  173,016  15,183.7    1       +167.6         +25.1         0    98,985 of 98,985     undecided
 ``tk_trial_select``   131,018  8,207.6     0       +539.7         +16.4         0    65,656 of 65,656     proved
-``tk_root_search``    85,308   5,179.1     0       +340.8         +14.2         0    43,022 of 43,022     proved
+``tk_root_search``    85,540   5,163.1     0       +369.2         +14.5         0    43,265 of 43,265     proved
 ``tk_ctx_store``      63,379   6,110.9     2       +788.1         +12.2         0    4,812 of 4,812       proved
 ``tk_regs``           48,670   3,123.9     0       +662.9         +22.2         0    23,784 of 23,784     proved
 ``tk_stats``          26,910   1,790.3     0       +956.3         +37.5         0    12,941 of 12,941     proved
@@ -850,23 +878,20 @@ The check of the tracker ended undecided after 2,887 s of its 3,600 s
 budget: 273 registers of the reference have no partner in the routed
 netlist (79 constant, 2 merged, and 175 on which no output depends), and
 the tool found no relation between the registers. Which RTL registers these
-are was not traced. The ingress was first
-checked on the layout of the first run's netlist, with the separate check
-of HDR_TRIAL, and ended undecided on one compare point of 17,932 gates after
-3,591 s. With the check taken from the commit rules its layout of the third
-run's netlist was proved in 613 s. The other proofs took 3 s (context store)
-to 129 s (syndrome unit), 613 s (ingress) and 3,489 s (evaluator). The
-syndrome unit's layout took 8.2 minutes by the flow's steps.
+are was not traced. The other proofs took from 3 s (context store) to
+848 s (evaluator), and 752 s for the ingress. The four layouts of the sixth
+and seventh runs took from 14.7 minutes (root search) to 39.0 minutes
+(egress) by the flow's steps, four at a time on the shared eight-core
+machine, and the syndrome unit's layout 8.2 minutes. No layout needed an
+ECO.
 
 The encoder, the frame store, the engines, the generator table and the reset
 synchronizer did not change and keep their layouts of Sections 5.4 and 9.1.
-The layouts ran up to four at a time with two cores each on the shared
-eight-core machine, from 3.3 to 18.8 minutes each by the flow's steps.
 
 10.3 Gate-Level Simulation
 --------------------------
 
-The netlist of the fourth run passed the runs of the next table, with the
+The netlist of the seventh run passed the runs of the next table, with the
 bench and checks of Section 7.
 
 ===================  ====================================================  ========  ======
@@ -876,6 +901,8 @@ Test                 Frames                                                Cycle
                      a trial, 9, 10 and 11 corrected by trials 1, 2, 3
 ``store_wrap``       640: clean, corrected, failed, short, long and        45,491    pass
                      profile error frames
+``hdr_random``       600 header frames of random codes: 86 clean,          41,341    pass
+                     311 corrected, 203 failed
 ===================  ====================================================  ========  ======
 
 ``make reset-x`` on the same netlist passed, with every control output known

@@ -18,7 +18,7 @@ reliable columns erased in every row, in up to three trials, from a 3-bit
 reliability per symbol that the inner decoder supplies. They are built and
 tested, but the release is not yet tagged and `BUILD.VERSION` still reads
 0x0101, because the equivalence check of the tracker's layout is not
-decided and synthesis misses the clock by 49.7 ps (see the known issues).
+decided (see the known issues).
 
 ```
  dec_in ─► ingress ─┬─► syndrome and erasure ◄──── trial rows ◄────┐
@@ -168,10 +168,10 @@ errors. The trial words are (e_k, c_k) for k = 1 to 3.
 | mutants on the units trial erasures added or changed | killed, at most 2 waived in all | 27 new rows: 25 killed, 2 proved equivalent (a function only assertions call, by eqy; the reset value of the syndrome unit's list write hold, which no output shows, by a sequential equivalence check from reset at the reduced sizes of the syndrome proofs, mutant-reset-equiv-tk_syndrome, 317 s); the whole table of 94 rows in `.ci/run`: 89 killed, 3 proved equivalent, 2 waived (those of release 1.0) | mutants |
 | line and branch coverage of rtl/, with trial erasures | ≥ 90% each, every cover point | 1,137 of 1,137 line points and 1,902 of 1,902 branch points after the exclusions of `doc/verification.rst` (section 8.4), every cover point (102) and covergroup bin (80) hit, in `.ci/run` of this tree. An earlier run, before three unreachable arms and `trial_rules_ok` of `tk_pkg` (then called by the header decoder, now only by an assertion) were excluded, gave 99.7% of lines and 99.4% of branches | coverage |
 | frame order and count with the retry loop, by SymbiYosys at reduced sizes | proved, unbounded or at a stated depth | the selection unit unbounded (one list per close, in close order), the tracker with retries bounded at 17 clocks (two slots), 28 clocks (one frame at a time, through a first trial's engine load) and 10 clocks (four slots), the root search's outcomes unbounded; the tracker's unbounded run is undecided (known issues) | formal |
-| clock at the slow corner after synthesis, with trial erasures | 425 MHz (2,353 ps) | missed by 49.7 ps on the present RTL (TNS -834.6 ps, 25 endpoints, all in the Berlekamp-Massey state of header unit 0, whose RTL is unchanged since release 1.1), 1,261,439 cells, 192,559 um² (+16.5% on release 1.1). Best figure: met with +25.9 ps on the second of four runs, before the header decoder took its HDR_TRIAL check from the commit rules; the first missed by 87.8 ps and the third by 13.1 ps (`doc/synthesis.rst`, section 10.1). Every layout meets timing | synth |
-| layout of every unit changed for trial erasures at WC and BC, every net routed, no DRC violation | no negative setup or hold slack | met in all ten (error evaluator, syndrome unit, ingress, egress, tracker, selection unit, root search, context store, registers, statistics), worst setup +49.8 ps at WC (syndrome unit, laid out again from the present RTL), worst hold +12.2 ps at BC (context store), 0 DRC (`doc/synthesis.rst`, section 10.2) | pnr-<unit> |
-| each of those routed netlists equal to its RTL | proved | 9 of 10 proved (the evaluator in 3,489 s, the ingress in 613 s, the syndrome unit's layout of the present RTL in 129 s). The tracker's check ended undecided after 2,887 s of its 3,600 s budget, with 273 registers of the reference that have no partner in the routed netlist (`doc/synthesis.rst`, section 10.2) | equivalence-<unit> |
-| netlist passes top-level tests with trials | pass | pass on the netlist of the present RTL: trial_causes (36 frames, 30 of them corrected by trials 1 to 3) and store_wrap (640 frames of every outcome) | gls GLS_TEST=<test> |
+| clock at the slow corner after synthesis, with trial erasures | 425 MHz (2,353 ps) | met on the present RTL, worst slack +68.9 ps (tracker fit flags), no failing endpoint, 1,269,201 cells, 193,321 um² (+17.0% on release 1.1), +4 ps by the layout estimate. The wide loads whose selects came late in the clock now take them from registers (`doc/synthesis.rst`, section 10.1) | synth |
+| layout of every unit changed for trial erasures at WC and BC, every net routed, no DRC violation | no negative setup or hold slack | met in all ten (error evaluator, syndrome unit, ingress, egress, tracker, selection unit, root search, context store, registers, statistics), worst setup +49.8 ps at WC (syndrome unit), worst hold +12.2 ps at BC (context store), 0 DRC. The evaluator, ingress, egress and root search are laid out from the present RTL (`doc/synthesis.rst`, section 10.2) | pnr-<unit> |
+| each of those routed netlists equal to its RTL | proved | 9 of 10 proved, from 3 s (context store) to 848 s (evaluator), the ingress in 752 s. The tracker's check ended undecided after 2,887 s of its 3,600 s budget, with 273 registers of the reference that have no partner in the routed netlist (`doc/synthesis.rst`, section 10.2) | equivalence-<unit> |
+| netlist passes top-level tests with trials | pass | pass on the netlist of the present RTL: trial_causes (36 frames, 30 of them corrected by trials 1 to 3), store_wrap (640 frames of every outcome) and hdr_random (600 header frames) | gls GLS_TEST=<test> |
 | netlist with trial erasures from unknown state leaves reset with every control output known | pass | pass, on the same netlist | reset-x |
 
 The uninformative-reliability run shows that trials which do not decode add
@@ -226,7 +226,7 @@ not fail CI. No test is listed there now. The open items are these.
 | Header decoder in the proofs | the ingress proofs read the header decoder as a black box under its contract. That its `start_ready` stays high until a beat 0 is proved (formal-hdr-decoder), but its results (one per header, in order, within `HDR_LATENCY` clocks, with a profile that passes the commit checks) are checked by test-hdr_decoder only. The ingress proofs build the delay buffer with 0 or 1 spare entries (`DELAY_SPARE`, 42 as shipped) at two slots (`doc/verification.rst`, section 7.5) |
 | Encoder commit behind a waiting frame | a frame that waits in the encoder intake for a vector buffer holds the generator bank it captured, so a second commit of the same profile waits until the frame two ahead has left the output. With the encoder's sink stalled that wait has no bound. The first beat is taken early so that header beats leave on time (`doc/architecture.rst`, section 8.3) |
 | Root search of failing frames | a job with an outer pass (a failing frame whose locator has roots beyond N or a coefficient above L) takes 8 to 11 clocks, and the rate rule of `doc/architecture.rst` (section 6) leaves such jobs out. A bypass job is taken only while the search is idle or on its last group, so decoded and bypass frames in turn at N = 255 take 6 clocks each, far below the 16 beats of such a frame |
-| Synthesis margin | make synth misses the clock on the present RTL by 49.7 ps, in the header decoder's Berlekamp-Massey state, whose RTL did not change since a run that met it with +25.9 ps. The tool's results vary between runs by up to about 200 ps for units whose RTL did not change: in three runs on nearly the same RTL the tracker gave -87.8, +135.3 and +118.6 ps, the root search +60.8, -48.3 and +145.8 ps and the egress -3.8, +86.8 and -46.4 ps (`doc/synthesis.rst`, sections 9.3 and 10.1). The layouts of every changed unit meet timing at WC |
+| Synthesis margin | make synth meets the clock with +68.9 ps, but the layout estimate of the same run leaves +4 ps, in the encoder's LFSR state. The slack of a unit moves between runs whose RTL of that unit did not change, by up to 830 ps where a select decided late in the clock fans out to hundreds of flops and by up to about 200 ps elsewhere, so one run is a sample of that spread. The wide loads of `doc/synthesis.rst` (section 10.1) take their selects from registers. The layouts of every changed unit meet timing at WC |
 | Encoder vector buffers | after a commit of one profile, its new derivation may take the buffer holding the other profile's live tag while a buffer with a dead tag is free, so the other profile derives once more. The specification asks only for a buffer that no frame uses, and the extra derivation costs T(l) cycles once |
 | Deep frames followed by many shallow ones | one l = 8 and five l = 1 frames in turn at N = 255 stall the ingress 27% of clocks (47.2 clocks per frame against 34.7 beats, 7,543 stall cycles in 600 frames, test-measure-depths-l8_5l1), because a frame keeps its decode slot until the verdicts ahead of it are taken. 32 slots clear it but cost 7.4% more area by make synth (`doc/synthesis.rst`, section 2.5), more than the 5% allowed for the change |
 | Layout | unit by unit, because the whole block had not started global placement after 7 minutes and would run well past an hour. Paths between units are timed only against the port budgets, the top level's own cells and clock tree are not laid out, and the fakeram Liberty files have one corner, used at WC and BC |
