@@ -166,7 +166,7 @@ errors. The trial words are (e_k, c_k) for k = 1 to 3.
 | the same two runs with header frames and HDR_TRIAL (design review DR-30) | as above | l = 8: 0.828 beats per clock counting the header beats (0.816 data beats), 156.9 against 155.4 cycles per frame (+1.0%), latency of the 31-error frames 1,792 worst; l = 1: 0.831 (0.739 data beats), 21.7 against 20.9 cycles per frame (+3.8%) | test-measure-trial-hdr-rate-l8, -l1 |
 | every declared success a codeword within the applied radius plus the flags and trial columns, l = 1 trials equal to reedsolo with the same erasures, every frame equal to the model, TRIAL included | pass | pass, in every trial test above and the 26 directed trial tests of `doc/verification.rst` (section 3) | test-top-trial_*, test-top-hdr_trial* |
 | mutants on the units trial erasures added or changed | killed, at most 2 waived in all | 27 new rows: 25 killed, 2 proved equivalent (a function only assertions call, by eqy; the reset value of the syndrome unit's list write hold, which no output shows, by a sequential equivalence check from reset at the reduced sizes of the syndrome proofs, mutant-reset-equiv-tk_syndrome, 317 s); the whole table of 94 rows in `.ci/run`: 89 killed, 3 proved equivalent, 2 waived (those of release 1.0) | mutants |
-| line and branch coverage of rtl/, with trial erasures | ≥ 90% each, every cover point | 1,137 of 1,137 line points and 1,902 of 1,902 branch points after the exclusions of `doc/verification.rst` (section 8.4), every cover point (102) and covergroup bin (80) hit, in `.ci/run` of this tree. An earlier run, before three unreachable arms and `trial_rules_ok` of `tk_pkg` (then called by the header decoder, now only by an assertion) were excluded, gave 99.7% of lines and 99.4% of branches | coverage |
+| line and branch coverage of rtl/, with trial erasures | ≥ 90% each, every cover point | 1,137 of 1,137 line points and 1,902 of 1,902 branch points after the exclusions of `doc/verification.rst` (section 8.4), every cover point (102) and covergroup bin (80) hit, in `.ci/run` of the tree before the timing changes of `doc/synthesis.rst` (section 10.1). An earlier run, before three unreachable arms and `trial_rules_ok` of `tk_pkg` (then called by the header decoder, now only by an assertion) were excluded, gave 99.7% of lines and 99.4% of branches | coverage |
 | frame order and count with the retry loop, by SymbiYosys at reduced sizes | proved, unbounded or at a stated depth | the selection unit unbounded (one list per close, in close order), the tracker with retries bounded at 17 clocks (two slots), 28 clocks (one frame at a time, through a first trial's engine load) and 10 clocks (four slots), the root search's outcomes unbounded; the tracker's unbounded run is undecided (known issues) | formal |
 | clock at the slow corner after synthesis, with trial erasures | 425 MHz (2,353 ps) | met on the present RTL, worst slack +68.9 ps (tracker fit flags), no failing endpoint, 1,269,201 cells, 193,321 um² (+17.0% on release 1.1), +4 ps by the layout estimate. The wide loads whose selects came late in the clock now take them from registers (`doc/synthesis.rst`, section 10.1) | synth |
 | layout of every unit changed for trial erasures at WC and BC, every net routed, no DRC violation | no negative setup or hold slack | met in all ten (error evaluator, syndrome unit, ingress, egress, tracker, selection unit, root search, context store, registers, statistics), worst setup +49.8 ps at WC (syndrome unit), worst hold +12.2 ps at BC (context store), 0 DRC. The evaluator, ingress, egress and root search are laid out from the present RTL (`doc/synthesis.rst`, section 10.2) | pnr-<unit> |
@@ -198,7 +198,8 @@ any of these runs:
 | N = 255 with l drawn from 1 to 8 for every frame, and l alternating 8 and 1 or 1 and 8, egress ready | no stall, 71.7 and 72.0 cycles per frame as the formula gives, latency 757 worst | test-measure-depths-random, -l8_l1, -l1_l8 |
 | frame period of shorter frames against the formula of `doc/architecture.rst` (section 6) | within 10% at l = 8 and l = 4, N = 128, and l = 2 and l = 1, N = 64 (84.9, 42.8, 22.5 and 11.8 cycles) | test-measure-rate-l8_n128 and others |
 
-`.ci/run` on a clean clone of this tree, with an empty HOME and an empty
+`.ci/run` on a clean clone of the tree before the timing changes of
+`doc/synthesis.rst` (section 10.1), with an empty HOME and an empty
 compiler cache, passed 311 checks in 53.8 minutes on eight cores: 1,180 s for
 `make -k -j8 test lint elab formal` with the longest proofs first, then
 2,046 s for `make coverage` and `make mutants` side by side. It measured the
@@ -210,7 +211,7 @@ script took 68.5 minutes cold and 36.7 minutes with a warm compiler cache.
 and keeps its cache in `/tmp/tackle-irs-ccache`, so a later run on the same
 machine recompiles only changed sources, and each mutant copy recompiles
 only the files its fault
-changes. `make summary` lists the ten longest checks. The top-level
+changes. On the present tree `.ci/run` was not completed. Its first phase (`make -k -j6 test lint elab formal`) ran in a clean clone with an empty HOME on the eight cores shared with the layouts and proofs of `doc/synthesis.rst` (section 10.2), at a load of 15 to 24: 295 checks passed, formal-error-eval-rows ran past its 1,200 s limit, and six proofs were still running when this was written. The rows proof's model is byte-identical to that of the tree before the timing changes, which passed in 289 s, and it passed in 616 s and 1,142 s with a longer limit on the loaded machine. Coverage and the whole mutant table were not run on this tree. The mutant rows of every changed unit were, and end as the table says. `make summary` lists the ten longest checks. The top-level
 simulation runs at about 1,900 to 5,300 cycles per second, by test and
 load. Nearly all of that time is in the Verilated model, and two
 Verilator threads made it slower, so the tests run single-threaded and in
